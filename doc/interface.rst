@@ -1264,6 +1264,174 @@ starting from zero after reset.
      - ``wake_o`` bits 4 and 9 high, both read RELEASED, release no longer pending
 
 
+Memory pipeline
+===============
+
+Memory operations run down one in-order pipeline from the dispatcher to the line store. This
+section fixes its stages, stalls and bypasses, because the ordering rules, the throughput targets
+and the pipeline model depend on them. The testbench sees only the two observation points of
+`Performance targets`_ (acceptance at D and execution at W). Every other stage is internal, and
+its timing may change only within the rules of this section.
+
+Stages
+------
+
+.. list-table:: Stages of the memory pipeline
+   :header-rows: 1
+   :widths: 8 50 42
+
+   * - Stage
+     - Work
+     - Registers at its end
+   * - D
+     - Accept the oldest port head (equal stamps in port order) while the D queue has room
+     - D queue, two entries
+   * - T
+     - Compare the line of the D queue's head (or of a snoop, which goes first) with the 32
+       tracker entries and the 64 slot tags
+     - K operation or K snoop with its tracker and slot matches
+   * - K
+     - Join, hit, primary miss or stall, decided from the registered matches; link into the op
+       table; snoop park, mark or answer
+     - op table, tracker entry and slot state for joins and misses
+   * - I
+     - Pick one item: snoop read, victim read, fill, replay or the hit waiting in K
+     - R item (slot, line, word, entry, credits taken)
+   * - R
+     - Address the line RAM and the operand RAM, read the control fields of a queued operation,
+       decide the forwards for A from registered state
+     - A item, RAM bypass word, forward selects
+   * - A
+     - RAM data arrives. Select the word, merge the bypass, the fill data and the forwarded
+       results, gather the memory and operand values by size, offset and byte order, decode
+       the operation. Victim reads push their ACQUIRE_UNIQUE and snoop reads their answer.
+     - old word, 64-bit memory and operand values, decoded operation
+   * - X1
+     - Low 32-bit add and low-half compare, behind one two-way select of the memory value; byte
+       compare of AtomicCompare, bitwise lanes
+     - low sum and carry, low compare, lanes done in place, write mask
+   * - X2
+     - High 32-bit add and compare, result select, lane placement
+     - new word, write mask, old word for the response
+   * - W
+     - Line-store write with byte mask, response, WRITE_CLEAN capture, dirty bit, COMP_ACK
+     -
+
+An operation that flows without a stall is accepted in cycle t, sits in T in t + 1 and in K in
+t + 2, and a hit issues from K in that same cycle (K and I coincide for a hit). It reaches W in
+t + 7, when ``resp_valid_o`` is asserted. A replayed or filled operation reaches W five cycles after it issues. The stage count
+between I and W does not change a tracker entry's lifetime, which runs from K to the issue of its
+fill. Victim reads push their ACQUIRE_UNIQUE in A, two cycles after they issue.
+
+Dispatcher and D queue
+----------------------
+
+``req_ready_o[p]`` is asserted for exactly the port that the pick chooses, and only while the D
+queue holds fewer than two operations at the start of the cycle. It depends on the port heads
+and on that registered count and on nothing behind them, so a stall at K or I never reaches the
+ports in the same cycle. T takes the head of the D queue when no snoop needs T and K is empty or
+finishes in the same cycle. An operation that is accepted while T is stalled waits in the second
+entry, and the ports see ``req_ready_o`` low from the next cycle until T takes an operation again.
+The D queue keeps acceptance order, so the acceptance observation point keeps its meaning.
+
+Issue stage
+-----------
+
+The candidates and their order are those of the coherence section: a snoop read, a victim read,
+a fill, a replay of an owned entry, then the hit in K. Fills and replays are picked a cycle ahead
+from registered tracker state and checked again at I against their own entry. The page attribute
+that I reads is a registered copy, so a page attribute write takes effect at I one cycle after
+it takes effect in the register block. A join in K links behind the entry's tail whenever the
+entry's list was not empty at the start of the cycle, even if I pops that tail in the same cycle.
+The popped entry is free by then, and its link field is never read again.
+
+Execute and forwarding
+----------------------
+
+The line RAM is read once per item, with the address registered at the end of I, and returns
+the line written by any W that ended before the read. Results of older operations that have not
+reached the RAM are forwarded, and where they come from depends on the distance d, the number
+of cycles by which the older operation issued first.
+
+.. list-table:: Forwarding into an operation on the same slot
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - d
+     - Older operation when the younger is in R
+     - How the younger sees its result
+   * - 1
+     - in A
+     - Never on the same word, and never after a fill (I waits). Other words need no forward.
+   * - 2
+     - in X1
+     - In A: the fill line if the older one is a fill, and the lanes it wrote in place (plain
+       write, AtomicSwap, AtomicCompare, CLR, EOR, SET) from its X2 registers. In X1: every lane
+       it wrote, merged from W into the old word, and the whole 64-bit memory value from W when
+       the older one is an arithmetic atomic (ADD, SMAX, SMIN, UMAX, UMIN) with the same size,
+       offset and byte order.
+   * - 3
+     - in X2
+     - In A, from its W registers (fill line and new word)
+   * - 4
+     - in W
+     - The RAM returns old data for a read and a write of one slot in the same cycle. R keeps the
+       written word and mask, and A merges them (a fill's whole line).
+
+The X1 adder and compare take their memory value from a register or from the value forwarded
+from W, so X1 holds one 32-bit carry chain behind a two-way select. The value forwarded from W
+is the older operation's 64-bit result, with bytes above the younger operation's size set to
+its sign or to zero, so it equals what the younger one would gather from the written lanes.
+
+Stalls
+------
+
+This list is complete.
+
+1. D stops accepting while the D queue holds two operations.
+2. T waits while a snoop takes T, or while K holds an operation that does not finish.
+3. K stalls a primary miss without a free tracker entry, a free op-table entry or a victim, and
+   a join without a free op-table entry. A hit waits in K until I takes it.
+4. At I, an operation waits one cycle when the operation in R is on its slot and word, or is a
+   fill of its slot.
+5. At I, an operation waits one cycle when the operation in A is an arithmetic atomic on its
+   slot and word, unless it is a hit that is not an arithmetic atomic, or an arithmetic atomic
+   with the same size, offset and byte order. Fills and replays always wait here, because I
+   does not know their kind.
+6. A snoop read or victim read issues only when its slot has no hit in K and no item from R to W.
+7. A fill issues only after its entry's victim has been read, and only with an ack credit.
+8. A write to a write-through page issues only with a write-clean credit.
+
+Two operations on one word therefore run one every two cycles when each is a plain access, a
+non-arithmetic atomic, or an arithmetic atomic with the same shape as the one before it. An
+arithmetic atomic behind an arithmetic atomic of another shape on the same word, and any queued
+operation behind an arithmetic atomic on its word, issues three cycles after it. Operations on
+different words of owned lines run one per cycle.
+
+Worked cases
+------------
+
+.. list-table:: Four same-word cases, cycles counted from the older operation's issue
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case
+     - Outcome
+   * - Two 8-byte ADDs to one word, both hits
+     - The younger issues at 2 (stall 4 at 1). In X1 at 5 it adds to the older's sum, taken
+       from W by the two-way select. Both results are exact.
+   * - 8-byte ADD at offset 0, then 4-byte UMAX at offset 4, both hits
+     - Stall 4 at 1 and stall 5 at 2, so the younger issues at 3. In A at 5 it gathers the
+       older's new word from W.
+   * - 8-byte ADD, then a 16-byte plain write to the same word
+     - The write issues at 2. In X1 it merges the sum from W into its old word, which is the
+       value its response returns. Its own lanes then replace every byte.
+   * - Fill with a 4-byte SET on word 1, then a replay of a 4-byte ADD on word 3
+     - The replay waits one cycle for the fill (stall 4) and issues at 2. In A it takes word 3
+       from the fill line in the fill's X2 registers, because its RAM read at 3 came before the
+       fill's write at 5.
+
+
 Coherence
 =========
 
