@@ -1367,9 +1367,9 @@ of cycles by which the older operation issued first.
      - in X1
      - In A: the fill line if the older one is a fill, and the lanes it wrote in place (plain
        write, AtomicSwap, AtomicCompare, CLR, EOR, SET) from its X2 registers. In X1: every lane
-       it wrote, merged from W into the old word, and the whole 64-bit memory value from W when
-       the older one is an arithmetic atomic (ADD, SMAX, SMIN, UMAX, UMIN) with the same size,
-       offset and byte order.
+       it wrote, merged from W into the old word, and, when the older one is an arithmetic
+       atomic (ADD, SMAX, SMIN, UMAX, UMIN), the younger one's whole 64-bit memory value, which
+       the older one gathered again in X2 with its own result in the bytes it wrote.
    * - 3
      - in X2
      - In A, from its W registers (fill line and new word)
@@ -1378,10 +1378,10 @@ of cycles by which the older operation issued first.
      - The RAM returns old data for a read and a write of one slot in the same cycle. R keeps the
        written word and mask, and A merges them (a fill's whole line).
 
-The X1 adder and compare take their memory value from a register or from the value forwarded
-from W, so X1 holds one 32-bit carry chain behind a two-way select. The value forwarded from W
-is the older operation's 64-bit result, with bytes above the younger operation's size set to
-its sign or to zero, so it equals what the younger one would gather from the written lanes.
+The X1 adder and compare take their memory value from a register or from the value gathered
+in the older operation's X2, so X1 holds one 32-bit carry chain behind a two-way select. In X2
+the gather for the operation behind runs beside the lane placement, because its selects depend
+only on the two operations' sizes, offsets and byte orders.
 
 Stalls
 ------
@@ -1394,19 +1394,12 @@ This list is complete.
    a join without a free op-table entry. A hit waits in K until I takes it.
 4. At I, an operation waits one cycle when the operation in R is on its slot and word, or is a
    fill of its slot.
-5. At I, an operation waits one cycle when the operation in A is an arithmetic atomic on its
-   slot and word, unless it is a hit that is not an arithmetic atomic, or an arithmetic atomic
-   with the same size, offset and byte order. Fills and replays always wait here, because I
-   does not know their kind.
-6. A snoop read or victim read issues only when its slot has no hit in K and no item from R to W.
-7. A fill issues only after its entry's victim has been read, and only with an ack credit.
-8. A write to a write-through page issues only with a write-clean credit.
+5. A snoop read or victim read issues only when its slot has no hit in K and no item from R to W.
+6. A fill issues only after its entry's victim has been read, and only with an ack credit.
+7. A write to a write-through page issues only with a write-clean credit.
 
-Two operations on one word therefore run one every two cycles when each is a plain access, a
-non-arithmetic atomic, or an arithmetic atomic with the same shape as the one before it. An
-arithmetic atomic behind an arithmetic atomic of another shape on the same word, and any queued
-operation behind an arithmetic atomic on its word, issues three cycles after it. Operations on
-different words of owned lines run one per cycle.
+Two operations on one word therefore run one every two cycles, whatever their kinds, sizes and
+offsets, and operations on different words of owned lines run one per cycle.
 
 Worked cases
 ------------
@@ -1421,8 +1414,8 @@ Worked cases
      - The younger issues at 2 (stall 4 at 1). In X1 at 5 it adds to the older's sum, taken
        from W by the two-way select. Both results are exact.
    * - 8-byte ADD at offset 0, then 4-byte UMAX at offset 4, both hits
-     - Stall 4 at 1 and stall 5 at 2, so the younger issues at 3. In A at 5 it gathers the
-       older's new word from W.
+     - The younger issues at 2. In X2 at 4 the older places its sum's bytes 4 to 7 as the
+       younger's memory value, and the younger compares against them in X1 at 5.
    * - 8-byte ADD, then a 16-byte plain write to the same word
      - The write issues at 2. In X1 it merges the sum from W into its old word, which is the
        value its response returns. Its own lanes then replace every byte.

@@ -4,6 +4,7 @@ rtl/bfa_lock_pkg.sv
 rtl/bfa_ram_1r1w.sv
 rtl/bfa_fifo.sv
 rtl/bfa_rotate_pick.sv
+rtl/bfa_prefix_add.sv
 rtl/bfa_arrival_arbiter.sv
 rtl/bfa_axi_beat_addr.sv
 rtl/bfa_resp_order.sv

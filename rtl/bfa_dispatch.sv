@@ -111,34 +111,88 @@ module bfa_dispatch
     return index;
   endfunction
 
-  // D: PORT ARBITER
-  logic                                        arbiter_valid;
-  logic                                        arbiter_ready;
-  bfa_mem_req_t                                arbiter_req;
-  logic         [NumPorts-1:0]                 arbiter_in_ready;
-  logic         [NumPorts-1:0][StampWidth-1:0] stamps;
+  // D: PORT PICK
+  // Stamps wrap, so age is judged on the difference. Heads never differ by half the
+  // stamp range because the oldest head always leaves first.
+  function automatic logic stamp_before(input logic [StampWidth-1:0] first,
+                                        input logic [StampWidth-1:0] second);
+    logic [StampWidth-1:0] difference;
+    difference = second - first;
+    return difference != '0 && !difference[StampWidth-1];
+  endfunction
 
-  for (genvar port = 0; port < NumPorts; port++) begin : g_stamp
-    assign stamps[port] = req_i[port].stamp;
+  logic [NumPorts-1:0] winner;
+
+  always_comb begin
+    for (int candidate = 0; candidate < NumPorts; candidate++) begin
+      winner[candidate] = req_valid_i[candidate];
+      for (int other = 0; other < NumPorts; other++) begin
+        if (other != candidate && req_valid_i[other]) begin
+          if (other < candidate) begin
+            if (!stamp_before(req_i[candidate].stamp, req_i[other].stamp)) begin
+              winner[candidate] = 1'b0;
+            end
+          end else if (stamp_before(req_i[other].stamp, req_i[candidate].stamp)) begin
+            winner[candidate] = 1'b0;
+          end
+        end
+      end
+    end
   end
 
-  bfa_arrival_arbiter #(
-      .NumInputs (NumPorts),
-      .payload_t (bfa_mem_req_t),
-      .StampWidth(StampWidth)
-  ) u_arbiter (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .in_valid_i   (req_valid_i),
-      .in_ready_o   (arbiter_in_ready),
-      .in_payload_i (req_i),
-      .in_stamp_i   (stamps),
-      .out_valid_o  (arbiter_valid),
-      .out_ready_i  (arbiter_ready),
-      .out_payload_o(arbiter_req)
-  );
+  // D QUEUE
+  // Two entries, so that READY depends only on the pick and a registered room flag and
+  // never on K or I. The head is the operation in T. Room resets high, so a head is taken
+  // in the first cycle after reset.
+  localparam int unsigned DepthD = 2;
 
-  assign req_ready_o = rst_ni ? arbiter_in_ready : '0;
+  logic                                room_q;
+  logic         [$clog2(DepthD+1)-1:0] d_count_q;
+  bfa_mem_req_t [          DepthD-1:0] d_queue_q;
+  logic                                d_push;
+  logic                                d_pop;
+  logic         [$clog2(DepthD+1)-1:0] d_count_next;
+  bfa_mem_req_t                        winner_req;
+  logic                                arbiter_valid;
+  logic                                arbiter_ready;
+  bfa_mem_req_t                        arbiter_req;
+
+  always_comb begin
+    winner_req = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (winner[port]) begin
+        winner_req = req_i[port];
+      end
+    end
+  end
+
+  assign req_ready_o   = rst_ni && room_q ? winner : '0;
+  assign d_push        = |(req_valid_i & req_ready_o);
+  assign d_pop         = arbiter_ready;
+  assign d_count_next  = d_count_q + d_push - d_pop;
+  assign arbiter_valid = d_count_q != '0;
+  assign arbiter_req   = d_queue_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q    <= 1'b1;
+      d_count_q <= '0;
+    end else begin
+      room_q    <= 32'(d_count_next) < DepthD;
+      d_count_q <= d_count_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d_pop) begin
+      d_queue_q[0] <= d_count_q == 2'd2 ? d_queue_q[1] : winner_req;
+    end else if (d_count_q == '0) begin
+      d_queue_q[0] <= winner_req;
+    end
+    if (d_push && d_count_q == (d_pop ? 2'd2 : 2'd1)) begin
+      d_queue_q[1] <= winner_req;
+    end
+  end
 
   // K REGISTERS
   typedef struct packed {
@@ -448,6 +502,16 @@ module bfa_dispatch
     arbiter_valid && !arbiter_ready |=> arbiter_valid && $stable(
       arbiter_req
   ));
+
+  a_one_winner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(winner));
+
+  a_winner_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |req_valid_i |-> |winner);
+
+  a_d_queue_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(d_count_q) <= DepthD && room_q == (32'(d_count_q) < DepthD));
 `endif
 
 endmodule

@@ -74,15 +74,19 @@ module bfa_execute
   endfunction
 
   // STAGE REGISTERS
+  logic                          a_valid_q;
+  bfa_issue_t                    a_item_q;
+  bfa_operands_t                 a_operands_q;
+  line_words_t                   a_fill_line_q;
+  logic          [StrbWidth-1:0] a_bypass_mask_q;  // lanes written by W while R read
+  logic          [DataWidth-1:0] a_bypass_word_q;
+  logic                          a_from_w_q;  // the operation now in W writes this slot
+  logic                          a_from_fill_q;  // the operation now in X2 fills this slot
+  logic                          a_alu_forward_q;  // and it writes this word
+
   logic                          x1_valid_q;
   bfa_issue_t                    x1_item_q;
-  bfa_operands_t                 x1_operands_q;
   line_words_t                   x1_fill_line_q;
-  logic          [StrbWidth-1:0] x1_forward_mask_q;  // lanes that the operation reaching W writes
-  logic          [StrbWidth-1:0] x1_forward_from_line_q;  // lanes it takes from its fill data
-  logic          [DataWidth-1:0] x1_forward_line_q;  // that operation's fill data for this word
-  logic          [StrbWidth-1:0] x1_override_mask_q;
-  logic          [DataWidth-1:0] x1_override_base_q;
 
   logic                          x2_valid_q;
   bfa_issue_t                    x2_item_q;
@@ -99,18 +103,20 @@ module bfa_execute
   logic          [DataWidth-1:0] w_result_q;
 
   logic                          r_is_op;
+  logic                          a_is_op;
   logic                          x1_is_op;
   logic                          x2_is_op;
   logic                          w_is_op;
 
   assign r_is_op  = r_valid_i && r_item_i.kind == IssueOp;
+  assign a_is_op  = a_valid_q && a_item_q.kind == IssueOp;
   assign x1_is_op = x1_valid_q && x1_item_q.kind == IssueOp;
   assign x2_is_op = x2_valid_q && x2_item_q.kind == IssueOp;
   assign w_is_op  = w_valid_q && w_item_q.kind == IssueOp;
 
   // W WRITE
-  // A fill writes its whole line with the first operation merged in, and forwards all
-  // four words. Other operations write their own word.
+  // A fill writes its whole line with the first operation merged in. Other operations
+  // write their own word.
   line_words_t w_word_data;
   line_masks_t w_word_mask;
 
@@ -134,13 +140,13 @@ module bfa_execute
   assign line_write_data_o  = w_word_data;
   assign line_write_mask_o  = w_word_mask;
 
-  // R: RAM READS AND BYPASS
+  // R: RAM READS AND FORWARD SELECTS
   // A read in R of the line written in W returns old data, so the written word is kept
-  // and merged in X1.
-  logic                 bypass_hit;
-  logic [DataWidth-1:0] bypass_data;
-  logic [StrbWidth-1:0] bypass_mask;
+  // for A. Every other forward into A is chosen here from registered slots and words.
+  line_words_t fill_words;
+  bfa_issue_t  r_item;
 
+  assign fill_words = fill_data_i;
   assign line_read_valid_o = r_valid_i && (r_is_op && !r_item_i.fill
       || r_item_i.kind == IssueSnoopRead || r_item_i.kind == IssueAcquire && r_item_i.evict_dirty);
   assign line_read_slot_o = r_item_i.slot;
@@ -148,8 +154,6 @@ module bfa_execute
   assign table_read_entry_o = r_item_i.entry;
 
   // Queued operations take their control fields from the table here
-  bfa_issue_t r_item;
-
   always_comb begin
     r_item = r_item_i;
     if (r_item_i.from_table) begin
@@ -157,100 +161,99 @@ module bfa_execute
     end
   end
 
-  assign bypass_hit  = r_is_op && w_is_op && w_item_q.slot == r_item_i.slot;
-  assign bypass_data = w_word_data[r_item_i.control.word];
-  assign bypass_mask = bypass_hit ? w_word_mask[r_item_i.control.word] : '0;
+  logic r_bypass;
+  logic r_from_w;
+  logic r_from_fill;
+  logic r_alu_forward;
 
-  // ALU OUTPUTS
-  logic                        alu_valid;
-  logic        [DataWidth-1:0] alu_new;
-  logic        [StrbWidth-1:0] alu_wmask;
-  logic        [DataWidth-1:0] alu_result;
+  assign r_bypass = r_is_op && w_is_op && w_item_q.slot == r_item_i.slot;
+  assign r_from_w = r_is_op && !r_item_i.fill && x2_is_op && x2_item_q.slot == r_item_i.slot;
+  assign r_from_fill = r_is_op && !r_item_i.fill && x1_is_op && x1_item_q.fill
+      && x1_item_q.slot == r_item_i.slot;
+  assign r_alu_forward = r_is_op && !r_item_i.fill && x1_is_op && x1_item_q.slot == r_item_i.slot
+      && x1_item_q.control.word == r_item_i.control.word;
 
-  // The forward from W and every select of the override are decided a stage early from
-  // registers, so in X1 only the word select and two byte merges follow the RAM output.
-  // The ALU write mask of the operation in X2 is already a register.
-  logic                        forward_next;
-  logic                        forward_same_word;
-  logic        [StrbWidth-1:0] forward_mask_next;
-  logic        [StrbWidth-1:0] forward_from_line_next;
-  logic        [StrbWidth-1:0] x2_wmask;
-  line_words_t                 fill_words;
-
-  assign fill_words = fill_data_i;
-  assign x2_wmask = x2_is_op ? alu_wmask : '0;
-  assign forward_same_word = x2_item_q.control.word == r_item_i.control.word;
-  assign forward_next = r_is_op && x2_is_op && x2_item_q.slot == r_item_i.slot
-      && (x2_item_q.fill || forward_same_word);
-  assign forward_mask_next = !forward_next ? '0 : x2_item_q.fill ? '1 : x2_wmask;
-  assign forward_from_line_next = !x2_item_q.fill ? '0 : forward_same_word ? ~x2_wmask : '1;
-
-  // X1: OLD WORD AND ALU INPUTS
-  // Results forward only from W, by word. The fill data, the bypassed word and the
-  // forwarded result are merged into one override while the RAM is read.
+  // A: OLD WORD
+  // RAM word, then the word W wrote while R read, then the word W writes now. A fill two
+  // ahead replaces all of them with its line, and the ALU adds what it writes in place.
   bfa_operands_t                 operands;
   line_words_t                   read_words;
-  logic          [DataWidth-1:0] forward_word;
-  logic          [DataWidth-1:0] override_word;
+  logic          [DataWidth-1:0] read_word;
   logic          [DataWidth-1:0] old_word;
   bfa_alu_op_t                   alu_op;
 
-  assign operands = x1_item_q.from_table ? operands_i : x1_operands_q;
+  assign operands   = a_item_q.from_table ? operands_i : a_operands_q;
   assign read_words = line_read_data_i;
 
-  assign forward_word = merge_bytes(w_new_q, x1_forward_line_q, x1_forward_from_line_q);
-  assign override_word = merge_bytes(x1_override_base_q, forward_word, x1_forward_mask_q);
-  assign old_word = merge_bytes(
-      read_words[x1_item_q.control.word], override_word, x1_override_mask_q
-  );
+  always_comb begin
+    read_word = merge_bytes(read_words[a_item_q.control.word], a_bypass_word_q, a_bypass_mask_q);
+    if (a_from_w_q) begin
+      read_word = merge_bytes(read_word, w_word_data[a_item_q.control.word],
+                              w_word_mask[a_item_q.control.word]);
+    end
+    old_word = a_from_fill_q ? x2_fill_line_q[a_item_q.control.word] : read_word;
+  end
 
-  assign alu_op.kind = x1_item_q.control.kind;
-  assign alu_op.atomic_op = x1_item_q.control.atomic_op;
-  assign alu_op.big_endian = x1_item_q.control.big_endian;
-  assign alu_op.size = x1_item_q.control.size;
-  assign alu_op.offset = x1_item_q.control.offset;
+  assign alu_op.kind = a_item_q.control.kind;
+  assign alu_op.atomic_op = a_item_q.control.atomic_op;
+  assign alu_op.big_endian = a_item_q.control.big_endian;
+  assign alu_op.size = a_item_q.control.size;
+  assign alu_op.offset = a_item_q.control.offset;
   assign alu_op.strb = operands.strb;
+
+  // ALU OUTPUTS
+  logic                 alu_valid;
+  logic [DataWidth-1:0] alu_new;
+  logic [StrbWidth-1:0] alu_wmask;
+  logic [DataWidth-1:0] alu_result;
 
   bfa_atomic_alu #(
       .Cfg(Cfg)
   ) u_alu (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .x1_valid_i  (x1_is_op),
-      .x1_op_i     (alu_op),
-      .x1_operand_i(operands.data),
-      .x1_compare_i(operands.compare),
-      .x1_old_i    (old_word),
-      .x2_valid_o  (alu_valid),
-      .x2_new_o    (alu_new),
-      .x2_wmask_o  (alu_wmask),
-      .x2_result_o (alu_result)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .a_valid_i  (a_is_op),
+      .a_op_i     (alu_op),
+      .a_operand_i(operands.data),
+      .a_compare_i(operands.compare),
+      .a_old_i    (old_word),
+      .a_forward_i(a_alu_forward_q),
+      .x2_valid_o (alu_valid),
+      .x2_new_o   (alu_new),
+      .x2_wmask_o (alu_wmask),
+      .x2_result_o(alu_result)
   );
 
   // PIPELINE REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      a_valid_q  <= 1'b0;
       x1_valid_q <= 1'b0;
       x2_valid_q <= 1'b0;
       w_valid_q  <= 1'b0;
     end else begin
-      x1_valid_q <= r_valid_i;
+      a_valid_q  <= r_valid_i;
+      x1_valid_q <= a_valid_q;
       x2_valid_q <= x1_valid_q;
       w_valid_q  <= x2_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    x1_item_q              <= r_item;
-    x1_operands_q          <= r_operands_i;
-    x1_forward_mask_q      <= forward_mask_next;
-    x1_forward_from_line_q <= forward_from_line_next;
-    x1_forward_line_q      <= x2_fill_line_q[r_item_i.control.word];
-    x1_override_mask_q     <= r_item_i.fill ? '1 : bypass_mask | forward_mask_next;
-    x1_override_base_q     <= r_item_i.fill ? fill_words[r_item_i.control.word] : bypass_data;
+    a_item_q <= r_item;
+    a_operands_q <= r_operands_i;
+    a_bypass_mask_q <= r_item_i.fill ? '1 : r_bypass ? w_word_mask[r_item_i.control.word] : '0;
+    a_bypass_word_q <= r_item_i.fill ? fill_words[r_item_i.control.word] :
+        w_word_data[r_item_i.control.word];
+    a_from_w_q <= r_from_w;
+    a_from_fill_q <= r_from_fill;
+    a_alu_forward_q <= r_alu_forward;
     if (r_is_op && r_item_i.fill) begin
-      x1_fill_line_q <= fill_data_i;
+      a_fill_line_q <= fill_data_i;
     end
+
+    x1_item_q      <= a_item_q;
+    x1_fill_line_q <= a_fill_line_q;
 
     x2_item_q      <= x1_item_q;
     x2_fill_line_q <= x1_fill_line_q;
@@ -258,7 +261,7 @@ module bfa_execute
     w_item_q       <= x2_item_q;
     w_fill_line_q  <= x2_fill_line_q;
     w_new_q        <= alu_new;
-    w_wmask_q      <= x2_wmask;
+    w_wmask_q      <= alu_valid ? alu_wmask : '0;
     w_result_q     <= alu_result;
   end
 
@@ -287,7 +290,7 @@ module bfa_execute
   assign comp_ack_o.line    = w_item_q.line;
 
   // ACQUIRE QUEUE
-  // Room is counted when the victim read issues, so a push in X1 always finds a place.
+  // Room is counted when the victim read issues, so a push in A always finds a place.
   bfa_acquire_t                            acquire_q       [AcquireDepth];
   logic         [$clog2(AcquireDepth)-1:0] acquire_head_q;
   logic         [  $clog2(AcquireDepth):0] acquire_count_q;
@@ -295,15 +298,15 @@ module bfa_execute
   logic                                    acquire_pop;
   bfa_acquire_t                            acquire_entry;
 
-  assign acquire_push              = x1_valid_q && x1_item_q.kind == IssueAcquire;
+  assign acquire_push              = a_valid_q && a_item_q.kind == IssueAcquire;
   assign acquire_pop               = acquire_valid_o && acquire_ready_i;
 
-  assign acquire_entry.tracker     = x1_item_q.tracker;
-  assign acquire_entry.line        = x1_item_q.line;
-  assign acquire_entry.evict_valid = x1_item_q.evict_valid;
-  assign acquire_entry.evict_line  = x1_item_q.evict_line;
-  assign acquire_entry.evict_dirty = x1_item_q.evict_dirty;
-  assign acquire_entry.evict_data  = x1_item_q.evict_dirty ? line_read_data_i : '0;
+  assign acquire_entry.tracker     = a_item_q.tracker;
+  assign acquire_entry.line        = a_item_q.line;
+  assign acquire_entry.evict_valid = a_item_q.evict_valid;
+  assign acquire_entry.evict_line  = a_item_q.evict_line;
+  assign acquire_entry.evict_dirty = a_item_q.evict_dirty;
+  assign acquire_entry.evict_data  = a_item_q.evict_dirty ? line_read_data_i : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,7 +351,7 @@ module bfa_execute
   logic                                     rsp_valid_q;
   bfa_snoop_rsp_t                           rsp_q;
 
-  assign data_answer = x1_valid_q && x1_item_q.kind == IssueSnoopRead;
+  assign data_answer = a_valid_q && a_item_q.kind == IssueSnoopRead;
   assign answer_pop  = !data_answer && answer_count_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -371,8 +374,8 @@ module bfa_execute
           '{kind: answer_kind_i, snoop: answer_snoop_i};
     end
     if (data_answer) begin
-      rsp_q.kind  <= x1_item_q.snoop_kind == SnpShared ? AckRspSData : AckRspIData;
-      rsp_q.snoop <= x1_item_q.snoop;
+      rsp_q.kind  <= a_item_q.snoop_kind == SnpShared ? AckRspSData : AckRspIData;
+      rsp_q.snoop <= a_item_q.snoop;
       rsp_q.data  <= line_read_data_i;
     end else begin
       rsp_q.kind  <= answer_q[answer_head_q].kind;
@@ -410,9 +413,16 @@ module bfa_execute
 
   a_forward_decided_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    x1_is_op |-> (x1_forward_mask_q != '0) == (w_is_op && w_item_q.slot == x1_item_q.slot
-      && (w_item_q.fill || w_item_q.control.word == x1_item_q.control.word) && (w_item_q.fill
-      || w_wmask_q != '0)));
+    a_is_op && !a_item_q.fill |-> a_from_w_q == (w_is_op && w_item_q.slot == a_item_q.slot)
+      && a_alu_forward_q == (x2_is_op && x2_item_q.slot == a_item_q.slot
+      && x2_item_q.control.word == a_item_q.control.word));
+
+  // The issue stage keeps one cycle between operations on one word, and two behind an
+  // arithmetic atomic unless the follower takes its value whole
+  a_same_word_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_is_op && x1_is_op && x1_item_q.slot == a_item_q.slot |->
+      !x1_item_q.fill && x1_item_q.control.word != a_item_q.control.word);
 
   a_table_word_known_at_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -97,7 +97,8 @@ module bfa_issue
   // Everything from R to W, and the hit waiting in K. The execute stages never stall,
   // so one-hot copies of their slots are carried here instead of decoding their numbers.
   logic [NumLines-1:0] r_slots_q;
-  logic [NumLines-1:0] later_slots_q;  // X1, X2 and W
+  logic [NumLines-1:0] later_slots_q;  // A, X1, X2 and W
+  logic [NumLines-1:0] a_slots_q;
   logic [NumLines-1:0] x1_slots_q;
   logic [NumLines-1:0] x2_slots_q;
   logic [NumLines-1:0] hit_slots;
@@ -255,13 +256,24 @@ module bfa_issue
   logic replay_go;
   logic hit_go;
 
+  // The page attributes are registered on entry, so a change reaches I one cycle late
+  logic [NumPages-1:0] page_write_through_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_write_through_q <= '0;
+    end else begin
+      page_write_through_q <= page_write_through_i;
+    end
+  end
+
   assign fill_write_through = tracker_head_writes_i[fill_pick_q]
-      && page_write_through_i[tracker_line_i[fill_pick_q][PageLsb+:PageBits]];
+      && page_write_through_q[tracker_line_i[fill_pick_q][PageLsb+:PageBits]];
   assign replay_write_through = tracker_head_writes_i[replay_pick_q]
-      && page_write_through_i[tracker_line_i[replay_pick_q][PageLsb+:PageBits]];
+      && page_write_through_q[tracker_line_i[replay_pick_q][PageLsb+:PageBits]];
   assign hit_write_through = kind_writes(
       hit_op_i.kind
-  ) && page_write_through_i[hit_op_i.line[PageLsb+:PageBits]];
+  ) && page_write_through_q[hit_op_i.line[PageLsb+:PageBits]];
   assign hit_interlock = r_is_op && r_slot == hit_index
       && (r_item_q.fill || r_item_q.control.word == hit_op_i.word);
 
@@ -373,6 +385,7 @@ module bfa_issue
     if (!rst_ni) begin
       r_valid_q           <= 1'b0;
       r_slots_q           <= '0;
+      a_slots_q           <= '0;
       x1_slots_q          <= '0;
       x2_slots_q          <= '0;
       later_slots_q       <= '0;
@@ -384,9 +397,10 @@ module bfa_issue
     end else begin
       r_valid_q <= snoop_select || acquire_select || fill_select || replay_select || hit_select;
       r_slots_q <= issue_slots;
-      x1_slots_q <= r_slots_q;
+      a_slots_q <= r_slots_q;
+      x1_slots_q <= a_slots_q;
       x2_slots_q <= x1_slots_q;
-      later_slots_q <= r_slots_q | x1_slots_q | x2_slots_q;
+      later_slots_q <= r_slots_q | a_slots_q | x1_slots_q | x2_slots_q;
       if (acquire_select) begin
         acquire_pointer_q <= acquire_index + 1'b1;
       end

@@ -116,8 +116,10 @@ module bfa_line_tracker
     end
   end
 
-  // A join links behind the old tail unless the pop in this cycle empties the list
-  assign link_valid_o = join_valid_i && listed_after_pop[join_index];
+  // A join links behind the old tail even when the pop in this cycle empties the list,
+  // so the link does not wait for the issue pick. The popped entry is then free and its
+  // link is never read.
+  assign link_valid_o = join_valid_i && listed_q[join_index];
   assign link_from_o  = tail_q[join_index];
 
   // ENTRY UPDATE

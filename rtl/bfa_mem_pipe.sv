@@ -458,10 +458,11 @@ module bfa_mem_pipe
 
   // Shadow acceptance numbers follow every operation from the port handshake to W
   logic [31:0] accepted_q;
-  logic [31:0] arbiter_sequence_q;
+  logic [31:0] arbiter_sequence_q[2];
   logic [31:0] k_sequence_q;
   logic [31:0] entry_sequence_q[NumOps];
   logic [31:0] r_sequence_q;
+  logic [31:0] a_sequence_q;
   logic [31:0] x1_sequence_q;
   logic [31:0] x2_sequence_q;
   logic [31:0] w_sequence_q;
@@ -482,11 +483,16 @@ module bfa_mem_pipe
       issued_once_ok <= 1'b1;
     end else begin
       if (|(req_valid_i & req_ready_o)) begin
-        accepted_q         <= accepted_q + 1;
-        arbiter_sequence_q <= accepted_q;
+        accepted_q <= accepted_q + 1;
+      end
+      if (u_dispatch.d_push) begin
+        arbiter_sequence_q[u_dispatch.d_count_q-(u_dispatch.d_pop?1 : 0)] <= accepted_q;
+      end
+      if (u_dispatch.d_pop && u_dispatch.d_count_q == 2'd2) begin
+        arbiter_sequence_q[0] <= arbiter_sequence_q[1];
       end
       if (u_dispatch.t_op_take) begin
-        k_sequence_q <= arbiter_sequence_q;
+        k_sequence_q <= arbiter_sequence_q[0];
       end
       if (op_write_valid) begin
         entry_sequence_q[new_entry] <= k_sequence_q;
@@ -501,7 +507,8 @@ module bfa_mem_pipe
       if (hit_issue) begin
         r_sequence_q <= k_sequence_q;
       end
-      x1_sequence_q <= r_sequence_q;
+      a_sequence_q  <= r_sequence_q;
+      x1_sequence_q <= a_sequence_q;
       x2_sequence_q <= x1_sequence_q;
       w_sequence_q  <= x2_sequence_q;
     end

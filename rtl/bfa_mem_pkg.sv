@@ -82,6 +82,13 @@ package bfa_mem_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // ADD and the four compares run through the split adder in X1 and X2
+  function automatic logic op_arithmetic(input bfa_mem_kind_e kind,
+                                         input bfa_atomic_op_e atomic_op);
+    return kind inside {MemAtomicStore, MemAtomicLoad}
+        && atomic_op inside {AtomicAdd, AtomicSmax, AtomicSmin, AtomicUmax, AtomicUmin};
+  endfunction
+
   // Every kind but a plain read may write, and so needs unique permission
   function automatic logic kind_writes(input bfa_mem_kind_e kind);
     return kind != MemRead;

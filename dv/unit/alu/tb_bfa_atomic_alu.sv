@@ -1,6 +1,7 @@
 // Self-checking testbench of the atomic ALU against a byte-level model of the AXI5 operations.
 module tb_bfa_atomic_alu;
   import bfa_pkg::*;
+  import bfa_mem_pkg::*;
 
   localparam int unsigned RandomOps = 80000;
   localparam int unsigned ChecksMin = 75000;
@@ -39,28 +40,30 @@ module tb_bfa_atomic_alu;
   end
 
   // DEVICE UNDER TEST
-  logic                        x1_valid;
-  bfa_alu_op_t                 x1_op;
-  logic        [DataWidth-1:0] x1_operand;
-  logic        [DataWidth-1:0] x1_compare;
-  logic        [DataWidth-1:0] x1_old;
+  logic                        a_valid;
+  bfa_alu_op_t                 a_op;
+  logic        [DataWidth-1:0] a_operand;
+  logic        [DataWidth-1:0] a_compare;
+  logic        [DataWidth-1:0] a_old;
+  logic                        a_forward;
   logic                        x2_valid;
   logic        [DataWidth-1:0] x2_new;
   logic        [StrbWidth-1:0] x2_wmask;
   logic        [DataWidth-1:0] x2_result;
 
   bfa_atomic_alu dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .x1_valid_i  (x1_valid),
-      .x1_op_i     (x1_op),
-      .x1_operand_i(x1_operand),
-      .x1_compare_i(x1_compare),
-      .x1_old_i    (x1_old),
-      .x2_valid_o  (x2_valid),
-      .x2_new_o    (x2_new),
-      .x2_wmask_o  (x2_wmask),
-      .x2_result_o (x2_result)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .a_valid_i  (a_valid),
+      .a_op_i     (a_op),
+      .a_operand_i(a_operand),
+      .a_compare_i(a_compare),
+      .a_old_i    (a_old),
+      .a_forward_i(a_forward),
+      .x2_valid_o (x2_valid),
+      .x2_new_o   (x2_new),
+      .x2_wmask_o (x2_wmask),
+      .x2_result_o(x2_result)
   );
 
   // REFERENCE MODEL
@@ -440,14 +443,32 @@ module tb_bfa_atomic_alu;
 
   // DRIVER AND CHECKER
   // Inputs change on the falling edge, and the outcome of the operation driven at one
-  // falling edge is checked at the next.
+  // falling edge is checked two falling edges later. An operation may be told that the one
+  // two ahead of it writes its word. It then gets a stale old word, and the model works on
+  // the old word with that operation's writes merged in, as the pipeline would see it.
+  typedef struct {
+    bit        valid;
+    stimulus_t stimulus;
+    outcome_t  outcome;
+  } record_t;
+
   int unsigned checks;
   int unsigned errors;
   int unsigned issued;
-  bit          expect_valid;
-  outcome_t    expected;
-  stimulus_t   pending;
+  int unsigned forwarded;
+  record_t     in_x1;
+  record_t     in_x2;
   int unsigned reset_cycles;
+
+  function automatic logic [DataWidth-1:0] merge_lanes(input logic [DataWidth-1:0] base,
+                                                       input logic [DataWidth-1:0] update,
+                                                       input logic [StrbWidth-1:0] mask);
+    logic [DataWidth-1:0] merged;
+    for (int lane = 0; lane < StrbWidth; lane++) begin
+      merged[lane*8+:8] = mask[lane] ? update[lane*8+:8] : base[lane*8+:8];
+    end
+    return merged;
+  endfunction
 
   task automatic check_outputs();
     if (!rst_n) begin
@@ -457,12 +478,12 @@ module tb_bfa_atomic_alu;
       end
       return;
     end
-    if (x2_valid !== expect_valid) begin
+    if (x2_valid !== in_x2.valid) begin
       errors++;
-      if (errors <= ReportsMax) $error("x2 valid %b, expected %b", x2_valid, expect_valid);
+      if (errors <= ReportsMax) $error("x2 valid %b, expected %b", x2_valid, in_x2.valid);
       return;
     end
-    if (!expect_valid) begin
+    if (!in_x2.valid) begin
       if (x2_wmask !== '0) begin
         errors++;
         if (errors <= ReportsMax) $error("mask %h while idle", x2_wmask);
@@ -470,35 +491,52 @@ module tb_bfa_atomic_alu;
       return;
     end
     checks++;
-    if (x2_new !== expected.new_word || x2_wmask !== expected.mask ||
-        x2_result !== expected.result) begin
+    if (x2_new !== in_x2.outcome.new_word || x2_wmask !== in_x2.outcome.mask ||
+        x2_result !== in_x2.outcome.result) begin
       errors++;
       if (errors <= ReportsMax) begin
         $error(
             "op %p\n  operand %h compare %h old %h\n  new %h mask %h result %h\n  expected new %h mask %h result %h",
-            pending.op, pending.operand, pending.compare, pending.old, x2_new, x2_wmask, x2_result,
-            expected.new_word, expected.mask, expected.result);
+            in_x2.stimulus.op, in_x2.stimulus.operand, in_x2.stimulus.compare, in_x2.stimulus.old,
+            x2_new, x2_wmask, x2_result, in_x2.outcome.new_word, in_x2.outcome.mask,
+            in_x2.outcome.result);
       end
     end
   endtask
 
   task automatic drive(input bit valid, input stimulus_t stimulus);
-    x1_valid = valid;
+    record_t   driven;
+    stimulus_t effective;
+    a_valid   = valid;
+    a_forward = 1'b0;
+    effective = stimulus;
     if (valid) begin
-      x1_op = stimulus.op;
-      x1_operand = stimulus.operand;
-      x1_compare = stimulus.compare;
-      x1_old = stimulus.old;
+      // The operation in X2 is the one two ahead of this one
+      if (in_x2.valid && rst_n && $urandom_range(0, 2) == 0) begin
+        a_forward = 1'b1;
+        forwarded++;
+        effective.old = merge_lanes(stimulus.old, in_x2.outcome.new_word, in_x2.outcome.mask);
+      end
+      a_op = stimulus.op;
+      a_operand = stimulus.operand;
+      a_compare = stimulus.compare;
+      a_old = stimulus.old;
       issued++;
     end else begin
-      x1_op = '0;
-      x1_operand = 'x;
-      x1_compare = 'x;
-      x1_old = 'x;
+      a_op = '0;
+      a_operand = 'x;
+      a_compare = 'x;
+      a_old = 'x;
     end
-    expect_valid = valid && rst_n;
-    pending = stimulus;
-    if (valid) expected = model(stimulus);
+    driven.valid = valid && rst_n;
+    driven.stimulus = effective;
+    if (driven.valid) driven.outcome = model(effective);
+    in_x2 = in_x1;
+    in_x1 = driven;
+    if (!rst_n) begin
+      in_x1.valid = 1'b0;
+      in_x2.valid = 1'b0;
+    end
   endtask
 
   task automatic step(input bit valid, input stimulus_t stimulus);
@@ -513,13 +551,16 @@ module tb_bfa_atomic_alu;
     checks = 0;
     errors = 0;
     issued = 0;
+    forwarded = 0;
     reset_cycles = 0;
-    expect_valid = 1'b0;
-    x1_valid = 1'b0;
-    x1_op = '0;
-    x1_operand = '0;
-    x1_compare = '0;
-    x1_old = '0;
+    in_x1 = '{valid: 1'b0, stimulus: idle, outcome: '{default: '0}};
+    in_x2 = in_x1;
+    a_valid = 1'b0;
+    a_forward = 1'b0;
+    a_op = '0;
+    a_operand = '0;
+    a_compare = '0;
+    a_old = '0;
     build_directed();
 
     // Reset, with the first operation in the first cycle after it
@@ -535,7 +576,7 @@ module tb_bfa_atomic_alu;
     // Random, mostly back to back, with one reset in the middle of traffic
     for (int unsigned count = 0; count < RandomOps; count++) begin
       if (count == ResetAt) begin
-        // Reset lands with operations in X1 and X2, and the one after it starts at once
+        // Reset lands with operations in A, X1 and X2, and the one after it starts at once
         step(1'b1, random_stimulus());
         check_outputs();
         rst_n = 1'b0;
@@ -554,13 +595,14 @@ module tb_bfa_atomic_alu;
       else step(1'b1, random_stimulus());
     end
     step(1'b0, idle);
+    step(1'b0, idle);
     check_outputs();
 
-    $display("%0d operations issued, %0d checked, %0d errors, %0d resets in traffic", issued,
-             checks, errors, reset_cycles);
+    $display("%0d operations issued, %0d checked, %0d forwarded, %0d errors, %0d resets in traffic",
+             issued, checks, forwarded, errors, reset_cycles);
     if (errors != 0) begin
       $fatal(1, "%0d of %0d checks failed", errors, checks);
-    end else if (checks < ChecksMin) begin
+    end else if (checks < ChecksMin || forwarded < ChecksMin / 8) begin
       $fatal(1, "only %0d checks, at least %0d needed", checks, ChecksMin);
     end else begin
       $display("TEST PASSED");

@@ -10,6 +10,7 @@ rtl/bfa_line_tracker.sv
 rtl/bfa_op_table.sv
 rtl/bfa_line_store.sv
 rtl/bfa_issue.sv
+rtl/bfa_prefix_add.sv
 rtl/bfa_atomic_alu.sv
 rtl/bfa_execute.sv
 rtl/bfa_mem_pipe.sv

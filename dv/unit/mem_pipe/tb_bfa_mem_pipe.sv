@@ -24,6 +24,8 @@ module tb_bfa_mem_pipe #(
   localparam int unsigned StallCycles = 6000;
   localparam int unsigned RandomOps = 24000;
   localparam int unsigned ChecksMin = 12000;  // checked responses over the whole run
+  localparam int unsigned AcquireBurst = NumTrackers < 16 ? NumTrackers : 16;
+  localparam int unsigned SpacedSnoops = NumLines < 12 ? NumLines : 12;
   localparam int unsigned ReportsMax = 20;
   localparam int unsigned SnoopAnswerMax = 24;  // cycles from the snoop handshake to its answer
   localparam int unsigned OwnedLines = NumLines >= 32 ? 16 : NumLines / 2;
@@ -175,6 +177,7 @@ module tb_bfa_mem_pipe #(
   logic [Slots-1:0] slot_busy[NumPorts];
   expect_t expected[NumPorts][Slots];
   int unsigned accept_cycle[$];  // of every accepted operation, for rates
+  int unsigned acquire_cycle[$];  // of every ACQUIRE_UNIQUE handshake
   int unsigned line_busy[line_t];  // accepted and not yet answered
 
   function automatic void accept(input int port, input bfa_mem_req_t request);
@@ -291,6 +294,7 @@ module tb_bfa_mem_pipe #(
   int unsigned                      snoops_sent;
   int unsigned                      snoops_answered;
   int unsigned                      snoop_accept_cycle    [        256];
+  int unsigned                      snoop_offer_cycle     [        256];
   int unsigned                      snoop_latency_max;
   int unsigned                      other_writes;
   int unsigned                      other_write_per_mille;
@@ -433,6 +437,7 @@ module tb_bfa_mem_pipe #(
     record = home_of(request.line);
     snoop_number++;
     snoop_line[snoop_number] = request.line;
+    snoop_offer_cycle[snoop_number] = cycle;
     snoop_open[snoop_number] = 1'b1;
     snoop_duplicate[snoop_number] = request.duplicate;
     snoops_sent++;
@@ -555,6 +560,7 @@ module tb_bfa_mem_pipe #(
       // Coherence agent side
       if (acquire_valid && acquire_ready) begin
         take_acquire(acquire);
+        acquire_cycle.push_back(cycle);
       end
       if (fill_read_valid) begin
         if (!arrived[int'(fill_read_tracker)]) begin
@@ -1282,6 +1288,70 @@ module tb_bfa_mem_pipe #(
     apply_reset(3);
   endtask
 
+  // Snoops that arrive every other cycle, each answered without data, are taken as they
+  // come, because the answer queue always has room for the snoops in T and K.
+  task automatic test_snoop_spacing();
+    int unsigned first;
+    $display("cycle %0d: snoop spacing", cycle);
+    apply_reset(3);
+    own_lines(80, SpacedSnoops);
+    for (int index = 0; index < SpacedSnoops; index++) begin
+      snoop_request_t request;
+      request.line = line_at(80 + index);
+      request.kind = SnpShared;
+      request.duplicate = 1'b0;
+      snoop_requests.push_back(request);
+    end
+    wait_cycles(60);
+    first = int'(snoop_number) + 1;
+    for (int index = 0; index < SpacedSnoops; index++) begin
+      snoop_request_t request;
+      request.line = line_at(80 + index);
+      request.kind = SnpInvalidate;
+      request.duplicate = 1'b0;
+      snoop_requests.push_back(request);
+      wait_cycles(2);
+    end
+    wait_cycles(20);
+    for (int number = first; number < first + SpacedSnoops; number++) begin
+      if (snoop_accept_cycle[number%256] != snoop_offer_cycle[number%256] + 1) begin
+        fail($sformatf(
+             "spaced snoop %0d waited %0d cycles",
+             number % 256,
+             snoop_accept_cycle[number%256] - snoop_offer_cycle[number%256] - 1
+             ));
+      end
+    end
+    drain_and_compare();
+  endtask
+
+  // Primary misses arriving back to back on an idle unit. Each takes one victim read at I,
+  // and these must keep up with the issue budget of two slots per miss, so the ACQUIRE_UNIQUE
+  // messages leave at least one every two cycles.
+  task automatic test_acquire_burst(output real figure);
+    $display("cycle %0d: acquire burst", cycle);
+    latency_min = 300;
+    latency_max = 300;
+    acquire_ready_percent = 100;
+    apply_reset(3);
+    for (int index = 0; index < AcquireBurst; index++) begin
+      bfa_mem_op_t op;
+      op = random_op(line_at(12000 + index), index % 4);
+      op.kind = MemRead;
+      op.strb = '1;
+      enqueue(index % NumPorts, op, 0);
+    end
+    acquire_cycle.delete();
+    while (acquire_cycle.size() < AcquireBurst && cycle < 200000) begin
+      @(negedge clk);
+    end
+    figure = acquire_cycle.size() < AcquireBurst ? 0.0 :
+        rate(AcquireBurst - 1, acquire_cycle[AcquireBurst-1] - acquire_cycle[0]);
+    wait_idle();
+    default_knobs();
+    apply_reset(3);
+  endtask
+
   task automatic test_random(input int unsigned count, input bit with_reset);
     $display("cycle %0d: random", cycle);
     latency_min = 4;
@@ -1330,6 +1400,7 @@ module tb_bfa_mem_pipe #(
   real same_word_rate;
   real miss_rate;
   real miss_rate_write_through;
+  real acquire_rate;
 
   initial begin
     rst_n = 1'b0;
@@ -1350,6 +1421,8 @@ module tb_bfa_mem_pipe #(
     test_second_snoop();
     test_snoop_under_hits();
     test_eviction_churn(4000);
+    test_acquire_burst(acquire_rate);
+    test_snoop_spacing();
     test_random(RandomOps, 1'b1);
     test_miss_throughput(1'b0, miss_rate);
     test_miss_throughput(1'b1, miss_rate_write_through);
@@ -1359,6 +1432,7 @@ module tb_bfa_mem_pipe #(
     $display("primary misses accepted, write-back pages: %0.3f per cycle", miss_rate);
     $display("primary misses accepted, write-through pages: %0.3f per cycle",
              miss_rate_write_through);
+    $display("acquire burst: %0.3f per cycle", acquire_rate);
     $display("hits %0d joins %0d keep-slot misses %0d victim misses %0d eviction waits %0d", hits,
              joins, misses_keep, misses_victim, eviction_waits);
     $display(
@@ -1372,6 +1446,7 @@ module tb_bfa_mem_pipe #(
     if (owned_rate < 0.95) fail("owned-line rate below one per cycle");
     if (same_word_rate < 0.49) fail("same-word rate below one per two cycles");
     if (!Small && miss_rate < 0.35) fail("miss rate below 0.35 per cycle");
+    if (acquire_rate < 0.5) fail("acquire burst below one per two cycles");
     if (snoops_sent != snoops_answered) fail("snoop answers do not match snoops");
     if (checks < ChecksMin) fail($sformatf("only %0d data checks", checks));
     if (hits == 0 || joins == 0 || misses_keep == 0 || dirty_victims == 0 || parks == 0
