@@ -1394,7 +1394,9 @@ This list is complete.
    a join without a free op-table entry. A hit waits in K until I takes it.
 4. At I, an operation waits one cycle when the operation in R is on its slot and word, or is a
    fill of its slot.
-5. A snoop read or victim read issues only when its slot has no hit in K and no item from R to W.
+5. A snoop read or victim read issues only when no item from R to W is on its slot. A hit
+   in K is never on that slot, because the slot is snoop-pending, evicting or owned by a
+   tracker entry, and an operation on such a slot joins the entry or misses.
 6. A fill issues only after its entry's victim has been read, and only with an ack credit.
 7. A write to a write-through page issues only with a write-clean credit.
 

@@ -63,7 +63,7 @@ Pipeline model
 --------------
 
 Every rule fires at a clock edge, and the environment acts between edges. The
-model holds the T, K, I, R, X1, X2 and W registers, the tracker entries (line,
+model holds the T, K, I, R, A, X1, X2 and W registers, the tracker entries (line,
 slot, phase, list head and tail, victim, fill buffer, parked snoop), the op table
 with its linked lists, the slots (tag, state, snoop pending, data) and a req queue
 with one write-clean credit. T registers its tracker match, slot match and hit, and
@@ -78,9 +78,12 @@ below:
   operation of its line.
 - An operation to the word of the operation in R waits one cycle at I, and X1 takes
   results from W by word (a fill forwards every word).
-- The line store returns what W writes to the line R reads in the same cycle.
-- Snoop reads and victim reads wait while their line has a hit in K or any
-  operation from I to W.
+- A reads the line as it is after the write of W in the same cycle. This stands for
+  the RAM bypass in R and the forward from W into A together.
+- Snoop reads and victim reads wait while any item from I to W is on their line,
+  or a hit of their line waits in K. The model registers the hit at T. The RTL
+  decides it again in every cycle from the live slot state, so it never has a hit
+  on a snoop-pending or evicting slot, and its issue stage leaves this wait out.
 - A fill issues only after its victim has been read.
 - A write takes the write-clean credit at I when its page is write-through, and
   waits there while the credit is taken.
@@ -232,8 +235,8 @@ Pipeline rules the model fixed
   wrote every word of the line. The next operation then meets the fill at W and
   takes the line by forwarding.
 - A fill does not issue while the hit at I is to its line.
-- Snoop reads and victim reads read the line at R and finish there. A slot stays
-  snoop-pending until its snoop read reaches R.
+- Snoop reads and victim reads read the line at A and finish there. A slot stays
+  snoop-pending until its snoop read reaches A.
 - K also stalls a primary miss while no slot is eligible as victim. Pending snoops
   and hits in flight can exclude every free slot, so a free tracker entry does not
   guarantee a victim.
@@ -247,7 +250,7 @@ Pipeline rules the model fixed
   hold no operation of its line. A snoop that parks on such an entry re-acquires
   the line for the operation that then joins, and the fill waits for that
   operation.
-- An acquire enters req only after its dirty victim has been read at R.
+- An acquire enters req only after its dirty victim has been read at A.
 - The write-clean credit returns when its WRITE_CLEAN leaves on req. Acquires use
   the other places of req.
 - Among candidates of one kind the issue order is free (the model takes the lower
@@ -267,7 +270,7 @@ queue for both kinds.
 Replay reads a line before its fill (pipeline, fill hold removed). An entry holds
 two operations to different words of L and its DATA_UNIQUE has arrived. The fill
 issues with the first operation, and the replay of the second issues in the next
-cycle because the words differ. The replay reads the slot at R two cycles before
+cycle because the words differ. The replay reads the slot at A two cycles before
 the fill writes it, and at X1 the fill is in X2, where nothing forwards. Fix: the
 fill hold above. The replay starts two cycles after the fill, which adds one cycle
 to the life of a tracker entry with more than one queued operation.

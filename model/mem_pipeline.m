@@ -62,7 +62,7 @@ type
     hit: boolean;             -- registered at T
   end;
 
-  -- R, X1, X2 and W registers
+  -- R, A, X1, X2 and W registers
   work_rec_t: record
     valid: boolean;
     kind: work_t;
@@ -71,7 +71,7 @@ type
     slot: slot_t;
     tracker: tracker_t;       -- fill, parked snoop read, victim read
     parked: boolean;          -- snoop read of a parked snoop
-    value: boolean;           -- operand after R, result after X1, current or stale
+    value: boolean;           -- operand after A, result after X1, current or stale
     data: line_data_t;        -- fill data
   end;
 
@@ -125,6 +125,7 @@ var
   k_reg: front_t;
   i_reg: front_t;
   r_reg: work_rec_t;
+  a_reg: work_rec_t;
   x1_reg: work_rec_t;
   x2_reg: work_rec_t;
   w_reg: work_rec_t;
@@ -191,6 +192,7 @@ begin
   if k_reg.valid then n := n + 1; endif;
   if i_reg.valid then n := n + 1; endif;
   if work_has_op(r_reg) then n := n + 1; endif;
+  if work_has_op(a_reg) then n := n + 1; endif;
   if work_has_op(x1_reg) then n := n + 1; endif;
   if work_has_op(x2_reg) then n := n + 1; endif;
   if work_has_op(w_reg) then n := n + 1; endif;
@@ -225,6 +227,7 @@ function line_busy(l: line_t): boolean;
 begin
   return (i_reg.valid & i_reg.op.line = l) |
          (r_reg.valid & r_reg.line = l) |
+         (a_reg.valid & a_reg.line = l) |
          (x1_reg.valid & x1_reg.line = l) |
          (x2_reg.valid & x2_reg.line = l) |
          (w_reg.valid & w_reg.line = l);
@@ -236,6 +239,7 @@ begin
   return (k_reg.valid & !k_reg.tracker_match & k_reg.hit & k_reg.slot = s) |
          (i_reg.valid & i_reg.slot = s) |
          (r_reg.valid & r_reg.slot = s) |
+         (a_reg.valid & a_reg.slot = s) |
          (x1_reg.valid & x1_reg.slot = s) |
          (x2_reg.valid & x2_reg.slot = s) |
          (w_reg.valid & w_reg.slot = s);
@@ -257,6 +261,8 @@ function read_clear(l: line_t): boolean;
 begin
   if line_busy(l) then return false; endif;
   if k_reg.valid & k_reg.op.line = l then
+    -- The hit is registered at T here. The RTL decides it again from the live slot
+    -- state, so it has no hit on a snoop-pending or evicting slot and needs no wait.
     if !k_reg.tracker_match & k_reg.hit then return false; endif;
     if !FIX_DR07 then return false; endif;
   endif;
@@ -379,6 +385,7 @@ begin
   if k_reg.valid then older_done(k_reg.op, l); endif;
   if i_reg.valid then older_done(i_reg.op, l); endif;
   if work_has_op(r_reg) then older_done(r_reg.op, l); endif;
+  if work_has_op(a_reg) then older_done(a_reg.op, l); endif;
   for e: entry_t do
     if entry[e].valid then older_done(entry[e].op, l); endif;
   endfor;
@@ -392,6 +399,7 @@ begin
   if k_reg.valid & k_reg.op.line = l then n := n + 1; endif;
   if i_reg.valid & i_reg.op.line = l then n := n + 1; endif;
   if work_has_op(r_reg) & r_reg.line = l then n := n + 1; endif;
+  if work_has_op(a_reg) & a_reg.line = l then n := n + 1; endif;
   if work_has_op(x1_reg) & x1_reg.line = l then n := n + 1; endif;
   for e: entry_t do
     if entry[e].valid & entry[e].op.line = l then n := n + 1; endif;
@@ -503,6 +511,7 @@ begin
   clear_front(k_reg);
   clear_front(i_reg);
   clear_work(r_reg);
+  clear_work(a_reg);
   clear_work(x1_reg);
   clear_work(x2_reg);
   clear_work(w_reg);
@@ -532,6 +541,7 @@ var
   old_w: work_rec_t;
   old_x2: work_rec_t;
   new_r: work_rec_t;
+  new_a: work_rec_t;
   new_x1: work_rec_t;
   new_x2: work_rec_t;
   new_k: front_t;
@@ -628,27 +638,28 @@ begin
     executed(x1_reg.line);
   endif;
 
-  -- R: line-store read, which returns what W writes in the same cycle
+  -- A: line-store data, with what W writes in this cycle (the RAM bypass of R and the
+  -- forward from W into A together)
   clear_work(new_x1);
-  if r_reg.valid then
-    s := r_reg.slot;
-    l := r_reg.line;
-    switch r_reg.kind
+  if a_reg.valid then
+    s := a_reg.slot;
+    l := a_reg.line;
+    switch a_reg.kind
     case WORK_OP:
-      new_x1 := r_reg;
+      new_x1 := a_reg;
       -- a slot still waiting for its fill has no data; X1 must then forward it from W
-      if isundefined(slot[s].data[r_reg.op.word]) then
+      if isundefined(slot[s].data[a_reg.op.word]) then
         undefine new_x1.value;
       else
-        new_x1.value := slot[s].data[r_reg.op.word];
+        new_x1.value := slot[s].data[a_reg.op.word];
       endif;
       if old_w.valid & old_w.slot = s & old_w.line = l & old_w.kind = WORK_OP &
          is_write(old_w.op.kind) then
         cover "line store returns data written in the same cycle" true;
       endif;
     case WORK_FILL:
-      new_x1 := r_reg;
-      new_x1.value := r_reg.data[r_reg.op.word];
+      new_x1 := a_reg;
+      new_x1.value := a_reg.data[a_reg.op.word];
     case WORK_SNOOP_READ:
       for w: word_t do
         assert !isundefined(slot[s].data[w]) & slot[s].data[w] "snoop response carries a stale value";
@@ -657,10 +668,13 @@ begin
       for w: word_t do
         assert !isundefined(slot[s].data[w]) & slot[s].data[w] "eviction carries a stale value";
       endfor;
-      trk[r_reg.tracker].victim := VICTIM_READ;
+      trk[a_reg.tracker].victim := VICTIM_READ;
       cover "dirty victim read" true;
     endswitch;
   endif;
+
+  -- R: the RAM address
+  new_a := r_reg;
 
   -- I: issue one operation or pseudo-operation
   clear_work(new_r);
@@ -730,10 +744,10 @@ begin
     clear_front(i_reg);
   endswitch;
 
-  -- snoop reads answer at R
-  if r_reg.valid & r_reg.kind = WORK_SNOOP_READ then
-    s := r_reg.slot;
-    if !r_reg.parked then
+  -- snoop reads answer at A, once the line has been read
+  if a_reg.valid & a_reg.kind = WORK_SNOOP_READ then
+    s := a_reg.slot;
+    if !a_reg.parked then
       assert slot[s].snoop & slot[s].snoop_issued "snoop read without a snoop";
       if slot[s].snoop_kind = SNP_SHARED then
         slot[s].state := SHARED_CLEAN;
@@ -751,7 +765,7 @@ begin
         clear_slot(s);
       endif;
     else
-      t := r_reg.tracker;
+      t := a_reg.tracker;
       assert trk[t].valid & trk[t].parked & trk[t].parked_issued "snoop read without a snoop";
       if trk[t].parked_kind = SNP_SHARED then
         slot[s].state := SHARED_CLEAN;
@@ -900,6 +914,7 @@ begin
 
   -- execute stages move on
   r_reg := new_r;
+  a_reg := new_a;
   x1_reg := new_x1;
   x2_reg := new_x2;
   w_reg := old_x2;

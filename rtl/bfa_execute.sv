@@ -290,16 +290,18 @@ module bfa_execute
   assign comp_ack_o.line    = w_item_q.line;
 
   // ACQUIRE QUEUE
-  // Room is counted when the victim read issues, so a push in A always finds a place.
-  bfa_acquire_t                            acquire_q       [AcquireDepth];
-  logic         [$clog2(AcquireDepth)-1:0] acquire_head_q;
-  logic         [  $clog2(AcquireDepth):0] acquire_count_q;
-  logic                                    acquire_push;
-  logic                                    acquire_pop;
-  bfa_acquire_t                            acquire_entry;
+  // Room is counted when the victim read issues, so a push in A always finds a place. The
+  // entries shift toward the head, so the req output comes straight from a register.
+  bfa_acquire_t [      AcquireDepth-1:0] acquire_q;
+  logic         [$clog2(AcquireDepth):0] acquire_count_q;
+  logic                                  acquire_push;
+  logic                                  acquire_pop;
+  logic         [$clog2(AcquireDepth):0] acquire_slot;
+  bfa_acquire_t                          acquire_entry;
 
   assign acquire_push              = a_valid_q && a_item_q.kind == IssueAcquire;
   assign acquire_pop               = acquire_valid_o && acquire_ready_i;
+  assign acquire_slot              = acquire_count_q - acquire_pop;
 
   assign acquire_entry.tracker     = a_item_q.tracker;
   assign acquire_entry.line        = a_item_q.line;
@@ -310,24 +312,24 @@ module bfa_execute
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acquire_head_q  <= '0;
       acquire_count_q <= '0;
     end else begin
-      if (acquire_pop) begin
-        acquire_head_q <= acquire_head_q + 1'b1;
-      end
       acquire_count_q <= acquire_count_q + acquire_push - acquire_pop;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (acquire_push) begin
-      acquire_q[acquire_head_q+acquire_count_q[$clog2(AcquireDepth)-1:0]] <= acquire_entry;
+    for (int index = 0; index < AcquireDepth; index++) begin
+      if (acquire_push && 32'(acquire_slot) == index) begin
+        acquire_q[index] <= acquire_entry;
+      end else if (acquire_pop && index + 1 < AcquireDepth) begin
+        acquire_q[index] <= acquire_q[index+1];
+      end
     end
   end
 
   assign acquire_valid_o = acquire_count_q != '0;
-  assign acquire_o       = acquire_q[acquire_head_q];
+  assign acquire_o       = acquire_q[0];
 
   logic [$clog2(AcquireDepth)+1:0] acquire_claimed;
 

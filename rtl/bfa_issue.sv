@@ -31,11 +31,11 @@ module bfa_issue
     output logic     [Cfg.num_lines-1:0]                    inflight_o,
 
     // Hit waiting in K
-    input  logic                           hit_valid_i,
-    input  bfa_mem_op_t                    hit_op_i,
-    input  bfa_mem_tag_t                   hit_tag_i,
-    input  logic         [SlotIdWidth-1:0] hit_slot_i,
-    output logic                           hit_issue_o,
+    input logic hit_valid_i,
+    input bfa_mem_op_t hit_op_i,
+    input bfa_mem_tag_t hit_tag_i,
+    input logic [SlotIdWidth-1:0] hit_slot_i,
+    output logic hit_issue_o,
 
     // Heads of the fill and replay candidates, and the entries behind them
     output logic [1:0][     OpIdWidth-1:0] head_entry_o,
@@ -61,13 +61,17 @@ module bfa_issue
     output logic                      fill_issue_o,
     output logic                      pop_valid_o,
     output logic                      requeue_o,
-    output logic [TrackerIdWidth-1:0] issue_tracker_o,
+    output logic [TrackerIdWidth-1:0] acquire_tracker_o,
+    output logic [TrackerIdWidth-1:0] pop_tracker_o,
+    output logic [TrackerIdWidth-1:0] requeue_tracker_o,
     output logic [     OpIdWidth-1:0] pop_entry_o,
     output logic [     OpIdWidth-1:0] pop_next_o,
     output logic [WordIndexWidth-1:0] pop_next_word_o,
     output logic                      pop_next_writes_o,
-    output logic [   SlotIdWidth-1:0] issue_slot_o,
-    output logic [ LineAddrWidth-1:0] issue_line_o,
+    output logic [   SlotIdWidth-1:0] acquire_slot_o,
+    output logic [   SlotIdWidth-1:0] fill_slot_o,
+    output logic [   SlotIdWidth-1:0] snoop_slot_o,
+    output logic [ LineAddrWidth-1:0] acquire_line_o,
 
     // R stage
     output logic          r_valid_o,
@@ -119,7 +123,9 @@ module bfa_issue
   logic                snoop_found;
   logic [SlotBits-1:0] snoop_index;
 
-  assign snoop_ready = slot_snoop_i & ~inflight_o & ~hit_slots;
+  // A hit in K is never on a slot that is snoop-pending or evicting, or that a tracker
+  // entry owns, so these reads do not wait for K's decision. The assertions below check it.
+  assign snoop_ready = slot_snoop_i & ~inflight_o;
 
   always_comb begin
     snoop_found = 1'b0;
@@ -137,7 +143,7 @@ module bfa_issue
   logic [NumTrackers-1:0] acquire_ready;
   logic [NumTrackers-1:0] snoop_owner;
 
-  assign slot_busy = slot_snoop_i | inflight_o | hit_slots;
+  assign slot_busy = slot_snoop_i | inflight_o;
 
   always_comb begin
     for (int tracker = 0; tracker < NumTrackers; tracker++) begin
@@ -299,34 +305,29 @@ module bfa_issue
   logic [TrackerBits-1:0] pop_index;
   logic [   SlotBits-1:0] acquire_slot;
 
-  assign pop_index         = fill_select ? fill_pick_q : replay_pick_q;
-  assign acquire_slot      = tracker_slot_i[acquire_index][SlotBits-1:0];
+  assign pop_index = fill_select ? fill_pick_q : replay_pick_q;
+  assign acquire_slot = tracker_slot_i[acquire_index][SlotBits-1:0];
 
   // EVENTS
-  assign snoop_read_o      = snoop_select;
-  assign acquire_issue_o   = acquire_select;
-  assign fill_issue_o      = fill_select;
-  assign pop_valid_o       = fill_select || replay_select;
-  assign requeue_o         = snoop_select && owner_found;
-  assign hit_issue_o       = hit_select;
-  assign pop_entry_o       = tracker_head_i[pop_index];
-  assign pop_next_o        = head_next_i[!fill_select];
-  assign pop_next_word_o   = head_next_word_i[!fill_select];
+  assign snoop_read_o = snoop_select;
+  assign acquire_issue_o = acquire_select;
+  assign fill_issue_o = fill_select;
+  assign pop_valid_o = fill_select || replay_select;
+  assign requeue_o = snoop_select && owner_found;
+  assign hit_issue_o = hit_select;
+  assign pop_entry_o = tracker_head_i[pop_index];
+  assign pop_next_o = head_next_i[!fill_select];
+  assign pop_next_word_o = head_next_word_i[!fill_select];
   assign pop_next_writes_o = head_next_writes_i[!fill_select];
 
-  always_comb begin
-    issue_tracker_o = TrackerIdWidth'(pop_index);
-    issue_slot_o    = tracker_slot_i[pop_index];
-    if (snoop_select) begin
-      issue_tracker_o = TrackerIdWidth'(owner_index);
-      issue_slot_o    = SlotIdWidth'(snoop_index);
-    end else if (acquire_select) begin
-      issue_tracker_o = TrackerIdWidth'(acquire_index);
-      issue_slot_o    = tracker_slot_i[acquire_index];
-    end
-  end
-
-  assign issue_line_o = tracker_line_i[acquire_index];
+  // Each event names its own entry and slot, so no update waits for the final select
+  assign acquire_tracker_o = TrackerIdWidth'(acquire_index);
+  assign pop_tracker_o = TrackerIdWidth'(pop_index);
+  assign requeue_tracker_o = TrackerIdWidth'(owner_index);
+  assign acquire_slot_o = tracker_slot_i[acquire_index];
+  assign fill_slot_o = SlotIdWidth'(fill_slot);
+  assign snoop_slot_o = SlotIdWidth'(snoop_index);
+  assign acquire_line_o = tracker_line_i[acquire_index];
   assign fill_read_valid_o = fill_select;
   assign fill_read_tracker_o = TrackerIdWidth'(fill_pick_q);
   assign ack_take_o = fill_select;
@@ -444,6 +445,10 @@ module bfa_issue
   a_quiet_line_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     acquire_select |-> !inflight_o[acquire_slot] && !hit_slots[acquire_slot]);
+
+  a_snoop_read_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_select |-> !inflight_o[snoop_index] && !hit_slots[snoop_index]);
 
   a_acquire_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_select |-> acquire_room_i);

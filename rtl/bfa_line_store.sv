@@ -44,8 +44,10 @@ module bfa_line_store
     input logic                     acquire_issue_i,
     input logic                     fill_issue_i,
     input logic                     snoop_read_i,
-    input logic [  SlotIdWidth-1:0] issue_slot_i,
-    input logic [LineAddrWidth-1:0] issue_line_i,
+    input logic [  SlotIdWidth-1:0] acquire_slot_i,
+    input logic [  SlotIdWidth-1:0] fill_slot_i,
+    input logic [  SlotIdWidth-1:0] snoop_slot_i,
+    input logic [LineAddrWidth-1:0] acquire_line_i,
     input logic [Cfg.num_lines-1:0] release_i,
 
     // Updates from W
@@ -114,13 +116,17 @@ module bfa_line_store
   logic [SlotBits-1:0] reserve_index;
   logic [SlotBits-1:0] mark_index;
   logic [SlotBits-1:0] drop_index;
-  logic [SlotBits-1:0] issue_index;
+  logic [SlotBits-1:0] acquire_index;
+  logic [SlotBits-1:0] fill_index;
+  logic [SlotBits-1:0] snoop_index;
   logic [SlotBits-1:0] dirty_index;
 
   assign reserve_index = reserve_slot_i[SlotBits-1:0];
   assign mark_index    = snoop_mark_slot_i[SlotBits-1:0];
   assign drop_index    = snoop_drop_slot_i[SlotBits-1:0];
-  assign issue_index   = issue_slot_i[SlotBits-1:0];
+  assign acquire_index = acquire_slot_i[SlotBits-1:0];
+  assign fill_index    = fill_slot_i[SlotBits-1:0];
+  assign snoop_index   = snoop_slot_i[SlotBits-1:0];
   assign dirty_index   = dirty_slot_i[SlotBits-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,19 +173,19 @@ module bfa_line_store
       end
 
       // I
-      if (acquire_issue_i && evicting_q[issue_index]) begin
-        evicting_q[issue_index] <= 1'b0;
-        state_q[issue_index]    <= LineInvalid;
-        dirty_q[issue_index]    <= 1'b0;
+      if (acquire_issue_i && evicting_q[acquire_index]) begin
+        evicting_q[acquire_index] <= 1'b0;
+        state_q[acquire_index]    <= LineInvalid;
+        dirty_q[acquire_index]    <= 1'b0;
       end
       if (snoop_read_i) begin
-        snoop_q[issue_index] <= 1'b0;
-        dirty_q[issue_index] <= 1'b0;
-        state_q[issue_index] <= snoop_kind_q[issue_index] == SnpShared ? LineShared : LineInvalid;
+        snoop_q[snoop_index] <= 1'b0;
+        dirty_q[snoop_index] <= 1'b0;
+        state_q[snoop_index] <= snoop_kind_q[snoop_index] == SnpShared ? LineShared : LineInvalid;
       end
       if (fill_issue_i) begin
-        state_q[issue_index] <= LineUnique;
-        dirty_q[issue_index] <= 1'b0;
+        state_q[fill_index] <= LineUnique;
+        dirty_q[fill_index] <= 1'b0;
       end
 
       // W
@@ -192,7 +198,7 @@ module bfa_line_store
   // The tracker's line takes over the tag when its request issues
   always_ff @(posedge clk_i) begin
     if (acquire_issue_i) begin
-      tag_q[issue_index] <= issue_line_i;
+      tag_q[acquire_index] <= acquire_line_i;
     end
   end
 
@@ -253,7 +259,9 @@ module bfa_line_store
     (!reserve_valid_i || 32'(reserve_slot_i) < NumLines)
       && (!snoop_mark_valid_i || 32'(snoop_mark_slot_i) < NumLines)
       && (!snoop_drop_valid_i || 32'(snoop_drop_slot_i) < NumLines)
-      && (!(acquire_issue_i || fill_issue_i || snoop_read_i) || 32'(issue_slot_i) < NumLines)
+      && (!acquire_issue_i || 32'(acquire_slot_i) < NumLines)
+      && (!fill_issue_i || 32'(fill_slot_i) < NumLines)
+      && (!snoop_read_i || 32'(snoop_slot_i) < NumLines)
       && (!dirty_set_i || 32'(dirty_slot_i) < NumLines)
       && (!read_valid_i || 32'(read_slot_i) < NumLines)
       && (!write_valid_i || 32'(write_slot_i) < NumLines));
@@ -271,7 +279,7 @@ module bfa_line_store
 
   a_snoop_read_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snoop_read_i |-> snoop_q[issue_index] && !inflight_i[issue_index]);
+    snoop_read_i |-> snoop_q[snoop_index] && !inflight_i[snoop_index]);
 
   a_release_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (release_i & ~tracked_q) == '0);

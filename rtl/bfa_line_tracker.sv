@@ -34,7 +34,9 @@ module bfa_line_tracker
     input logic                      fill_issue_i,
     input logic                      pop_valid_i,
     input logic                      requeue_i,
-    input logic [TrackerIdWidth-1:0] issue_tracker_i,
+    input logic [TrackerIdWidth-1:0] acquire_tracker_i,
+    input logic [TrackerIdWidth-1:0] pop_tracker_i,
+    input logic [TrackerIdWidth-1:0] requeue_tracker_i,
     input logic [     OpIdWidth-1:0] pop_next_i,
     input logic [WordIndexWidth-1:0] pop_next_word_i,
     input logic                      pop_next_writes_i,
@@ -94,15 +96,19 @@ module bfa_line_tracker
 
   // EVENTS PER ENTRY
   logic [TrackerBits-1:0] join_index;
-  logic [TrackerBits-1:0] issue_index;
+  logic [TrackerBits-1:0] acquire_index;
+  logic [TrackerBits-1:0] issue_index;  // of the pop
+  logic [TrackerBits-1:0] requeue_index;
   logic [NumTrackers-1:0] alloc_here;
   logic [NumTrackers-1:0] join_here;
   logic [NumTrackers-1:0] pop_here;
   logic [NumTrackers-1:0] listed_after_pop;
   logic [NumTrackers-1:0] listed_next;
 
-  assign join_index  = join_tracker_i[TrackerBits-1:0];
-  assign issue_index = issue_tracker_i[TrackerBits-1:0];
+  assign join_index = join_tracker_i[TrackerBits-1:0];
+  assign acquire_index = acquire_tracker_i[TrackerBits-1:0];
+  assign issue_index = pop_tracker_i[TrackerBits-1:0];
+  assign requeue_index = requeue_tracker_i[TrackerBits-1:0];
 
   always_comb begin
     for (int tracker = 0; tracker < NumTrackers; tracker++) begin
@@ -168,19 +174,16 @@ module bfa_line_tracker
             end
           end
 
-          if (issue_index == TrackerBits'(tracker)) begin
-            if (acquire_issue_i) begin
-              state_q[tracker] <= TrackerAcquiring;
-              wait_q[tracker]  <= 1'b0;
-            end
-            if (fill_issue_i) begin
-              state_q[tracker] <= TrackerOwned;
-            end
-            if (requeue_i) begin
-              state_q[tracker] <= TrackerWait;
-            end
+          if (acquire_issue_i && acquire_index == TrackerBits'(tracker)) begin
+            state_q[tracker] <= TrackerAcquiring;
+            wait_q[tracker]  <= 1'b0;
           end
-
+          if (fill_issue_i && issue_index == TrackerBits'(tracker)) begin
+            state_q[tracker] <= TrackerOwned;
+          end
+          if (requeue_i && requeue_index == TrackerBits'(tracker)) begin
+            state_q[tracker] <= TrackerWait;
+          end
           if (release_o[tracker]) begin
             valid_q[tracker] <= 1'b0;
             state_q[tracker] <= TrackerWait;
@@ -238,7 +241,9 @@ module bfa_line_tracker
   a_indexes_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!join_valid_i || 32'(join_tracker_i) < NumTrackers)
-      && (!(acquire_issue_i || pop_valid_i || requeue_i) || 32'(issue_tracker_i) < NumTrackers));
+      && (!acquire_issue_i || 32'(acquire_tracker_i) < NumTrackers)
+      && (!pop_valid_i || 32'(pop_tracker_i) < NumTrackers)
+      && (!requeue_i || 32'(requeue_tracker_i) < NumTrackers));
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> free_valid_o);
@@ -253,7 +258,7 @@ module bfa_line_tracker
 
   a_acquire_from_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    acquire_issue_i |-> waiting_o[issue_index] && listed_q[issue_index]);
+    acquire_issue_i |-> waiting_o[acquire_index] && listed_q[acquire_index]);
 
   a_fill_from_acquiring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -265,7 +270,7 @@ module bfa_line_tracker
 
   a_requeue_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    requeue_i |-> owned_o[issue_index] && !pop_valid_i);
+    requeue_i |-> owned_o[requeue_index] && !pop_valid_i);
 
   a_release_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (release_o & hold_i) == '0);

@@ -130,9 +130,13 @@ module bfa_mem_pipe
   logic                                                     fill_issue;
   logic                                                     pop_valid;
   logic                                                     requeue;
-  logic            [TrackerIdWidth-1:0]                     issue_tracker;
-  logic            [   SlotIdWidth-1:0]                     issue_slot;
-  logic            [ LineAddrWidth-1:0]                     issue_line;
+  logic            [TrackerIdWidth-1:0]                     acquire_tracker;
+  logic            [TrackerIdWidth-1:0]                     pop_tracker;
+  logic            [TrackerIdWidth-1:0]                     requeue_tracker;
+  logic            [   SlotIdWidth-1:0]                     acquire_slot;
+  logic            [   SlotIdWidth-1:0]                     fill_slot;
+  logic            [   SlotIdWidth-1:0]                     snoop_slot;
+  logic            [ LineAddrWidth-1:0]                     acquire_line;
   logic            [               1:0][     OpIdWidth-1:0] head_entry;
   logic            [               1:0][     OpIdWidth-1:0] head_next;
   logic            [               1:0][WordIndexWidth-1:0] head_next_word;
@@ -185,7 +189,7 @@ module bfa_mem_pipe
       .slot_evicting_i     (slot_evicting),
       .slot_snoop_i        (slot_snoop),
       .retag_valid_i       (acquire_issue),
-      .retag_slot_i        (issue_slot),
+      .retag_slot_i        (acquire_slot),
       .tracker_free_valid_i(tracker_free_valid),
       .tracker_free_i      (tracker_free),
       .op_free_valid_i     (op_free_valid),
@@ -251,7 +255,9 @@ module bfa_mem_pipe
       .fill_issue_i     (fill_issue),
       .pop_valid_i      (pop_valid),
       .requeue_i        (requeue),
-      .issue_tracker_i  (issue_tracker),
+      .acquire_tracker_i(acquire_tracker),
+      .pop_tracker_i    (pop_tracker),
+      .requeue_tracker_i(requeue_tracker),
       .pop_next_i       (pop_next),
       .pop_next_word_i  (pop_next_word),
       .pop_next_writes_i(pop_next_writes),
@@ -339,8 +345,10 @@ module bfa_mem_pipe
       .acquire_issue_i   (acquire_issue),
       .fill_issue_i      (fill_issue),
       .snoop_read_i      (snoop_read),
-      .issue_slot_i      (issue_slot),
-      .issue_line_i      (issue_line),
+      .acquire_slot_i    (acquire_slot),
+      .fill_slot_i       (fill_slot),
+      .snoop_slot_i      (snoop_slot),
+      .acquire_line_i    (acquire_line),
       .release_i         (slot_release),
       .dirty_set_i       (dirty_set),
       .dirty_slot_i      (dirty_slot),
@@ -400,13 +408,17 @@ module bfa_mem_pipe
       .fill_issue_o         (fill_issue),
       .pop_valid_o          (pop_valid),
       .requeue_o            (requeue),
-      .issue_tracker_o      (issue_tracker),
+      .acquire_tracker_o    (acquire_tracker),
+      .pop_tracker_o        (pop_tracker),
+      .requeue_tracker_o    (requeue_tracker),
       .pop_entry_o          (pop_entry),
       .pop_next_o           (pop_next),
       .pop_next_word_o      (pop_next_word),
       .pop_next_writes_o    (pop_next_writes),
-      .issue_slot_o         (issue_slot),
-      .issue_line_o         (issue_line),
+      .acquire_slot_o       (acquire_slot),
+      .fill_slot_o          (fill_slot),
+      .snoop_slot_o         (snoop_slot),
+      .acquire_line_o       (acquire_line),
       .r_valid_o            (r_valid),
       .r_item_o             (r_item),
       .r_operands_o         (r_operands)

@@ -55,7 +55,6 @@ module bfa_op_table
   logic            [OpBits-1:0]                     popped_index_q;
   logic            [OpBits-1:0]                     free_index;
   logic            [OpBits-1:0]                     pop_index;
-  logic            [NumOps-1:0]                     free_kept;
   logic                                             kept_found;
   logic            [OpBits-1:0]                     kept_index;
 
@@ -65,18 +64,28 @@ module bfa_op_table
       popped_index_q : kept_index_q;
   assign free_entry_o = OpIdWidth'(free_index);
 
+  // Both outcomes of this cycle's allocation are searched, and K's decision only
+  // selects between them at the end.
+  logic              kept_found_taken;
+  logic [OpBits-1:0] kept_index_taken;
+  logic [NumOps-1:0] free_taken;
+
   always_comb begin
-    free_kept = free_q;
-    if (write_valid_i) begin
-      free_kept[free_index] = 1'b0;
-    end
+    free_taken = free_q;
+    free_taken[free_index] = 1'b0;
   end
 
   always_comb begin
+    kept_found_taken = 1'b0;
+    kept_index_taken = '0;
     kept_found = 1'b0;
     kept_index = '0;
     for (int entry = NumOps - 1; entry >= 0; entry--) begin
-      if (free_kept[entry]) begin
+      if (free_taken[entry]) begin
+        kept_found_taken = 1'b1;
+        kept_index_taken = OpBits'(entry);
+      end
+      if (free_q[entry]) begin
         kept_found = 1'b1;
         kept_index = OpBits'(entry);
       end
@@ -117,8 +126,8 @@ module bfa_op_table
       next_word_q    <= '0;
       next_writes_q  <= '0;
     end else begin
-      kept_found_q   <= kept_found;
-      kept_index_q   <= kept_index;
+      kept_found_q   <= write_valid_i ? kept_found_taken : kept_found;
+      kept_index_q   <= write_valid_i ? kept_index_taken : kept_index;
       popped_q       <= pop_valid_i;
       popped_index_q <= pop_index;
       if (write_valid_i) begin
