@@ -54,36 +54,49 @@ module bfa_op_table
   logic                                             popped_q;
   logic            [OpBits-1:0]                     popped_index_q;
   logic            [OpBits-1:0]                     free_index;
+  logic                                             took_popped;
   logic            [OpBits-1:0]                     pop_index;
   logic                                             kept_found;
   logic            [OpBits-1:0]                     kept_index;
 
   assign pop_index = pop_entry_i[OpBits-1:0];
   assign free_valid_o = kept_found_q || popped_q;
-  assign free_index = popped_q && (!kept_found_q || popped_index_q < kept_index_q) ?
-      popped_index_q : kept_index_q;
+  assign free_index = took_popped ? popped_index_q : kept_index_q;
   assign free_entry_o = OpIdWidth'(free_index);
 
-  // Both outcomes of this cycle's allocation are searched, and K's decision only
-  // selects between them at the end.
-  logic              kept_found_taken;
-  logic [OpBits-1:0] kept_index_taken;
-  logic [NumOps-1:0] free_taken;
+  // Every outcome of this cycle's allocation is searched from registers alone, and the
+  // allocation and the pick between the pop and the kept entry only select at the end.
+  logic              kept_found_popped;
+  logic [OpBits-1:0] kept_index_popped;
+  logic              kept_found_kept;
+  logic [OpBits-1:0] kept_index_kept;
+  logic [NumOps-1:0] free_but_popped;
+  logic [NumOps-1:0] free_but_kept;
+
+  assign took_popped = popped_q && (!kept_found_q || popped_index_q < kept_index_q);
 
   always_comb begin
-    free_taken = free_q;
-    free_taken[free_index] = 1'b0;
+    free_but_popped = free_q;
+    free_but_popped[popped_index_q] = 1'b0;
+    free_but_kept = free_q;
+    free_but_kept[kept_index_q] = 1'b0;
   end
 
   always_comb begin
-    kept_found_taken = 1'b0;
-    kept_index_taken = '0;
+    kept_found_popped = 1'b0;
+    kept_index_popped = '0;
+    kept_found_kept = 1'b0;
+    kept_index_kept = '0;
     kept_found = 1'b0;
     kept_index = '0;
     for (int entry = NumOps - 1; entry >= 0; entry--) begin
-      if (free_taken[entry]) begin
-        kept_found_taken = 1'b1;
-        kept_index_taken = OpBits'(entry);
+      if (free_but_popped[entry]) begin
+        kept_found_popped = 1'b1;
+        kept_index_popped = OpBits'(entry);
+      end
+      if (free_but_kept[entry]) begin
+        kept_found_kept = 1'b1;
+        kept_index_kept = OpBits'(entry);
       end
       if (free_q[entry]) begin
         kept_found = 1'b1;
@@ -126,8 +139,16 @@ module bfa_op_table
       next_word_q    <= '0;
       next_writes_q  <= '0;
     end else begin
-      kept_found_q   <= write_valid_i ? kept_found_taken : kept_found;
-      kept_index_q   <= write_valid_i ? kept_index_taken : kept_index;
+      if (!write_valid_i) begin
+        kept_found_q <= kept_found;
+        kept_index_q <= kept_index;
+      end else if (took_popped) begin
+        kept_found_q <= kept_found_popped;
+        kept_index_q <= kept_index_popped;
+      end else begin
+        kept_found_q <= kept_found_kept;
+        kept_index_q <= kept_index_kept;
+      end
       popped_q       <= pop_valid_i;
       popped_index_q <= pop_index;
       if (write_valid_i) begin
