@@ -1345,6 +1345,12 @@ it takes effect in the register block. A join in K links behind the entry's tail
 entry's list was not empty at the start of the cycle, even if I pops that tail in the same cycle.
 The popped entry is free by then, and its link field is never read again.
 
+The updates that an issue makes to the op table's free list and to the victim choice land one
+cycle late, because they would otherwise wait for the final select. A popped op-table entry can
+be allocated again in the next cycle only as the dispatcher's offered entry, and the slot of a
+released tracker entry becomes a victim candidate one cycle after the release. Each issue event
+(victim read, fill, replay, snoop read and re-acquire) names its own tracker entry and slot.
+
 Execute and forwarding
 ----------------------
 

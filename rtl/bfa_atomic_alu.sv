@@ -64,7 +64,7 @@ module bfa_atomic_alu
   logic           [     ValueWidth-1:0] x1_memory_value_q;
   logic           [     ValueWidth-1:0] x1_operand_value_q;
   logic                                 x1_late_q;  // merge the word written at W
-  logic                                 x1_take_value_q;  // take the memory value from W
+  logic           [     ValueBytes-1:0] x1_take_value_q;  // memory value bytes taken from W
 
   logic                                 x2_valid_q;
   logic                                 x2_arithmetic_q;
@@ -153,6 +153,10 @@ module bfa_atomic_alu
     end
   end
 
+  // Bytes of this operation's memory value that the one in X2 writes, from its result
+  logic [ValueWidth-1:0] follower_value;
+  logic [ValueBytes-1:0] follower_take;
+
   // A TO X1 REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,7 +169,7 @@ module bfa_atomic_alu
       x1_action_q     <= ActionKeep;
       x1_top_byte_q   <= '0;
       x1_late_q       <= 1'b0;
-      x1_take_value_q <= 1'b0;
+      x1_take_value_q <= '0;
     end else begin
       x1_valid_q <= a_valid_i;
       if (a_valid_i) begin
@@ -177,7 +181,7 @@ module bfa_atomic_alu
         x1_action_q     <= a_action;
         x1_top_byte_q   <= a_top_byte;
         x1_late_q       <= a_forward_i && x2_valid_q;
-        x1_take_value_q <= a_forward_i && x2_valid_q && x2_arithmetic_q;
+        x1_take_value_q <= a_forward_i && x2_valid_q ? follower_take : '0;
       end
     end
   end
@@ -198,7 +202,12 @@ module bfa_atomic_alu
   logic [ValueWidth-1:0] x1_memory_value;
 
   assign x1_old = x1_late_q ? merge_bytes(x1_old_q, w_new_q, w_wmask_q) : x1_old_q;
-  assign x1_memory_value = x1_take_value_q ? w_value_q : x1_memory_value_q;
+  always_comb begin
+    for (int position = 0; position < ValueBytes; position++) begin
+      x1_memory_value[position*8+:8] = x1_take_value_q[position] ? w_value_q[position*8+:8] :
+          x1_memory_value_q[position*8+:8];
+    end
+  end
 
   // X1: LOW HALF
   // The add and the compare run side by side, each one 32-bit prefix tree. The compare
@@ -388,10 +397,10 @@ module bfa_atomic_alu
   end
 
   // X2: VALUE FOR THE FOLLOWER
-  // The operation in A gathers its memory value again, with the bytes that this one writes
-  // taken from its result. Every select is known before the result arrives, so this runs
-  // beside the lane placement.
-  logic [ValueWidth-1:0] follower_value;
+  // The operation in A takes the bytes of its memory value that this one writes from its
+  // result, placed as the follower gathers them, and the sign bytes too when its top byte
+  // is one of them. Every select is known before the result arrives, so this runs beside
+  // the lane placement.
 
   always_comb begin
     logic [      LaneWidth-1:0] lane;
@@ -406,13 +415,14 @@ module bfa_atomic_alu
       };
       source = (lane[ValueIndexWidth-1:0] & x2_top_byte_q) ^
           (x2_big_endian_q ? x2_top_byte_q : ValueIndexWidth'(0));
-      follower_value[position*8+:8] = x2_arithmetic_q && x2_strb_q[lane] ?
-          x2_value[source*8+:8] : a_memory_value[position*8+:8];
+      follower_value[position*8+:8] = x2_value[source*8+:8];
+      follower_take[position] = x2_arithmetic_q && x2_strb_q[lane];
     end
     fill = {8{a_signed && follower_value[a_top_byte*8+7]}};
     for (int position = 0; position < ValueBytes; position++) begin
       if (ValueIndexWidth'(position) > a_top_byte) begin
         follower_value[position*8+:8] = fill;
+        follower_take[position] = follower_take[a_top_byte];
       end
     end
   end
@@ -485,10 +495,10 @@ module bfa_atomic_alu
     a_valid_i && a_op_i.kind inside {MemAtomicStore, MemAtomicLoad, MemAtomicSwap} |=> ##1
       x2_wmask_o == x2_strb_q);
 
-  // A value is taken from W only behind an arithmetic atomic
-  a_take_value_shape :
+  // Bytes are taken from W only behind an arithmetic atomic
+  a_take_value_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    x1_valid_q && x1_take_value_q |-> x1_late_q && $past(
+    x1_valid_q && x1_take_value_q != '0 |-> x1_late_q && $past(
       x2_arithmetic_q
   ));
 

@@ -142,6 +142,13 @@ module bfa_line_store
         state_q[slot] <= LineInvalid;
       end
     end else begin
+      // Release, a cycle after the tracker entry's. A reservation in K wins.
+      for (int slot = 0; slot < NumLines; slot++) begin
+        if (release_i[slot]) begin
+          tracked_q[slot] <= 1'b0;
+        end
+      end
+
       // K
       if (reserve_valid_i) begin
         tracked_q[reserve_index] <= 1'b1;
@@ -163,13 +170,6 @@ module bfa_line_store
       if (snoop_drop_valid_i) begin
         state_q[drop_index] <= LineInvalid;
         dirty_q[drop_index] <= 1'b0;
-      end
-
-      // Release
-      for (int slot = 0; slot < NumLines; slot++) begin
-        if (release_i[slot]) begin
-          tracked_q[slot] <= 1'b0;
-        end
       end
 
       // I

@@ -278,12 +278,24 @@ module bfa_mem_pipe
 
   assign tracker_acquiring_o = tracker_acquiring;
 
+  // The slot follows its entry's release one cycle later, so the release, which waits
+  // for the issue pick, does not reach the slot state in the same cycle.
+  logic [NumLines-1:0] slot_release_q;
+
   always_comb begin
     slot_release = '0;
     for (int tracker = 0; tracker < NumTrackers; tracker++) begin
       if (tracker_release[tracker]) begin
         slot_release[tracker_slot[tracker][SlotBits-1:0]] = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_release_q <= '0;
+    end else begin
+      slot_release_q <= slot_release;
     end
   end
 
@@ -349,7 +361,7 @@ module bfa_mem_pipe
       .fill_slot_i       (fill_slot),
       .snoop_slot_i      (snoop_slot),
       .acquire_line_i    (acquire_line),
-      .release_i         (slot_release),
+      .release_i         (slot_release_q),
       .dirty_set_i       (dirty_set),
       .dirty_slot_i      (dirty_slot),
       .read_valid_i      (line_read_valid),
@@ -578,16 +590,19 @@ module bfa_mem_pipe
         return 1'b0;
       end
     end
-    return linked == NumOps - $countones(u_op_table.free_q);
+    // An entry popped in the previous cycle is on no list and not yet free
+    return linked == NumOps - $countones(
+        u_op_table.free_q
+    ) - (u_op_table.popped_q && !u_op_table.free_q[u_op_table.popped_index_q] ? 1 : 0);
   endfunction
 
   a_lists_intact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lists_intact());
 
   a_tracked_slots :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_tracked == tracked_slots(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_tracked == (tracked_slots(
       tracker_valid, tracker_slot
-  ));
+  ) | slot_release_q));
 
   function automatic logic [NumLines-1:0] tracked_slots(
       input logic [NumTrackers-1:0] valid, input logic [NumTrackers-1:0][SlotIdWidth-1:0] slot);

@@ -46,9 +46,9 @@ module bfa_op_table
   logic            [NumOps-1:0]                     next_writes_q;
 
   // FREE ENTRY
-  // The lowest free entry other than this cycle's pop is found a cycle ahead, from the
-  // vector after this cycle's allocation. The pop arrives late, so it is registered
-  // apart and compared with that pick in the next cycle.
+  // The lowest free entry is found a cycle ahead, from the vector after this cycle's
+  // allocation. The pop arrives late, so it is registered apart, offered in the next
+  // cycle and compared with that pick.
   logic                                             kept_found_q;
   logic            [OpBits-1:0]                     kept_index_q;
   logic                                             popped_q;
@@ -151,11 +151,13 @@ module bfa_op_table
       end
       popped_q       <= pop_valid_i;
       popped_index_q <= pop_index;
+      // A pop frees its entry a cycle late, from registers. Until then only the popped
+      // offer above can hand it out, and an allocation of it wins.
+      if (popped_q) begin
+        free_q[popped_index_q] <= 1'b1;
+      end
       if (write_valid_i) begin
         free_q[free_index] <= 1'b0;
-      end
-      if (pop_valid_i) begin
-        free_q[pop_index] <= 1'b1;
       end
       if (link_valid_i) begin
         next_q[link_index]        <= free_entry_o;
@@ -199,10 +201,16 @@ module bfa_op_table
     (!link_valid_i || 32'(link_from_i) < NumOps) && (!pop_valid_i || 32'(pop_entry_i) < NumOps)
       && (!read_valid_i || 32'(read_entry_i) < NumOps));
 
-  a_free_pick_lowest :
+  // The offer is a free entry, or the one popped in the previous cycle. An entry freed a
+  // cycle late shows up in the search only from the next cycle.
+  a_free_pick_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_valid_o == (free_q != '0) && (!free_valid_o || free_q[free_index]
-      && (free_q & ((NumOps'(1) << free_index) - 1'b1)) == '0));
+    free_valid_o |-> free_q[free_index] || popped_q && free_index == popped_index_q);
+
+  a_free_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !free_valid_o |-> (free_q & ~$past(
+      free_q
+  )) == free_q);
 
   a_write_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_i |-> free_valid_o);
