@@ -161,3 +161,61 @@ interface specification.
        lock held by readers and the new head is a reader, a hand-off starts as if it were a
        release, with its first visit in the next cycle.
      - sync_modes, lock_engine
+
+Memory pipeline for the 600 MHz clock
+=====================================
+
+The memory pipeline was re-planned for the clock (a two-entry D queue, an align stage A before
+X1, issue updates that land a cycle late) and reviewed in the same way, from the requirements
+and the specification alone. Every fault below turned out to be a rule that the RTL already
+had and the specification did not state, so the fix is the text now in the specification's
+memory pipeline section, and the tests named were already in the suite.
+
+.. list-table:: Faults and fixes in the memory pipeline plan
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-20
+     - high
+     - K acted on T matches that missed K's own update and I's release. Two beats of a burst to
+       a missing line both became primary misses, a hit in T to a slot that K took as victim
+       wrote a line after its eviction, and an operation in T joined an entry that I released.
+     - T compares its line with K's, and K adds the entry it allocated in the previous cycle.
+       K reads the matched slot's state in its own cycle. An entry is not released while T or
+       K holds a match to it.
+     - mem_pipe (victim race, release race, one-slot and list assertions), top_victim_race,
+       top_release_join_race, top_write_through_burst, pipeline model
+   * - DR-21
+     - high
+     - With ack held by the home, snoops to lines the unit does not hold filled the ack queue
+       with RSP_I, and the next answer had no place.
+     - The coherence agent passes a snoop to the pipeline only with an ack entry reserved for
+       its answer, and holds the rest at its port.
+     - coh_agent (snoops held during ack stalls, reservation assertion)
+   * - DR-22
+     - medium
+     - A replay or fill picked a cycle ahead named the entry that was issuing, and could run
+       the same operation twice.
+     - The operation issued is the entry's head read at I, and an issue moves the head at the
+       end of its own cycle.
+     - mem_pipe (one-issue-per-entry and list assertions), formal_mem (one response per
+       request)
+   * - DR-23
+     - medium
+     - A miss to a line still held in a slot took a second slot, or sent ACQUIRE_UNIQUE while
+       the line's snoop was still unanswered.
+     - Such a miss keeps the line's slot, and its victim read waits while the slot is
+       snoop-pending.
+     - mem_pipe (shared snoop then write, snoop under hits), top_snoop_shared_write, one-slot
+       assertion
+   * - DR-24
+     - low
+     - A victim read waiting for items in R to W on its slot would add up to four cycles to a
+       tracker entry's life and miss 0.35 misses per cycle on write-through pages.
+     - A slot with an item from R to W is never chosen as victim.
+     - top_miss_rate_wb (0.360 per cycle), top_miss_rate_wt (0.354 per cycle)

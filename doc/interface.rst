@@ -1334,12 +1334,44 @@ finishes in the same cycle. An operation that is accepted while T is stalled wai
 entry, and the ports see ``req_ready_o`` low from the next cycle until T takes an operation again.
 The D queue keeps acceptance order, so the acceptance observation point keeps its meaning.
 
+Lookup and classification
+-------------------------
+
+T registers which tracker entries and which slot tags match the line, and K decides from those
+registered matches together with the live state of the matched slot and entry. The cases in
+which the tables change between T and K are settled as follows.
+
+- When K allocates an entry for line L, an operation to L then in T joins that entry in the next
+  cycle. T compares its line with the operation in K, and K adds the entry it allocated in the
+  previous cycle to a registered same-line match. Two beats of one burst to a missing line
+  therefore make one primary miss and one join.
+- K reads the matched slot's valid, unique, snoop-pending and evicting bits in its own cycle. A
+  hit in T to a slot that K picks as victim, or that a snoop marks, in the same cycle is
+  therefore a miss in K. When the victim was unique, that miss waits until the eviction has
+  left on req.
+- A tracker entry is not released while T or K holds an operation or snoop whose registered
+  match names it. An operation in T that matches the entry whose last queued operation issues
+  in that cycle keeps the entry, joins it in K and is replayed.
+- A primary miss to a line that still has a valid slot (shared, or unique with a snoop pending)
+  takes that slot and no victim, so a line never has two valid slots. Its ACQUIRE_UNIQUE waits
+  until the slot's snoop has been answered, because a snoop-pending slot holds its entry's
+  victim read at I.
+- A victim is never a slot with an item from R to W, a tracker entry, a pending snoop or an
+  eviction under way. A victim read therefore never waits for the execute stages.
+
+Snoops take T ahead of operations. The coherence agent passes a snoop to the pipeline only when
+an ack entry is reserved for its answer, so an answer made in K or A always has a place (see
+`Coherence`_).
+
 Issue stage
 -----------
 
 The candidates and their order are those of the coherence section: a snoop read, a victim read,
 a fill, a replay of an owned entry, then the hit in K. Fills and replays are picked a cycle ahead
-from registered tracker state and checked again at I against their own entry. The page attribute
+from registered tracker state. At I the picked entry is checked again, and the operation issued
+is always the entry's current head, read at I. An issue updates its entry's head and list at the
+end of its own cycle, so when the pick made a cycle ahead names the entry that is issuing, the
+next issue of that entry takes the following operation, or none if the list is empty. The page attribute
 that I reads is a registered copy, so a page attribute write takes effect at I one cycle after
 it takes effect in the register block. A join in K links behind the entry's tail whenever the
 entry's list was not empty at the start of the cycle, even if I pops that tail in the same cycle.

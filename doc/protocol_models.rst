@@ -129,7 +129,9 @@ The model leaves out:
 Results
 -------
 
-Measured by ``make model`` with two checker threads.
+Measured by ``make model`` with two checker threads. The pipeline model's figure is from a
+machine under heavy load from other jobs, and it is past the five-minute limit (see Known
+issues, Checks not yet built).
 
 .. list-table::
    :header-rows: 1
@@ -146,9 +148,9 @@ Measured by ``make model`` with two checker threads.
      - 106 s
    * - pipeline model
      - no error
-     - 8,292,082
-     - 25,746,923
-     - 188 s
+     - 13,617,034
+     - 39,543,137
+     - 1,631 s
 
 Each of these copies changes one constant and must fail with the error given.
 The counterexample trace is kept in ``build/model``.
@@ -281,6 +283,15 @@ write to B, misses because shared is not enough, keeps B's slot and sends
 ACQUIRE_UNIQUE. DATA_UNIQUE returns, and the fill of B outranks the hit at I, so the
 write executes before the older read, which then returns the new value. Fix: a fill
 does not issue while the hit at I is to its line.
+
+Snoop read passes a hit registered at T (pipeline, with the align stage and the
+snoop read's wait for K removed). A read of B is a hit in K when SNP_INVALIDATE marks
+B's slot. The snoop read issues in the next cycle and invalidates the line, and the
+read, which the model had already committed as a hit, reads the line after it. The RTL
+decides the hit again in every cycle from the live slot state, so the read becomes a
+miss and queues behind the snoop. The model keeps the wait, and ``mem_pipe`` checks the
+RTL rule with an assertion that no snoop read or victim read issues while a hit in K is
+on its slot (the snoop-under-hits case drives it).
 
 DR-04 without its fix. Line B is shared in slot 0. A read of A misses at K and picks
 slot 0 as victim while a write of B in T matches slot 0. In the next cycle the write

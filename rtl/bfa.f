@@ -19,6 +19,7 @@ rtl/bfa_line_store.sv
 rtl/bfa_issue.sv
 rtl/bfa_atomic_alu.sv
 rtl/bfa_execute.sv
+rtl/bfa_mem_tables.sv
 rtl/bfa_mem_pipe.sv
 rtl/bfa_coh_agent.sv
 rtl/bfa_waiter_pool.sv

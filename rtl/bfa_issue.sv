@@ -38,10 +38,7 @@ module bfa_issue
     output logic hit_issue_o,
 
     // Heads of the fill and replay candidates, and the entries behind them
-    output logic [1:0][     OpIdWidth-1:0] head_entry_o,
-    input  logic [1:0][     OpIdWidth-1:0] head_next_i,
-    input  logic [1:0][WordIndexWidth-1:0] head_next_word_i,
-    input  logic [1:0]                     head_next_writes_i,
+    output logic [1:0][OpIdWidth-1:0] head_entry_o,
 
     input logic acquire_room_i,
 
@@ -65,9 +62,9 @@ module bfa_issue
     output logic [TrackerIdWidth-1:0] pop_tracker_o,
     output logic [TrackerIdWidth-1:0] requeue_tracker_o,
     output logic [     OpIdWidth-1:0] pop_entry_o,
-    output logic [     OpIdWidth-1:0] pop_next_o,
-    output logic [WordIndexWidth-1:0] pop_next_word_o,
-    output logic                      pop_next_writes_o,
+    output logic                      replay_issue_o,
+    output logic [TrackerIdWidth-1:0] fill_tracker_o,
+    output logic [TrackerIdWidth-1:0] replay_tracker_o,
     output logic [   SlotIdWidth-1:0] acquire_slot_o,
     output logic [   SlotIdWidth-1:0] fill_slot_o,
     output logic [   SlotIdWidth-1:0] snoop_slot_o,
@@ -316,13 +313,13 @@ module bfa_issue
   assign requeue_o = snoop_select && owner_found;
   assign hit_issue_o = hit_select;
   assign pop_entry_o = tracker_head_i[pop_index];
-  assign pop_next_o = head_next_i[!fill_select];
-  assign pop_next_word_o = head_next_word_i[!fill_select];
-  assign pop_next_writes_o = head_next_writes_i[!fill_select];
+  assign replay_issue_o = replay_select;
 
   // Each event names its own entry and slot, so no update waits for the final select
   assign acquire_tracker_o = TrackerIdWidth'(acquire_index);
   assign pop_tracker_o = TrackerIdWidth'(pop_index);
+  assign fill_tracker_o = TrackerIdWidth'(fill_pick_q);
+  assign replay_tracker_o = TrackerIdWidth'(replay_pick_q);
   assign requeue_tracker_o = TrackerIdWidth'(owner_index);
   assign acquire_slot_o = tracker_slot_i[acquire_index];
   assign fill_slot_o = SlotIdWidth'(fill_slot);

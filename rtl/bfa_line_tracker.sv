@@ -30,16 +30,19 @@ module bfa_line_tracker
     output logic [     OpIdWidth-1:0] link_from_o,
 
     // Issue
-    input logic                      acquire_issue_i,
-    input logic                      fill_issue_i,
-    input logic                      pop_valid_i,
-    input logic                      requeue_i,
+    input logic acquire_issue_i,
+    input logic fill_issue_i,
+    input logic pop_valid_i,
+    input logic requeue_i,
     input logic [TrackerIdWidth-1:0] acquire_tracker_i,
     input logic [TrackerIdWidth-1:0] pop_tracker_i,
     input logic [TrackerIdWidth-1:0] requeue_tracker_i,
-    input logic [     OpIdWidth-1:0] pop_next_i,
-    input logic [WordIndexWidth-1:0] pop_next_word_i,
-    input logic                      pop_next_writes_i,
+    input logic replay_issue_i,
+    input logic [TrackerIdWidth-1:0] fill_tracker_i,
+    input logic [TrackerIdWidth-1:0] replay_tracker_i,
+    input logic [1:0][OpIdWidth-1:0] head_next_i,  // behind the fill and replay heads
+    input logic [1:0][WordIndexWidth-1:0] head_next_word_i,
+    input logic [1:0] head_next_writes_i,
 
     // Entry state
     output logic [Cfg.num_trackers-1:0]                     valid_o,
@@ -102,19 +105,27 @@ module bfa_line_tracker
   logic [NumTrackers-1:0] alloc_here;
   logic [NumTrackers-1:0] join_here;
   logic [NumTrackers-1:0] pop_here;
+  logic [NumTrackers-1:0] fill_here;
+  logic [TrackerBits-1:0] fill_index;
+  logic [TrackerBits-1:0] replay_index;
   logic [NumTrackers-1:0] listed_after_pop;
   logic [NumTrackers-1:0] listed_next;
 
   assign join_index = join_tracker_i[TrackerBits-1:0];
   assign acquire_index = acquire_tracker_i[TrackerBits-1:0];
   assign issue_index = pop_tracker_i[TrackerBits-1:0];
+  assign fill_index = fill_tracker_i[TrackerBits-1:0];
+  assign replay_index = replay_tracker_i[TrackerBits-1:0];
   assign requeue_index = requeue_tracker_i[TrackerBits-1:0];
 
   always_comb begin
     for (int tracker = 0; tracker < NumTrackers; tracker++) begin
       alloc_here[tracker] = alloc_valid_i && free_index == TrackerBits'(tracker);
       join_here[tracker] = join_valid_i && join_index == TrackerBits'(tracker);
-      pop_here[tracker] = pop_valid_i && issue_index == TrackerBits'(tracker);
+      // Both candidates are compared from registers, and the late selects come last
+      fill_here[tracker] = fill_issue_i && fill_index == TrackerBits'(tracker);
+      pop_here[tracker] = fill_here[tracker]
+          || replay_issue_i && replay_index == TrackerBits'(tracker);
       listed_after_pop[tracker] = listed_q[tracker]
           && !(pop_here[tracker] && head_q[tracker] == tail_q[tracker]);
       listed_next[tracker] = alloc_here[tracker] || join_here[tracker] || listed_after_pop[tracker];
@@ -160,9 +171,9 @@ module bfa_line_tracker
           listed_q[tracker] <= listed_next[tracker];
 
           if (pop_here[tracker] && listed_after_pop[tracker]) begin
-            head_q[tracker]        <= pop_next_i;
-            head_word_q[tracker]   <= pop_next_word_i;
-            head_writes_q[tracker] <= pop_next_writes_i;
+            head_q[tracker]        <= head_next_i[!fill_here[tracker]];
+            head_word_q[tracker]   <= head_next_word_i[!fill_here[tracker]];
+            head_writes_q[tracker] <= head_next_writes_i[!fill_here[tracker]];
           end
 
           if (join_here[tracker]) begin
@@ -178,7 +189,7 @@ module bfa_line_tracker
             state_q[tracker] <= TrackerAcquiring;
             wait_q[tracker]  <= 1'b0;
           end
-          if (fill_issue_i && issue_index == TrackerBits'(tracker)) begin
+          if (fill_here[tracker]) begin
             state_q[tracker] <= TrackerOwned;
           end
           if (requeue_i && requeue_index == TrackerBits'(tracker)) begin
@@ -255,6 +266,12 @@ module bfa_line_tracker
   a_pop_listed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pop_valid_i |-> valid_q[issue_index] && listed_q[issue_index]);
+
+  a_pop_candidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_valid_i == (fill_issue_i || replay_issue_i) && !(fill_issue_i && replay_issue_i)
+      && (!fill_issue_i || fill_index == issue_index)
+      && (!replay_issue_i || replay_index == issue_index));
 
   a_acquire_from_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

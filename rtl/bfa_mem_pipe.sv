@@ -48,7 +48,6 @@ module bfa_mem_pipe
   localparam int unsigned NumOps = Cfg.num_ops;
   localparam int unsigned NumLines = Cfg.num_lines;
   localparam int unsigned TrackerBits = $clog2(NumTrackers);
-  localparam int unsigned SlotBits = $clog2(NumLines);
 
   // LOOKUP
   logic            [ LineAddrWidth-1:0]                     lookup_line;
@@ -69,7 +68,6 @@ module bfa_mem_pipe
   logic            [   NumTrackers-1:0][     OpIdWidth-1:0] tracker_head;
   logic            [   NumTrackers-1:0][WordIndexWidth-1:0] tracker_head_word;
   logic            [   NumTrackers-1:0]                     tracker_head_writes;
-  logic            [   NumTrackers-1:0]                     tracker_release;
   logic                                                     tracker_free_valid;
   logic            [TrackerIdWidth-1:0]                     tracker_free;
 
@@ -79,13 +77,11 @@ module bfa_mem_pipe
   logic            [      NumLines-1:0]                     slot_dirty;
   logic            [      NumLines-1:0]                     slot_evicting;
   logic            [      NumLines-1:0]                     slot_snoop;
-  logic            [      NumLines-1:0]                     slot_tracked;
   logic            [      NumLines-1:0][ LineAddrWidth-1:0] slot_tag;
   bfa_snp_e        [      NumLines-1:0]                     slot_snoop_kind;
   logic            [      NumLines-1:0][  SnoopIdWidth-1:0] slot_snoop_id;
   logic            [      NumLines-1:0]                     inflight;
   logic            [      NumLines-1:0]                     exclude;
-  logic            [      NumLines-1:0]                     slot_release;
   logic                                                     victim_valid;
   logic            [   SlotIdWidth-1:0]                     victim_slot;
 
@@ -103,8 +99,6 @@ module bfa_mem_pipe
   logic                                                     op_writes;
   logic                                                     op_free_valid;
   logic            [     OpIdWidth-1:0]                     op_free;
-  logic                                                     link_valid;
-  logic            [     OpIdWidth-1:0]                     link_from;
   logic                                                     reserve_valid;
   logic            [   SlotIdWidth-1:0]                     reserve_slot;
   logic                                                     victim_take;
@@ -130,6 +124,9 @@ module bfa_mem_pipe
   logic                                                     fill_issue;
   logic                                                     pop_valid;
   logic                                                     requeue;
+  logic                                                     replay_issue;
+  logic            [TrackerIdWidth-1:0]                     fill_tracker;
+  logic            [TrackerIdWidth-1:0]                     replay_tracker;
   logic            [TrackerIdWidth-1:0]                     acquire_tracker;
   logic            [TrackerIdWidth-1:0]                     pop_tracker;
   logic            [TrackerIdWidth-1:0]                     requeue_tracker;
@@ -138,13 +135,7 @@ module bfa_mem_pipe
   logic            [   SlotIdWidth-1:0]                     snoop_slot;
   logic            [ LineAddrWidth-1:0]                     acquire_line;
   logic            [               1:0][     OpIdWidth-1:0] head_entry;
-  logic            [               1:0][     OpIdWidth-1:0] head_next;
-  logic            [               1:0][WordIndexWidth-1:0] head_next_word;
-  logic            [               1:0]                     head_next_writes;
   logic            [     OpIdWidth-1:0]                     pop_entry;
-  logic            [     OpIdWidth-1:0]                     pop_next;
-  logic            [WordIndexWidth-1:0]                     pop_next_word;
-  logic                                                     pop_next_writes;
 
   // EXECUTE
   logic                                                     r_valid;
@@ -228,150 +219,97 @@ module bfa_mem_pipe
       .error_o             (error_o)
   );
 
-  // LINE TRACKER
-  bfa_line_tracker #(
+  // TRACKER, OPERATION TABLE AND LINE STORE
+  bfa_mem_tables #(
       .Cfg(Cfg)
-  ) u_line_tracker (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .lookup_line_i    (lookup_line),
-      .lookup_match_o   (tracker_match),
-      .hold_i           (hold),
-      .free_valid_o     (tracker_free_valid),
-      .free_tracker_o   (tracker_free),
-      .alloc_valid_i    (alloc_valid),
-      .alloc_line_i     (alloc_line),
-      .alloc_slot_i     (alloc_slot),
-      .alloc_wait_i     (alloc_wait),
+  ) u_tables (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .lookup_line_i(lookup_line),
+      .tracker_match_o(tracker_match),
+      .slot_match_o(slot_match),
+      .hold_i(hold),
+      .tracker_free_valid_o(tracker_free_valid),
+      .tracker_free_o(tracker_free),
+      .op_free_valid_o(op_free_valid),
+      .op_free_o(op_free),
+      .victim_valid_o(victim_valid),
+      .victim_slot_o(victim_slot),
+      .alloc_valid_i(alloc_valid),
+      .alloc_line_i(alloc_line),
+      .alloc_slot_i(alloc_slot),
+      .alloc_wait_i(alloc_wait),
       .alloc_wait_slot_i(alloc_wait_slot),
-      .join_valid_i     (join_valid),
-      .join_tracker_i   (join_tracker),
-      .new_entry_i      (op_free),
-      .new_word_i       (new_control.word),
-      .new_writes_i     (op_writes),
-      .link_valid_o     (link_valid),
-      .link_from_o      (link_from),
-      .acquire_issue_i  (acquire_issue),
-      .fill_issue_i     (fill_issue),
-      .pop_valid_i      (pop_valid),
-      .requeue_i        (requeue),
+      .join_valid_i(join_valid),
+      .join_tracker_i(join_tracker),
+      .op_write_valid_i(op_write_valid),
+      .new_control_i(new_control),
+      .new_operands_i(new_operands),
+      .op_writes_i(op_writes),
+      .reserve_valid_i(reserve_valid),
+      .reserve_slot_i(reserve_slot),
+      .victim_take_i(victim_take),
+      .exclude_i(exclude),
+      .snoop_mark_valid_i(snoop_mark_valid),
+      .snoop_mark_slot_i(snoop_mark_slot),
+      .snoop_mark_kind_i(snoop_mark_kind),
+      .snoop_mark_id_i(snoop_mark_id),
+      .snoop_drop_valid_i(snoop_drop_valid),
+      .snoop_drop_slot_i(snoop_drop_slot),
+      .tracker_valid_o(tracker_valid),
+      .tracker_waiting_o(tracker_waiting),
+      .tracker_acquiring_o(tracker_acquiring),
+      .tracker_owned_o(tracker_owned),
+      .tracker_listed_o(tracker_listed),
+      .tracker_line_o(tracker_line),
+      .tracker_slot_o(tracker_slot),
+      .tracker_wait_o(tracker_wait),
+      .tracker_wait_slot_o(tracker_wait_slot),
+      .tracker_head_o(tracker_head),
+      .tracker_head_word_o(tracker_head_word),
+      .tracker_head_writes_o(tracker_head_writes),
+      .slot_valid_o(slot_valid),
+      .slot_unique_o(slot_unique),
+      .slot_dirty_o(slot_dirty),
+      .slot_evicting_o(slot_evicting),
+      .slot_snoop_o(slot_snoop),
+      .slot_tag_o(slot_tag),
+      .slot_snoop_kind_o(slot_snoop_kind),
+      .slot_snoop_id_o(slot_snoop_id),
+      .inflight_i(inflight),
+      .acquire_issue_i(acquire_issue),
+      .fill_issue_i(fill_issue),
+      .snoop_read_i(snoop_read),
+      .pop_valid_i(pop_valid),
+      .replay_issue_i(replay_issue),
+      .fill_tracker_i(fill_tracker),
+      .replay_tracker_i(replay_tracker),
+      .requeue_i(requeue),
       .acquire_tracker_i(acquire_tracker),
-      .pop_tracker_i    (pop_tracker),
+      .pop_tracker_i(pop_tracker),
       .requeue_tracker_i(requeue_tracker),
-      .pop_next_i       (pop_next),
-      .pop_next_word_i  (pop_next_word),
-      .pop_next_writes_i(pop_next_writes),
-      .valid_o          (tracker_valid),
-      .waiting_o        (tracker_waiting),
-      .acquiring_o      (tracker_acquiring),
-      .owned_o          (tracker_owned),
-      .listed_o         (tracker_listed),
-      .line_o           (tracker_line),
-      .slot_o           (tracker_slot),
-      .wait_o           (tracker_wait),
-      .wait_slot_o      (tracker_wait_slot),
-      .head_o           (tracker_head),
-      .head_word_o      (tracker_head_word),
-      .head_writes_o    (tracker_head_writes),
-      .release_o        (tracker_release)
+      .acquire_slot_i(acquire_slot),
+      .fill_slot_i(fill_slot),
+      .snoop_slot_i(snoop_slot),
+      .acquire_line_i(acquire_line),
+      .head_entry_i(head_entry),
+      .pop_entry_i(pop_entry),
+      .table_read_valid_i(table_read_valid),
+      .table_read_entry_i(table_read_entry),
+      .table_control_o(table_control),
+      .operands_o(operands),
+      .line_read_valid_i(line_read_valid),
+      .line_read_slot_i(line_read_slot),
+      .line_read_data_o(line_read_data),
+      .line_write_valid_i(line_write_valid),
+      .line_write_slot_i(line_write_slot),
+      .line_write_data_i(line_write_data),
+      .line_write_mask_i(line_write_mask),
+      .dirty_set_i(dirty_set),
+      .dirty_slot_i(dirty_slot)
   );
 
   assign tracker_acquiring_o = tracker_acquiring;
-
-  // The slot follows its entry's release one cycle later, so the release, which waits
-  // for the issue pick, does not reach the slot state in the same cycle.
-  logic [NumLines-1:0] slot_release_q;
-
-  always_comb begin
-    slot_release = '0;
-    for (int tracker = 0; tracker < NumTrackers; tracker++) begin
-      if (tracker_release[tracker]) begin
-        slot_release[tracker_slot[tracker][SlotBits-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_release_q <= '0;
-    end else begin
-      slot_release_q <= slot_release;
-    end
-  end
-
-  // OPERATION TABLE
-  bfa_op_table #(
-      .Cfg(Cfg)
-  ) u_op_table (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .free_valid_o      (op_free_valid),
-      .free_entry_o      (op_free),
-      .write_valid_i     (op_write_valid),
-      .write_control_i   (new_control),
-      .write_operands_i  (new_operands),
-      .link_valid_i      (link_valid),
-      .link_from_i       (link_from),
-      .head_entry_i      (head_entry),
-      .head_next_o       (head_next),
-      .head_next_word_o  (head_next_word),
-      .head_next_writes_o(head_next_writes),
-      .pop_valid_i       (pop_valid),
-      .pop_entry_i       (pop_entry),
-      .read_valid_i      (table_read_valid),
-      .read_entry_i      (table_read_entry),
-      .read_control_o    (table_control),
-      .operands_o        (operands)
-  );
-
-  // LINE STORE
-  bfa_line_store #(
-      .Cfg(Cfg)
-  ) u_line_store (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .lookup_line_i     (lookup_line),
-      .lookup_match_o    (slot_match),
-      .valid_o           (slot_valid),
-      .unique_o          (slot_unique),
-      .dirty_o           (slot_dirty),
-      .evicting_o        (slot_evicting),
-      .snoop_o           (slot_snoop),
-      .tracked_o         (slot_tracked),
-      .tag_o             (slot_tag),
-      .snoop_kind_o      (slot_snoop_kind),
-      .snoop_id_o        (slot_snoop_id),
-      .inflight_i        (inflight),
-      .exclude_i         (exclude),
-      .victim_valid_o    (victim_valid),
-      .victim_slot_o     (victim_slot),
-      .reserve_valid_i   (reserve_valid),
-      .reserve_slot_i    (reserve_slot),
-      .victim_take_i     (victim_take),
-      .snoop_mark_valid_i(snoop_mark_valid),
-      .snoop_mark_slot_i (snoop_mark_slot),
-      .snoop_mark_kind_i (snoop_mark_kind),
-      .snoop_mark_id_i   (snoop_mark_id),
-      .snoop_drop_valid_i(snoop_drop_valid),
-      .snoop_drop_slot_i (snoop_drop_slot),
-      .acquire_issue_i   (acquire_issue),
-      .fill_issue_i      (fill_issue),
-      .snoop_read_i      (snoop_read),
-      .acquire_slot_i    (acquire_slot),
-      .fill_slot_i       (fill_slot),
-      .snoop_slot_i      (snoop_slot),
-      .acquire_line_i    (acquire_line),
-      .release_i         (slot_release_q),
-      .dirty_set_i       (dirty_set),
-      .dirty_slot_i      (dirty_slot),
-      .read_valid_i      (line_read_valid),
-      .read_slot_i       (line_read_slot),
-      .read_data_o       (line_read_data),
-      .write_valid_i     (line_write_valid),
-      .write_slot_i      (line_write_slot),
-      .write_data_i      (line_write_data),
-      .write_mask_i      (line_write_mask)
-  );
 
   // ISSUE STAGE
   bfa_issue #(
@@ -403,9 +341,6 @@ module bfa_mem_pipe
       .hit_slot_i           (hit_slot),
       .hit_issue_o          (hit_issue),
       .head_entry_o         (head_entry),
-      .head_next_i          (head_next),
-      .head_next_word_i     (head_next_word),
-      .head_next_writes_i   (head_next_writes),
       .acquire_room_i       (acquire_room),
       .fill_arrived_i       (fill_arrived_i),
       .fill_read_valid_o    (fill_read_valid_o),
@@ -424,9 +359,9 @@ module bfa_mem_pipe
       .pop_tracker_o        (pop_tracker),
       .requeue_tracker_o    (requeue_tracker),
       .pop_entry_o          (pop_entry),
-      .pop_next_o           (pop_next),
-      .pop_next_word_o      (pop_next_word),
-      .pop_next_writes_o    (pop_next_writes),
+      .replay_issue_o       (replay_issue),
+      .fill_tracker_o       (fill_tracker),
+      .replay_tracker_o     (replay_tracker),
       .acquire_slot_o       (acquire_slot),
       .fill_slot_o          (fill_slot),
       .snoop_slot_o         (snoop_slot),
@@ -575,14 +510,14 @@ module bfa_mem_pipe
         int unsigned length;
         entry  = tracker_head[tracker];
         length = 1;
-        while (entry != u_line_tracker.tail_q[tracker]) begin
-          if (u_op_table.free_q[entry[$clog2(NumOps)-1:0]] || length > NumOps) begin
+        while (entry != u_tables.u_line_tracker.tail_q[tracker]) begin
+          if (u_tables.u_op_table.free_q[entry[$clog2(NumOps)-1:0]] || length > NumOps) begin
             return 1'b0;
           end
-          entry  = u_op_table.next_q[entry[$clog2(NumOps)-1:0]];
+          entry  = u_tables.u_op_table.next_q[entry[$clog2(NumOps)-1:0]];
           length = length + 1;
         end
-        if (u_op_table.free_q[entry[$clog2(NumOps)-1:0]]) begin
+        if (u_tables.u_op_table.free_q[entry[$clog2(NumOps)-1:0]]) begin
           return 1'b0;
         end
         linked = linked + length;
@@ -592,32 +527,13 @@ module bfa_mem_pipe
     end
     // An entry popped in the previous cycle is on no list and not yet free
     return linked == NumOps - $countones(
-        u_op_table.free_q
-    ) - (u_op_table.popped_q && !u_op_table.free_q[u_op_table.popped_index_q] ? 1 : 0);
+        u_tables.u_op_table.free_q
+    ) - (u_tables.u_op_table.popped_q &&
+         !u_tables.u_op_table.free_q[u_tables.u_op_table.popped_index_q] ? 1 : 0);
   endfunction
 
   a_lists_intact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lists_intact());
-
-  a_tracked_slots :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_tracked == (tracked_slots(
-      tracker_valid, tracker_slot
-  ) | slot_release_q));
-
-  function automatic logic [NumLines-1:0] tracked_slots(
-      input logic [NumTrackers-1:0] valid, input logic [NumTrackers-1:0][SlotIdWidth-1:0] slot);
-    logic [NumLines-1:0] slots;
-    slots = '0;
-    for (int tracker = 0; tracker < NumTrackers; tracker++) begin
-      if (valid[tracker]) begin
-        slots[slot[tracker][SlotBits-1:0]] = 1'b1;
-      end
-    end
-    return slots;
-  endfunction
-
-  a_tracker_not_released_while_looked_up :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (tracker_release & hold) == '0);
 
   a_acquire_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -13,6 +13,7 @@ rtl/bfa_issue.sv
 rtl/bfa_prefix_add.sv
 rtl/bfa_atomic_alu.sv
 rtl/bfa_execute.sv
+rtl/bfa_mem_tables.sv
 rtl/bfa_mem_pipe.sv
 dv/unit/mem_pipe/tb_bfa_mem_pipe.sv
 dv/unit/mem_pipe/tb_bfa_mem_pipe_small.sv

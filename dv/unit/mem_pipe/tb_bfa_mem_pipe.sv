@@ -740,7 +740,7 @@ module tb_bfa_mem_pipe #(
       if (u_dut.u_issue.hit_valid_i && u_dut.u_issue.hit_interlock) interlock_stalls++;
       if (u_dut.u_issue.fill_select) fills++;
       for (int tracker = 0; tracker < NumTrackers; tracker++) begin
-        if (u_dut.u_line_tracker.valid_q[tracker] && !u_dut.u_line_tracker.listed_next[tracker]
+        if (u_dut.u_tables.u_line_tracker.valid_q[tracker] && !u_dut.u_tables.u_line_tracker.listed_next[tracker]
             && u_dut.hold[tracker]) begin
           release_holds++;
         end
