@@ -163,7 +163,7 @@ interface specification.
      - sync_modes, lock_engine
 
 Memory pipeline for the 600 MHz clock
-=====================================
+-------------------------------------
 
 The memory pipeline was re-planned for the clock (a two-entry D queue, an align stage A before
 X1, issue updates that land a cycle late) and reviewed in the same way, from the requirements
