@@ -312,7 +312,7 @@ module bfa_issue
   assign pop_valid_o = fill_select || replay_select;
   assign requeue_o = snoop_select && owner_found;
   assign hit_issue_o = hit_select;
-  assign pop_entry_o = tracker_head_i[pop_index];
+  assign pop_entry_o = fill_select ? tracker_head_i[fill_pick_q] : tracker_head_i[replay_pick_q];
   assign replay_issue_o = replay_select;
 
   // Each event names its own entry and slot, so no update waits for the final select
@@ -342,40 +342,75 @@ module bfa_issue
     end
   end
 
+  // Every candidate's item is built from its own pick in parallel, and the selects, which
+  // settle last, only choose among them.
+  bfa_issue_t snoop_item;
+  bfa_issue_t acquire_item;
+  bfa_issue_t fill_item;
+  bfa_issue_t replay_item;
+  bfa_issue_t hit_item;
+
   always_comb begin
-    item            = '0;
-    item.snoop_kind = SnpInvalidate;
+    snoop_item                = '0;
+    snoop_item.snoop_kind     = SnpInvalidate;
+    snoop_item.kind           = IssueSnoopRead;
+    snoop_item.slot           = SlotIdWidth'(snoop_index);
+    snoop_item.line           = slot_tag_i[snoop_index];
+    snoop_item.snoop_kind     = slot_snoop_kind_i[snoop_index];
+    snoop_item.snoop          = slot_snoop_id_i[snoop_index];
+
+    acquire_item              = '0;
+    acquire_item.snoop_kind   = SnpInvalidate;
+    acquire_item.kind         = IssueAcquire;
+    acquire_item.tracker      = TrackerIdWidth'(acquire_index);
+    acquire_item.slot         = tracker_slot_i[acquire_index];
+    acquire_item.line         = tracker_line_i[acquire_index];
+    acquire_item.evict_valid  = slot_evicting_i[acquire_slot];
+    acquire_item.evict_dirty  = slot_evicting_i[acquire_slot] && slot_dirty_i[acquire_slot];
+    acquire_item.evict_line   = slot_tag_i[acquire_slot];
+
+    // The rest of the control fields are read from the table in R
+    fill_item                 = '0;
+    fill_item.snoop_kind      = SnpInvalidate;
+    fill_item.kind            = IssueOp;
+    fill_item.fill            = 1'b1;
+    fill_item.from_table      = 1'b1;
+    fill_item.entry           = tracker_head_i[fill_pick_q];
+    fill_item.tracker         = TrackerIdWidth'(fill_pick_q);
+    fill_item.slot            = tracker_slot_i[fill_pick_q];
+    fill_item.line            = tracker_line_i[fill_pick_q];
+    fill_item.control.word    = fill_word;
+    fill_item.write_through   = fill_write_through;
+
+    replay_item               = fill_item;
+    replay_item.fill          = 1'b0;
+    replay_item.entry         = tracker_head_i[replay_pick_q];
+    replay_item.tracker       = TrackerIdWidth'(replay_pick_q);
+    replay_item.slot          = tracker_slot_i[replay_pick_q];
+    replay_item.line          = tracker_line_i[replay_pick_q];
+    replay_item.control.word  = replay_word;
+    replay_item.write_through = replay_write_through;
+
+    hit_item                  = '0;
+    hit_item.snoop_kind       = SnpInvalidate;
+    hit_item.kind             = IssueOp;
+    hit_item.slot             = hit_slot_i;
+    hit_item.line             = hit_op_i.line;
+    hit_item.control          = make_control(hit_op_i, hit_tag_i);
+    hit_item.write_through    = hit_write_through;
+  end
+
+  always_comb begin
     if (snoop_select) begin
-      item.kind       = IssueSnoopRead;
-      item.slot       = SlotIdWidth'(snoop_index);
-      item.line       = slot_tag_i[snoop_index];
-      item.snoop_kind = slot_snoop_kind_i[snoop_index];
-      item.snoop      = slot_snoop_id_i[snoop_index];
+      item = snoop_item;
     end else if (acquire_select) begin
-      item.kind        = IssueAcquire;
-      item.tracker     = TrackerIdWidth'(acquire_index);
-      item.slot        = tracker_slot_i[acquire_index];
-      item.line        = tracker_line_i[acquire_index];
-      item.evict_valid = slot_evicting_i[acquire_slot];
-      item.evict_dirty = slot_evicting_i[acquire_slot] && slot_dirty_i[acquire_slot];
-      item.evict_line  = slot_tag_i[acquire_slot];
-    end else if (fill_select || replay_select) begin
-      // The rest of the control fields are read from the table in R
-      item.kind          = IssueOp;
-      item.fill          = fill_select;
-      item.from_table    = 1'b1;
-      item.entry         = tracker_head_i[pop_index];
-      item.tracker       = TrackerIdWidth'(pop_index);
-      item.slot          = tracker_slot_i[pop_index];
-      item.line          = tracker_line_i[pop_index];
-      item.control.word  = fill_select ? fill_word : replay_word;
-      item.write_through = fill_select ? fill_write_through : replay_write_through;
+      item = acquire_item;
+    end else if (fill_select) begin
+      item = fill_item;
+    end else if (replay_select) begin
+      item = replay_item;
     end else begin
-      item.kind          = IssueOp;
-      item.slot          = hit_slot_i;
-      item.line          = hit_op_i.line;
-      item.control       = make_control(hit_op_i, hit_tag_i);
-      item.write_through = hit_write_through;
+      item = hit_item;
     end
   end
 

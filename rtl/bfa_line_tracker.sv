@@ -254,6 +254,8 @@ module bfa_line_tracker
     (!join_valid_i || 32'(join_tracker_i) < NumTrackers)
       && (!acquire_issue_i || 32'(acquire_tracker_i) < NumTrackers)
       && (!pop_valid_i || 32'(pop_tracker_i) < NumTrackers)
+      && (!fill_issue_i || 32'(fill_tracker_i) < NumTrackers)
+      && (!replay_issue_i || 32'(replay_tracker_i) < NumTrackers)
       && (!requeue_i || 32'(requeue_tracker_i) < NumTrackers));
 
   a_alloc_free :

@@ -496,6 +496,9 @@ module bfa_mem_pipe
   a_line_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
 
+  a_new_entry_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_write_valid |-> 32'(op_free) < NumOps);
+
   a_issued_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issued_once_ok);
 
