@@ -129,9 +129,9 @@ The model leaves out:
 Results
 -------
 
-Measured by ``make model`` with two checker threads. The pipeline model's figure is from a
-machine under heavy load from other jobs, and it is past the five-minute limit (see Known
-issues, Checks not yet built).
+Measured by ``make model`` with two checker threads, on a machine under heavy load from other
+jobs, which made the message model three times slower than before. The pipeline model is past
+the five-minute limit even so (see Known issues, Checks not yet built).
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +145,7 @@ issues, Checks not yet built).
      - no error
      - 1,543,660
      - 7,213,356
-     - 106 s
+     - 325 s
    * - pipeline model
      - no error
      - 13,617,034
@@ -166,38 +166,38 @@ The counterexample trace is kept in ``build/model``.
    * - message model
      - WRITE_CLEAN and ACQUIRE_UNIQUE in separate queues
      - memory is current when the unit owns nothing
-     - 5,265
+     - 8,468
      - 0 s
    * - pipeline model
      - DR-04 fix removed
      - primary miss keeps a slot that is no longer its line's
-     - 657,555
-     - 11 s
+     - 1,171,575
+     - 24 s
    * - pipeline model
      - DR-05 fix removed
      - every op-table entry is on its tracker's list
-     - 3,313
+     - 944
      - 0 s
    * - pipeline model
      - DR-07 fix removed
      - deadlock
-     - 497,872
-     - 7 s
+     - 533,913
+     - 13 s
    * - pipeline model
      - fill hold removed
      - operation reads a line before its fill
-     - 283
-     - 0 s
+     - 46,321
+     - 2 s
    * - pipeline model
      - fill after hit removed
      - operation executes ahead of an older one of its line
-     - 5,137,141
-     - 108 s
+     - 9,190,902
+     - 607 s
    * - pipeline model
      - DR-04, DR-05 or DR-07 cover turned into an assertion
      - witness case reached (a trace of the case)
-     - up to 144,302
-     - 2 s
+     - up to 822,975
+     - 65 s
 
 Protocol rules the model fixed
 ------------------------------
