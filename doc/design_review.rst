@@ -188,7 +188,8 @@ memory pipeline section, and the tests named were already in the suite.
      - T compares its line with K's, and K adds the entry it allocated in the previous cycle.
        K reads the matched slot's state in its own cycle. An entry is not released while T or
        K holds a match to it.
-     - mem_pipe (victim race, release race, one-slot and list assertions), top_victim_race,
+     - mem_pipe (burst to a missing line, victim race, release race, one-slot and list
+       assertions), top_victim_race,
        top_release_join_race, top_write_through_burst, pipeline model
    * - DR-21
      - high

@@ -1325,6 +1325,34 @@ module tb_bfa_mem_pipe #(
     drain_and_compare();
   endtask
 
+  // Two beats of one burst to a line the unit does not hold, accepted in consecutive
+  // cycles: the second is in T while K allocates for the first, so it must join that entry.
+  task automatic test_burst_miss();
+    int unsigned joins_before;
+    int unsigned misses_before;
+    $display("cycle %0d: burst miss", cycle);
+    apply_reset(3);
+    for (int round = 0; round < 4; round++) begin
+      joins_before  = joins;
+      misses_before = misses_victim;
+      for (int beat = 0; beat < 2; beat++) begin
+        bfa_mem_op_t op;
+        op = random_op(line_at(13000 + round), beat);
+        op.kind = MemWrite;
+        enqueue(0, op, 0);
+      end
+      wait_idle();
+      if (joins != joins_before + 1 || misses_victim != misses_before + 1) begin
+        fail($sformatf(
+             "burst to a missing line made %0d misses and %0d joins",
+             misses_victim - misses_before,
+             joins - joins_before
+             ));
+      end
+    end
+    drain_and_compare();
+  endtask
+
   // Primary misses arriving back to back on an idle unit. Each takes one victim read at I,
   // and these must keep up with the issue budget of two slots per miss, so the ACQUIRE_UNIQUE
   // messages leave at least one every two cycles.
@@ -1423,6 +1451,7 @@ module tb_bfa_mem_pipe #(
     test_eviction_churn(4000);
     test_acquire_burst(acquire_rate);
     test_snoop_spacing();
+    test_burst_miss();
     test_random(RandomOps, 1'b1);
     test_miss_throughput(1'b0, miss_rate);
     test_miss_throughput(1'b1, miss_rate_write_through);
