@@ -169,7 +169,8 @@ The memory pipeline was re-planned for the clock (a two-entry D queue, an align 
 X1, issue updates that land a cycle late) and reviewed in the same way, from the requirements
 and the specification alone. Every fault below turned out to be a rule that the RTL already
 had and the specification did not state, so the fix is the text now in the specification's
-memory pipeline section, and the tests named were already in the suite.
+memory pipeline section. The tests named were already in the suite, apart from the burst to a
+missing line, which ``mem_pipe`` now drives directly.
 
 .. list-table:: Faults and fixes in the memory pipeline plan
    :header-rows: 1
