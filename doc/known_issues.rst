@@ -13,11 +13,13 @@ Missed targets
   figure is a worst negative slack of -488 ps by gatesyn's layout estimate (before the fixes,
   -573 ps and a least period of 2,714 ps). The paths that still miss:
 
-  - the memory pipeline's K-stage accept path to the ports' READY (-244 ps in ``bfa_mem_pipe``),
-    which needs a skid entry per port in the dispatcher;
-  - the dispatcher's K hit through the issue select into R (-484 ps at the top), which needs
-    the issue stage to work from the R registers with forwarding;
-  - the issue stage's snoop and acquire pick (-690 ps at its ports);
+  - the memory pipeline, which no longer shows among the worst paths of ``make synth``: none of
+    its registers is among the 100 worst endpoints (the last of them at -755 ps by ideal
+    clocks). In ``bfa_mem_pipe`` alone (``make synth-unit UNIT=bfa_mem_pipe``, with 0.40 of the
+    period on every port) the worst figures are -135 ps by the layout estimate, from the issue
+    pick to the write-clean take output, -94 ps from the port heads to ``req_ready_o``, and
+    -130 ps by ideal clocks from the fill pick to the tracker's list heads (-244 ps and -369 ps
+    before the D queue and the align stage);
   - the barrier's status write (-207 ps) and R + P add (-54 ps), and the thread-status read mux
     (-135 ps).
 
@@ -40,11 +42,20 @@ Checks not yet built
   reached only by random traffic.
 - **Busy at access.** No test yet reaches a LockMode or barrier write refused only by the
   access-cycle busy check.
-- **Mutants.** Four rows of the mutant table survive their tests: m007 and m010 in the
-  dispatcher, m012 in the execute stage and m028 in the response slots. Until each has a test
-  that kills it or an equivalence proof, CI runs the mutant rows of every other unit and leaves
-  out those of ``bfa_dispatch``, ``bfa_execute`` and ``bfa_resp_slots``. Rows m013 and m014 are
-  waived with their reasons in the table.
+- **Mutants.** Two rows of the mutant table survive their tests: m010 in the dispatcher and
+  m028 in the response slots. The ``mem_pipe`` test now kills m007 (a snoop every other cycle
+  must be taken at once) and m012 (a burst of primary misses must send at least one
+  ACQUIRE_UNIQUE every two cycles). We believe m010 is equivalent. It changes the reset value
+  of ``k_last_valid_q``, which is read only with an operation or snoop in K, and K is empty in
+  the first cycle after reset. No equivalence proof has been run for it. Until m010 and m028
+  are settled, CI leaves out the mutant rows of ``bfa_dispatch``, ``bfa_execute`` and
+  ``bfa_resp_slots``. Rows m013 and m014 are waived with their reasons in the table.
+- **Pipeline model time.** With the align stage the pipeline model explores 13.6 million
+  states in 1,631 s (two checker threads on a machine under heavy load), past the five
+  minutes that a model may take. It has not been cut down yet.
+- **Formal response bound.** The memory proof's environment answers every request within 48
+  cycles. The align stage and the D queue lengthen the worst case in the formal configuration
+  to 50 cycles, so ``formal_mem`` fails on that bound until the environment allows for them.
 - **Place and route.** ``make pnr`` is not written. Only ``bfa_atomic_alu`` (met, +68 ps) and
   ``bfa_thread_status`` (-157 ps on its read mux) were taken through the stock flow by hand.
   The full block is about 716,000 cells, so it must go unit by unit or at reduced sizes.
@@ -53,6 +64,14 @@ Checks not yet built
 
 Weaknesses
 ----------
+
+- ``req_ready_o`` of the memory pipeline follows the port heads through the age pick in the same
+  cycle. It meets the clock only because the ports present their heads from registers.
+- The issue stage still chooses among its candidates in one cycle from the live K decision and
+  the live slot and tracker state. Its paths into the R register, the tracker state and the
+  coherence agent's take and read signals are the memory pipeline's longest.
+- A pop frees its op-table entry one cycle late, so with the table nearly full a join or miss
+  can wait one more cycle for an entry.
 
 - The miss-rate margin is small: 0.354 per cycle on write-through pages against 0.35. Each extra
   cycle of tracker lifetime costs about 0.004, and the coherence agent's two cycles from the
