@@ -15,7 +15,9 @@ Missed targets
 
   - the memory pipeline, which no longer shows among the worst paths of ``make synth``: none of
     its registers is among the 100 worst endpoints (the last of them at -755 ps by ideal
-    clocks). In ``bfa_mem_pipe`` alone (``make synth-unit UNIT=bfa_mem_pipe``, with 0.40 of the
+    clocks). Because the full design misses the clock elsewhere, synthesis does not push its
+    other paths to the clock, so this bounds nothing for the memory pipeline. In
+    ``bfa_mem_pipe`` alone (``make synth-unit UNIT=bfa_mem_pipe``, with 0.40 of the
     period on every port) the worst figures are -135 ps by the layout estimate, from the issue
     pick to the write-clean take output, -94 ps from the port heads to ``req_ready_o``, and
     -130 ps by ideal clocks from the fill pick to the tracker's list heads (-244 ps and -369 ps
