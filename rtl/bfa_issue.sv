@@ -31,17 +31,14 @@ module bfa_issue
     output logic     [Cfg.num_lines-1:0]                    inflight_o,
 
     // Hit waiting in K
-    input  logic                           hit_valid_i,
-    input  bfa_mem_op_t                    hit_op_i,
-    input  bfa_mem_tag_t                   hit_tag_i,
-    input  logic         [SlotIdWidth-1:0] hit_slot_i,
-    output logic                           hit_issue_o,
+    input logic hit_valid_i,
+    input bfa_mem_op_t hit_op_i,
+    input bfa_mem_tag_t hit_tag_i,
+    input logic [SlotIdWidth-1:0] hit_slot_i,
+    output logic hit_issue_o,
 
     // Heads of the fill and replay candidates, and the entries behind them
-    output logic [1:0][     OpIdWidth-1:0] head_entry_o,
-    input  logic [1:0][     OpIdWidth-1:0] head_next_i,
-    input  logic [1:0][WordIndexWidth-1:0] head_next_word_i,
-    input  logic [1:0]                     head_next_writes_i,
+    output logic [1:0][OpIdWidth-1:0] head_entry_o,
 
     input logic acquire_room_i,
 
@@ -61,13 +58,17 @@ module bfa_issue
     output logic                      fill_issue_o,
     output logic                      pop_valid_o,
     output logic                      requeue_o,
-    output logic [TrackerIdWidth-1:0] issue_tracker_o,
+    output logic [TrackerIdWidth-1:0] acquire_tracker_o,
+    output logic [TrackerIdWidth-1:0] pop_tracker_o,
+    output logic [TrackerIdWidth-1:0] requeue_tracker_o,
     output logic [     OpIdWidth-1:0] pop_entry_o,
-    output logic [     OpIdWidth-1:0] pop_next_o,
-    output logic [WordIndexWidth-1:0] pop_next_word_o,
-    output logic                      pop_next_writes_o,
-    output logic [   SlotIdWidth-1:0] issue_slot_o,
-    output logic [ LineAddrWidth-1:0] issue_line_o,
+    output logic                      replay_issue_o,
+    output logic [TrackerIdWidth-1:0] fill_tracker_o,
+    output logic [TrackerIdWidth-1:0] replay_tracker_o,
+    output logic [   SlotIdWidth-1:0] acquire_slot_o,
+    output logic [   SlotIdWidth-1:0] fill_slot_o,
+    output logic [   SlotIdWidth-1:0] snoop_slot_o,
+    output logic [ LineAddrWidth-1:0] acquire_line_o,
 
     // R stage
     output logic          r_valid_o,
@@ -97,7 +98,8 @@ module bfa_issue
   // Everything from R to W, and the hit waiting in K. The execute stages never stall,
   // so one-hot copies of their slots are carried here instead of decoding their numbers.
   logic [NumLines-1:0] r_slots_q;
-  logic [NumLines-1:0] later_slots_q;  // X1, X2 and W
+  logic [NumLines-1:0] later_slots_q;  // A, X1, X2 and W
+  logic [NumLines-1:0] a_slots_q;
   logic [NumLines-1:0] x1_slots_q;
   logic [NumLines-1:0] x2_slots_q;
   logic [NumLines-1:0] hit_slots;
@@ -118,7 +120,9 @@ module bfa_issue
   logic                snoop_found;
   logic [SlotBits-1:0] snoop_index;
 
-  assign snoop_ready = slot_snoop_i & ~inflight_o & ~hit_slots;
+  // A hit in K is never on a slot that is snoop-pending or evicting, or that a tracker
+  // entry owns, so these reads do not wait for K's decision. The assertions below check it.
+  assign snoop_ready = slot_snoop_i & ~inflight_o;
 
   always_comb begin
     snoop_found = 1'b0;
@@ -136,7 +140,7 @@ module bfa_issue
   logic [NumTrackers-1:0] acquire_ready;
   logic [NumTrackers-1:0] snoop_owner;
 
-  assign slot_busy = slot_snoop_i | inflight_o | hit_slots;
+  assign slot_busy = slot_snoop_i | inflight_o;
 
   always_comb begin
     for (int tracker = 0; tracker < NumTrackers; tracker++) begin
@@ -255,13 +259,24 @@ module bfa_issue
   logic replay_go;
   logic hit_go;
 
+  // The page attributes are registered on entry, so a change reaches I one cycle late
+  logic [NumPages-1:0] page_write_through_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_write_through_q <= '0;
+    end else begin
+      page_write_through_q <= page_write_through_i;
+    end
+  end
+
   assign fill_write_through = tracker_head_writes_i[fill_pick_q]
-      && page_write_through_i[tracker_line_i[fill_pick_q][PageLsb+:PageBits]];
+      && page_write_through_q[tracker_line_i[fill_pick_q][PageLsb+:PageBits]];
   assign replay_write_through = tracker_head_writes_i[replay_pick_q]
-      && page_write_through_i[tracker_line_i[replay_pick_q][PageLsb+:PageBits]];
+      && page_write_through_q[tracker_line_i[replay_pick_q][PageLsb+:PageBits]];
   assign hit_write_through = kind_writes(
       hit_op_i.kind
-  ) && page_write_through_i[hit_op_i.line[PageLsb+:PageBits]];
+  ) && page_write_through_q[hit_op_i.line[PageLsb+:PageBits]];
   assign hit_interlock = r_is_op && r_slot == hit_index
       && (r_item_q.fill || r_item_q.control.word == hit_op_i.word);
 
@@ -287,34 +302,29 @@ module bfa_issue
   logic [TrackerBits-1:0] pop_index;
   logic [   SlotBits-1:0] acquire_slot;
 
-  assign pop_index         = fill_select ? fill_pick_q : replay_pick_q;
-  assign acquire_slot      = tracker_slot_i[acquire_index][SlotBits-1:0];
+  assign pop_index = fill_select ? fill_pick_q : replay_pick_q;
+  assign acquire_slot = tracker_slot_i[acquire_index][SlotBits-1:0];
 
   // EVENTS
-  assign snoop_read_o      = snoop_select;
-  assign acquire_issue_o   = acquire_select;
-  assign fill_issue_o      = fill_select;
-  assign pop_valid_o       = fill_select || replay_select;
-  assign requeue_o         = snoop_select && owner_found;
-  assign hit_issue_o       = hit_select;
-  assign pop_entry_o       = tracker_head_i[pop_index];
-  assign pop_next_o        = head_next_i[!fill_select];
-  assign pop_next_word_o   = head_next_word_i[!fill_select];
-  assign pop_next_writes_o = head_next_writes_i[!fill_select];
+  assign snoop_read_o = snoop_select;
+  assign acquire_issue_o = acquire_select;
+  assign fill_issue_o = fill_select;
+  assign pop_valid_o = fill_select || replay_select;
+  assign requeue_o = snoop_select && owner_found;
+  assign hit_issue_o = hit_select;
+  assign pop_entry_o = fill_select ? tracker_head_i[fill_pick_q] : tracker_head_i[replay_pick_q];
+  assign replay_issue_o = replay_select;
 
-  always_comb begin
-    issue_tracker_o = TrackerIdWidth'(pop_index);
-    issue_slot_o    = tracker_slot_i[pop_index];
-    if (snoop_select) begin
-      issue_tracker_o = TrackerIdWidth'(owner_index);
-      issue_slot_o    = SlotIdWidth'(snoop_index);
-    end else if (acquire_select) begin
-      issue_tracker_o = TrackerIdWidth'(acquire_index);
-      issue_slot_o    = tracker_slot_i[acquire_index];
-    end
-  end
-
-  assign issue_line_o = tracker_line_i[acquire_index];
+  // Each event names its own entry and slot, so no update waits for the final select
+  assign acquire_tracker_o = TrackerIdWidth'(acquire_index);
+  assign pop_tracker_o = TrackerIdWidth'(pop_index);
+  assign fill_tracker_o = TrackerIdWidth'(fill_pick_q);
+  assign replay_tracker_o = TrackerIdWidth'(replay_pick_q);
+  assign requeue_tracker_o = TrackerIdWidth'(owner_index);
+  assign acquire_slot_o = tracker_slot_i[acquire_index];
+  assign fill_slot_o = SlotIdWidth'(fill_slot);
+  assign snoop_slot_o = SlotIdWidth'(snoop_index);
+  assign acquire_line_o = tracker_line_i[acquire_index];
   assign fill_read_valid_o = fill_select;
   assign fill_read_tracker_o = TrackerIdWidth'(fill_pick_q);
   assign ack_take_o = fill_select;
@@ -332,40 +342,75 @@ module bfa_issue
     end
   end
 
+  // Every candidate's item is built from its own pick in parallel, and the selects, which
+  // settle last, only choose among them.
+  bfa_issue_t snoop_item;
+  bfa_issue_t acquire_item;
+  bfa_issue_t fill_item;
+  bfa_issue_t replay_item;
+  bfa_issue_t hit_item;
+
   always_comb begin
-    item            = '0;
-    item.snoop_kind = SnpInvalidate;
+    snoop_item                = '0;
+    snoop_item.snoop_kind     = SnpInvalidate;
+    snoop_item.kind           = IssueSnoopRead;
+    snoop_item.slot           = SlotIdWidth'(snoop_index);
+    snoop_item.line           = slot_tag_i[snoop_index];
+    snoop_item.snoop_kind     = slot_snoop_kind_i[snoop_index];
+    snoop_item.snoop          = slot_snoop_id_i[snoop_index];
+
+    acquire_item              = '0;
+    acquire_item.snoop_kind   = SnpInvalidate;
+    acquire_item.kind         = IssueAcquire;
+    acquire_item.tracker      = TrackerIdWidth'(acquire_index);
+    acquire_item.slot         = tracker_slot_i[acquire_index];
+    acquire_item.line         = tracker_line_i[acquire_index];
+    acquire_item.evict_valid  = slot_evicting_i[acquire_slot];
+    acquire_item.evict_dirty  = slot_evicting_i[acquire_slot] && slot_dirty_i[acquire_slot];
+    acquire_item.evict_line   = slot_tag_i[acquire_slot];
+
+    // The rest of the control fields are read from the table in R
+    fill_item                 = '0;
+    fill_item.snoop_kind      = SnpInvalidate;
+    fill_item.kind            = IssueOp;
+    fill_item.fill            = 1'b1;
+    fill_item.from_table      = 1'b1;
+    fill_item.entry           = tracker_head_i[fill_pick_q];
+    fill_item.tracker         = TrackerIdWidth'(fill_pick_q);
+    fill_item.slot            = tracker_slot_i[fill_pick_q];
+    fill_item.line            = tracker_line_i[fill_pick_q];
+    fill_item.control.word    = fill_word;
+    fill_item.write_through   = fill_write_through;
+
+    replay_item               = fill_item;
+    replay_item.fill          = 1'b0;
+    replay_item.entry         = tracker_head_i[replay_pick_q];
+    replay_item.tracker       = TrackerIdWidth'(replay_pick_q);
+    replay_item.slot          = tracker_slot_i[replay_pick_q];
+    replay_item.line          = tracker_line_i[replay_pick_q];
+    replay_item.control.word  = replay_word;
+    replay_item.write_through = replay_write_through;
+
+    hit_item                  = '0;
+    hit_item.snoop_kind       = SnpInvalidate;
+    hit_item.kind             = IssueOp;
+    hit_item.slot             = hit_slot_i;
+    hit_item.line             = hit_op_i.line;
+    hit_item.control          = make_control(hit_op_i, hit_tag_i);
+    hit_item.write_through    = hit_write_through;
+  end
+
+  always_comb begin
     if (snoop_select) begin
-      item.kind       = IssueSnoopRead;
-      item.slot       = SlotIdWidth'(snoop_index);
-      item.line       = slot_tag_i[snoop_index];
-      item.snoop_kind = slot_snoop_kind_i[snoop_index];
-      item.snoop      = slot_snoop_id_i[snoop_index];
+      item = snoop_item;
     end else if (acquire_select) begin
-      item.kind        = IssueAcquire;
-      item.tracker     = TrackerIdWidth'(acquire_index);
-      item.slot        = tracker_slot_i[acquire_index];
-      item.line        = tracker_line_i[acquire_index];
-      item.evict_valid = slot_evicting_i[acquire_slot];
-      item.evict_dirty = slot_evicting_i[acquire_slot] && slot_dirty_i[acquire_slot];
-      item.evict_line  = slot_tag_i[acquire_slot];
-    end else if (fill_select || replay_select) begin
-      // The rest of the control fields are read from the table in R
-      item.kind          = IssueOp;
-      item.fill          = fill_select;
-      item.from_table    = 1'b1;
-      item.entry         = tracker_head_i[pop_index];
-      item.tracker       = TrackerIdWidth'(pop_index);
-      item.slot          = tracker_slot_i[pop_index];
-      item.line          = tracker_line_i[pop_index];
-      item.control.word  = fill_select ? fill_word : replay_word;
-      item.write_through = fill_select ? fill_write_through : replay_write_through;
+      item = acquire_item;
+    end else if (fill_select) begin
+      item = fill_item;
+    end else if (replay_select) begin
+      item = replay_item;
     end else begin
-      item.kind          = IssueOp;
-      item.slot          = hit_slot_i;
-      item.line          = hit_op_i.line;
-      item.control       = make_control(hit_op_i, hit_tag_i);
-      item.write_through = hit_write_through;
+      item = hit_item;
     end
   end
 
@@ -373,6 +418,7 @@ module bfa_issue
     if (!rst_ni) begin
       r_valid_q           <= 1'b0;
       r_slots_q           <= '0;
+      a_slots_q           <= '0;
       x1_slots_q          <= '0;
       x2_slots_q          <= '0;
       later_slots_q       <= '0;
@@ -384,9 +430,10 @@ module bfa_issue
     end else begin
       r_valid_q <= snoop_select || acquire_select || fill_select || replay_select || hit_select;
       r_slots_q <= issue_slots;
-      x1_slots_q <= r_slots_q;
+      a_slots_q <= r_slots_q;
+      x1_slots_q <= a_slots_q;
       x2_slots_q <= x1_slots_q;
-      later_slots_q <= r_slots_q | x1_slots_q | x2_slots_q;
+      later_slots_q <= r_slots_q | a_slots_q | x1_slots_q | x2_slots_q;
       if (acquire_select) begin
         acquire_pointer_q <= acquire_index + 1'b1;
       end
@@ -430,6 +477,10 @@ module bfa_issue
   a_quiet_line_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     acquire_select |-> !inflight_o[acquire_slot] && !hit_slots[acquire_slot]);
+
+  a_snoop_read_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_select |-> !inflight_o[snoop_index] && !hit_slots[snoop_index]);
 
   a_acquire_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_select |-> acquire_room_i);
