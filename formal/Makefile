@@ -1,6 +1,6 @@
 SBY ?= sby
 BUILD ?= ../build/formal
-RUNS := lock_bmc lock_apb lock_cover mem_bmc mem_cover
+RUNS := lock_bmc lock_cover mem_bmc mem_cover
 
 .PHONY: all $(RUNS) clean
 

@@ -3,8 +3,7 @@ module bfa_lock_formal
   import bfa_pkg::*;
 #(
     parameter bfa_cfg_t Cfg        = BfaFormalCfg,
-    parameter bit       FixedStart = 1'b0,
-    parameter bit       ApbTiming  = 1'b0
+    parameter bit       FixedStart = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -69,39 +68,24 @@ module bfa_lock_formal
   end
 
   // LOCK MODES
-  // A mode changes only after a cycle in which its lock is not busy. With APB timing, one
-  // write at a time is checked in its setup cycle and seen two cycles later, as the register
-  // block does it.
+  // A mode changes at the end of a cycle in which its lock is not busy, which is when the
+  // register block checks and commits a LockMode write. Any number of locks may change at once.
   bfa_lock_mode_e [NumLocks-1:0] mode_q;
   logic           [NumLocks-1:0] lock_busy;
   logic           [NumLocks-1:0] mode_take;
-  logic           [NumLocks-1:0] staged_q;
-  bfa_lock_mode_e                staged_mode_q;
 
   always_comb begin
-    mode_take = '0;
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       mode_take[lock] = mode_write_i[lock] && !lock_busy[lock] && mode_next_i[lock] != 2'd3;
-      if (ApbTiming && (staged_q != '0 || (mode_take & ((NumLocks'(1) << lock) - 1'b1)) != '0))
-      begin
-        mode_take[lock] = 1'b0;
-      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q        <= {NumLocks{LockFifo}};
-      staged_q      <= '0;
-      staged_mode_q <= LockFifo;
+      mode_q <= {NumLocks{LockFifo}};
     end else begin
-      staged_q <= ApbTiming ? mode_take : '0;
       for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-        if (ApbTiming && staged_q[lock]) mode_q[lock] <= staged_mode_q;
-        if (mode_take[lock]) begin
-          if (!ApbTiming) mode_q[lock] <= mode_next_i[lock];
-          staged_mode_q <= mode_next_i[lock];
-        end
+        if (mode_take[lock]) mode_q[lock] <= mode_next_i[lock];
       end
     end
   end
@@ -163,12 +147,13 @@ module bfa_lock_formal
 
   // WAITING THREADS
   // A thread waits from its WAITING status until its wake, and keeps the deadline it queued with.
-  thread_set_t                                 wakes;
-  thread_set_t                                 queued;
-  thread_set_t                                 released;
-  thread_set_t                                 granted_now;
-  thread_set_t                                 timed_q;
-  logic        [NumThreads-1:0][TimeWidth-1:0] deadline_q;
+  thread_set_t                                   wakes;
+  thread_set_t                                   queued;
+  thread_set_t                                   released;
+  thread_set_t                                   granted_now;
+  thread_set_t                                   timed_q;
+  logic        [NumThreads-1:0][  TimeWidth-1:0] deadline_q;
+  logic        [NumThreads-1:0][LockIdWidth-1:0] wait_lock_q;
 
   assign wakes = grant_wake | timeout_wake;
 
@@ -185,15 +170,17 @@ module bfa_lock_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q  <= '0;
-      timed_q    <= '0;
-      deadline_q <= '0;
+      waiting_q   <= '0;
+      timed_q     <= '0;
+      deadline_q  <= '0;
+      wait_lock_q <= '0;
     end else begin
       waiting_q <= (waiting_q | queued) & ~wakes;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         if (queued[thread]) begin
-          timed_q[thread]    <= s1_cmd_q.deadline != NoDeadline;
-          deadline_q[thread] <= s1_cmd_q.deadline;
+          timed_q[thread]     <= s1_cmd_q.deadline != NoDeadline;
+          deadline_q[thread]  <= s1_cmd_q.deadline;
+          wait_lock_q[thread] <= status.index;
         end
       end
     end
@@ -240,6 +227,42 @@ module bfa_lock_formal
     end
   end
 
+  // HAND-OFF STALLS
+  // Cycles in a row in which a lock has no holder while a thread waits on it. A hand-off leaves
+  // the lock free for 2 + k cycles, where k is the number of expired nodes it passes, and it
+  // can pass each of the other NumThreads - 1 nodes at most once.
+  localparam int unsigned HandoffBound = 2 + NumThreads - 1;
+  localparam int unsigned StallWidth = $clog2(HandoffBound + 2);
+
+  logic [NumLocks-1:0]                 free_waited;
+  logic                                waited;
+  logic [NumLocks-1:0][StallWidth-1:0] free_stall_q;
+
+  always_comb begin
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      free_waited[lock] = writer_q[lock] == '0 && reader_q[lock] == '0;
+      waited = 1'b0;
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        if (waiting_q[thread] && wait_lock_q[thread] == LockIdWidth'(lock)) waited = 1'b1;
+      end
+      free_waited[lock] &= waited;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_stall_q <= '0;
+    end else begin
+      for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+        if (!free_waited[lock]) begin
+          free_stall_q[lock] <= '0;
+        end else if (free_stall_q[lock] <= StallWidth'(HandoffBound)) begin
+          free_stall_q[lock] <= free_stall_q[lock] + 1'b1;
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
   // ENVIRONMENT
   // The timebase never wraps inside a trace.
@@ -263,6 +286,7 @@ module bfa_lock_formal
   logic grant_in_time;
   logic timeout_on_time;
   logic wait_bounded;
+  logic handoff_bounded;
 
   always_comb begin
     one_writer   = 1'b1;
@@ -270,6 +294,11 @@ module bfa_lock_formal
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if ((writer_q[lock] & (writer_q[lock] - 1'b1)) != '0) one_writer = 1'b0;
       if (writer_q[lock] != '0 && reader_q[lock] != '0) writer_alone = 1'b0;
+    end
+
+    handoff_bounded = 1'b1;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (free_stall_q[lock] > StallWidth'(HandoffBound)) handoff_bounded = 1'b0;
     end
 
     wake_owed = (wakes & ~waiting_q) == '0;
@@ -319,6 +348,284 @@ module bfa_lock_formal
   a_wait_bounded :
   assert property (@(posedge clk_i) !rst_ni || wait_bounded);
 
+  a_handoff_bounded :
+  assert property (@(posedge clk_i) !rst_ni || handoff_bounded);
+
+  // ENGINE STATE
+  // The induction steps need the engine's own state, and every internal name they use is taken
+  // here, so a change inside the engine is mended in this block alone.
+  localparam int unsigned NumVisitors = Cfg.num_walkers + 1;
+
+  bfa_lock_pkg::bfa_waiter_node_t [   NumThreads-1:0]                    nodes;
+  thread_set_t                                                           expired;
+  logic                           [     NumLocks-1:0]                    held;
+  logic                           [     NumLocks-1:0][ThreadIdWidth-1:0] holder;
+  logic                           [     NumLocks-1:0]                    readers_any;
+  thread_set_t                    [     NumLocks-1:0]                    reader_row;
+  logic                           [     NumLocks-1:0]                    queued_any;
+  bfa_lock_pkg::bfa_walk_t        [  NumVisitors-1:0]                    walks;
+  logic                                                                  s1_valid;
+  bfa_sync_cmd_t                                                         s1_engine_cmd;
+  thread_set_t                                                           s1_thread_hit;
+  bfa_lock_mode_e                                                        s1_mode;
+  logic                                                                  s1_held;
+  logic                           [ThreadIdWidth-1:0]                    s1_holder;
+  logic                                                                  s1_readers;
+  thread_set_t                                                           s1_row;
+  logic                           [  NumVisitors-1:0]                    s1_visited;
+  thread_set_t                                                           s1_match;
+  thread_set_t                                                           node_readers;
+  thread_set_t                                                           node_walked;
+
+  assign nodes         = u_lock_engine.nodes;
+  assign expired       = u_lock_engine.expired;
+  assign held          = u_lock_engine.u_lock_table.held_q;
+  assign holder        = u_lock_engine.u_lock_table.holder_q;
+  assign readers_any   = u_lock_engine.u_lock_table.readers_any_q;
+  assign queued_any    = u_lock_engine.queued;
+  assign walks         = u_lock_engine.walks;
+  assign s1_valid      = u_lock_engine.s1_valid_q;
+  assign s1_engine_cmd = u_lock_engine.s1_cmd_q;
+  assign s1_thread_hit = u_lock_engine.s1_thread_q;
+  assign s1_mode       = u_lock_engine.s1_mode_q;
+  assign s1_held       = u_lock_engine.s1_held_q;
+  assign s1_holder     = u_lock_engine.s1_holder_q;
+  assign s1_readers    = u_lock_engine.s1_readers_q;
+  assign s1_row        = u_lock_engine.s1_row_q;
+  assign s1_visited    = u_lock_engine.s1_visited_q;
+  assign s1_match      = u_lock_engine.u_waiter_pool.match_q;
+  assign node_readers  = u_lock_engine.node_readers_q;
+  assign node_walked   = u_lock_engine.node_walked_q;
+
+  for (genvar lock = 0; lock < NumLocks; lock++) begin : g_row
+    assign reader_row[lock] = u_lock_engine.u_lock_table.readers_q[lock];
+  end
+
+  // INDUCTION HELPERS
+  // Link fields behind a clear valid bit are never read, so copies are compared without them
+  function automatic bfa_lock_pkg::bfa_waiter_node_t canonical(
+      input bfa_lock_pkg::bfa_waiter_node_t node);
+    bfa_lock_pkg::bfa_waiter_node_t result;
+    result = node;
+    if (!node.prev_valid) result.prev = '0;
+    if (!node.next_valid) begin
+      result.next = '0;
+      result.next_level = '0;
+      result.next_reader = 1'b0;
+    end
+    if (!node.reader) result.run = '0;
+    return result;
+  endfunction
+
+  logic h_descriptors;
+  logic h_holder_view;
+  logic h_s1_copy;
+  logic h_walks;
+  logic h_queues;
+  logic [3:0] descriptor_fault;
+  logic [3:0] holder_fault;
+  logic [3:0] s1_fault;
+  logic [7:0] walk_fault;
+  logic [13:0] queue_fault;
+
+  always_comb begin
+    descriptor_fault = '0;
+    holder_fault = '0;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (held[lock] && readers_any[lock]) descriptor_fault[0] = 1'b1;
+      if (readers_any[lock] != (reader_row[lock] != '0)) descriptor_fault[1] = 1'b1;
+      if (held[lock] && 32'(holder[lock]) >= NumThreads) descriptor_fault[2] = 1'b1;
+      if (readers_any[lock] && mode_q[lock] != LockReaderWriter) descriptor_fault[3] = 1'b1;
+      if (mode_q[lock] == 2'd3) descriptor_fault[3] = 1'b1;
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        logic pending;
+        pending = grant_wake[thread] && wake_lock[thread] == LockIdWidth'(lock);
+        if ((held[lock] && holder[lock] == ThreadIdWidth'(thread)) !=
+            (writer_q[lock][thread] || (pending && !wake_shared[thread]))) begin
+          holder_fault[0] = 1'b1;
+        end
+        if (reader_row[lock][thread] != (reader_q[lock][thread] || (pending && wake_shared[thread])))
+        begin
+          holder_fault[1] = 1'b1;
+        end
+        if (pending && (writer_q[lock][thread] || reader_q[lock][thread])) holder_fault[2] = 1'b1;
+        // A queued thread holds nothing on its own lock
+        if (nodes[thread].linked && nodes[thread].lock == LockIdWidth'(lock) &&
+            (reader_row[lock][thread] || (held[lock] && holder[lock] == ThreadIdWidth'(thread))))
+        begin
+          holder_fault[3] = 1'b1;
+        end
+      end
+    end
+
+    // S1 holds the descriptor as it is now, before the visitors' writes of this cycle
+    s1_fault = '0;
+    s1_fault[3] = s1_engine_cmd != s1_cmd_q ||
+        (s1_valid && s1_thread_hit != thread_set_t'(1 << s1_cmd_q.thread));
+    if (s1_valid && 32'(s1_cmd_q.index) < NumLocks) begin
+      if (s1_held != held[s1_cmd_q.index] || s1_readers != readers_any[s1_cmd_q.index] ||
+          s1_row != reader_row[s1_cmd_q.index] || s1_mode != mode_q[s1_cmd_q.index] ||
+          (s1_held && s1_holder != holder[s1_cmd_q.index])) begin
+        s1_fault[0] = 1'b1;
+      end
+      for (int unsigned v = 0; v < NumVisitors; v++) begin
+        if (s1_visited[v] != (walks[v].valid && walks[v].lock == s1_cmd_q.index))
+          s1_fault[1] = 1'b1;
+      end
+    end
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      if (s1_valid && s1_match[n] != (nodes[n].lock == s1_cmd_q.index)) s1_fault[2] = 1'b1;
+    end
+
+    // A walk visits a linked node of its own free lock, one walk per lock
+    walk_fault = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (walks[v].valid) begin
+        if (32'(walks[v].lock) >= NumLocks || 32'(walks[v].node) >= NumThreads)
+          walk_fault[0] = 1'b1;
+        else begin
+          if (held[walks[v].lock]) walk_fault[1] = 1'b1;
+          if (walks[v].readers != readers_any[walks[v].lock]) walk_fault[2] = 1'b1;
+          if (canonical(walks[v].state) != canonical(nodes[walks[v].node])) walk_fault[3] = 1'b1;
+          if (walks[v].expired != expired[walks[v].node]) walk_fault[4] = 1'b1;
+          if (!walks[v].state.linked || walks[v].state.lock != walks[v].lock) walk_fault[5] = 1'b1;
+          if (walks[v].resume_valid && (32'(walks[v].resume) >= NumThreads ||
+                                        !nodes[walks[v].resume].linked ||
+                                        nodes[walks[v].resume].lock != walks[v].lock ||
+                                        nodes[walks[v].resume].level != walks[v].resume_level)) begin
+            walk_fault[7] = 1'b1;
+          end
+        end
+        for (int unsigned other = v + 1; other < NumVisitors; other++) begin
+          if (walks[other].valid && walks[other].lock == walks[v].lock) walk_fault[6] = 1'b1;
+        end
+      end
+    end
+
+    // Linked nodes form one list per lock, and the per-node copies match their lock
+    queue_fault = '0;
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      logic walked;
+      if (nodes[n].linked) begin
+        if (32'(nodes[n].lock) >= NumLocks) queue_fault[0] = 1'b1;
+        else if (node_readers[n] != readers_any[nodes[n].lock]) queue_fault[1] = 1'b1;
+        if (nodes[n].next_valid) begin
+          if (32'(nodes[n].next) >= NumThreads) queue_fault[2] = 1'b1;
+          else if (!nodes[nodes[n].next].linked || !nodes[nodes[n].next].prev_valid ||
+                   nodes[nodes[n].next].prev != ThreadIdWidth'(n) ||
+                   nodes[nodes[n].next].lock != nodes[n].lock ||
+                   nodes[nodes[n].next].level != nodes[n].next_level ||
+                   nodes[nodes[n].next].reader != nodes[n].next_reader ||
+                   nodes[n].next_same_run != (nodes[n].reader && nodes[nodes[n].next].reader &&
+                                              nodes[nodes[n].next].run == nodes[n].run)) begin
+            queue_fault[3] = 1'b1;
+          end
+        end
+        if (nodes[n].prev_valid) begin
+          if (32'(nodes[n].prev) >= NumThreads) queue_fault[4] = 1'b1;
+          else if (!nodes[nodes[n].prev].linked || !nodes[nodes[n].prev].next_valid ||
+                   nodes[nodes[n].prev].next != ThreadIdWidth'(n)) begin
+            queue_fault[5] = 1'b1;
+          end
+        end
+        if (nodes[n].reader) begin
+          if (32'(nodes[n].run) >= NumThreads) queue_fault[6] = 1'b1;
+          else begin
+            if (!nodes[nodes[n].run].linked || !nodes[nodes[n].run].reader ||
+                nodes[nodes[n].run].run != nodes[n].run ||
+                nodes[nodes[n].run].lock != nodes[n].lock) begin
+              queue_fault[7] = 1'b1;
+            end
+            if ((nodes[n].run == ThreadIdWidth'(n)) !=
+                (!nodes[n].prev_valid || !nodes[nodes[n].prev].next_same_run)) begin
+              queue_fault[8] = 1'b1;
+            end
+          end
+        end
+        // Readers queue only on reader-writer locks, and priority queues stay sorted
+        if (32'(nodes[n].lock) < NumLocks) begin
+          if (nodes[n].reader && mode_q[nodes[n].lock] != LockReaderWriter) queue_fault[12] = 1'b1;
+          if (mode_q[nodes[n].lock] == LockPriority && nodes[n].next_valid &&
+              nodes[n].next_level > nodes[n].level) begin
+            queue_fault[13] = 1'b1;
+          end
+        end
+        walked = 1'b0;
+        for (int unsigned v = 0; v < NumVisitors; v++) begin
+          if (walks[v].valid && walks[v].lock == nodes[n].lock) walked = 1'b1;
+        end
+        if (node_walked[n] != walked) queue_fault[9] = 1'b1;
+      end
+    end
+
+    // One head and one tail per queue, which with the links rules out a cycle
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      logic [3:0] heads;
+      logic [3:0] tails;
+      logic [3:0] members;
+      thread_set_t reached;
+      logic at_valid;
+      logic [ThreadIdWidth-1:0] at;
+      heads   = '0;
+      tails   = '0;
+      members = '0;
+      for (int unsigned n = 0; n < NumThreads; n++) begin
+        if (nodes[n].linked && nodes[n].lock == LockIdWidth'(lock)) begin
+          members++;
+          if (!nodes[n].prev_valid) heads++;
+          if (!nodes[n].next_valid) tails++;
+        end
+      end
+      if (queued_any[lock] != (members != 0) || heads != 4'(members != 0) || tails != heads) begin
+        queue_fault[10] = 1'b1;
+      end
+
+      // Every member is reached from the head, so no cycle stands apart from the list
+      reached = '0;
+      at_valid = 1'b0;
+      at = '0;
+      for (int unsigned n = 0; n < NumThreads; n++) begin
+        if (nodes[n].linked && nodes[n].lock == LockIdWidth'(lock) && !nodes[n].prev_valid) begin
+          at_valid = 1'b1;
+          at = ThreadIdWidth'(n);
+        end
+      end
+      for (int unsigned step = 0; step < NumThreads; step++) begin
+        if (at_valid && 32'(at) < NumThreads) begin
+          reached[at] = 1'b1;
+          at_valid = nodes[at].next_valid;
+          at = nodes[at].next;
+        end
+      end
+      for (int unsigned n = 0; n < NumThreads; n++) begin
+        if (nodes[n].linked && nodes[n].lock == LockIdWidth'(lock) && !reached[n]) begin
+          queue_fault[11] = 1'b1;
+        end
+      end
+    end
+    h_queues = queue_fault == '0;
+  end
+
+  assign h_descriptors = descriptor_fault == '0;
+  assign h_holder_view = holder_fault == '0;
+  assign h_s1_copy = s1_fault == '0;
+  assign h_walks = walk_fault == '0;
+
+  h_descriptors_sound :
+  assert property (@(posedge clk_i) !rst_ni || h_descriptors);
+
+  h_holders_seen :
+  assert property (@(posedge clk_i) !rst_ni || h_holder_view);
+
+  h_s1_current :
+  assert property (@(posedge clk_i) !rst_ni || h_s1_copy);
+
+  h_walks_sound :
+  assert property (@(posedge clk_i) !rst_ni || h_walks);
+
+  h_queues_sound :
+  assert property (@(posedge clk_i) !rst_ni || h_queues);
+
   // Reached within the proof depth
   c_handoff :
   cover property (@(posedge clk_i) rst_ni && grant_wake != '0);
@@ -334,6 +641,10 @@ module bfa_lock_formal
     a_writer_alone :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       writer_q[lock] != '0 |-> reader_q[lock] == '0);
+
+    a_handoff_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_waited[lock] [* HandoffBound] |=> !free_waited[lock]);
   end
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread_check

@@ -2,11 +2,10 @@
 module bfa_mem_formal
   import bfa_pkg::*;
 #(
-    parameter bfa_cfg_t    Cfg           = BfaFormalCfg,
-    parameter int unsigned ResponseBound = 48,
-    parameter int unsigned FillDelayMax  = 4,
-    parameter int unsigned StallMax      = 2,
-    parameter bit          ZeroData      = 1'b0
+    parameter bfa_cfg_t    Cfg          = BfaFormalCfg,
+    parameter int unsigned FillDelayMax = 4,
+    parameter int unsigned StallMax     = 2,
+    parameter bit          ZeroData     = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,6 +33,19 @@ module bfa_mem_formal
   localparam int unsigned NumWatched = 3;
   localparam int unsigned PortBits = $clog2(NumPorts);
   localparam int unsigned SequenceWidth = 5;
+
+  // RESPONSE BOUND
+  // Every operation in the op table needs at most one ownership of its line, because a snoop
+  // is answered only after the fill's first operation. One ownership costs at most the snoop
+  // it queues behind, the acquire, the home's delay, the fill's wait at I and the execution.
+  localparam int unsigned SnoopCycles = 5 + 4 + (NumWatched - 1) + StallMax;
+  localparam int unsigned AcquireCycles = 4 + 1 + StallMax;
+  localparam int unsigned HomeCycles = FillDelayMax + 1;
+  localparam int unsigned FillWaitCycles = NumWatched + 2 * NumTrackers - 1;
+  localparam int unsigned ExecuteCycles = 5 + StallMax;
+  localparam int unsigned OwnershipCycles =
+      SnoopCycles + AcquireCycles + HomeCycles + FillWaitCycles + ExecuteCycles;
+  localparam int unsigned ResponseBound = 2 + Cfg.num_ops * OwnershipCycles;
   localparam int unsigned AgeWidth = $clog2(ResponseBound + 2);
   localparam int unsigned StallWidth = $clog2(StallMax + 2);
   localparam int unsigned DelayWidth = $clog2(FillDelayMax + 2);
@@ -429,9 +441,7 @@ module bfa_mem_formal
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot_check
       a_response_in_time :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        accept[port] && head_q[port].tag.slot == 6'(slot)
-          |=> ##[0:ResponseBound] resp_valid && resp.tag.port == 2'(port) &&
-              resp.tag.slot == 6'(slot));
+        outstanding_q[port][slot] |-> slot_age_q[port][slot] <= AgeWidth'(ResponseBound));
     end
   end
 `endif

@@ -1,27 +1,22 @@
 # The bounded proof runs to depth 11: reset, then ten cycles of commands.
 [tasks]
 bmc
-apb
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 11
-apb: mode bmc
-apb: depth 11
 cover: mode cover
 cover: depth 11
 timeout 840
 
 [engines]
 bmc: abc bmc3
-apb: abc bmc3
 cover: smtbmc yices
 
 [script]
 bmc: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
 cover: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
-apb: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 -G ApbTiming=1 --top bfa_lock_formal -f lock.f
 prep -top bfa_lock_formal
 
 [files]
