@@ -78,8 +78,11 @@ synth-unit:
 model:
 	$(MAKE) -C model
 
+# Proof runs in parallel, each a single solver process
+FORMAL_JOBS ?= 2
+
 formal:
-	$(MAKE) -C formal -j2
+	$(MAKE) -C formal -j$(FORMAL_JOBS)
 
 mutants:
 	dv/mutants/run.sh -u "$(MUTANT_UNITS)"

@@ -1,6 +1,6 @@
 SBY ?= sby
 BUILD ?= ../build/formal
-RUNS := lock_bmc lock_cover mem_bmc mem_cover
+RUNS := lock_bmc mem_bmc lock_cover mem_cover mem_prove
 
 .PHONY: all $(RUNS) clean
 

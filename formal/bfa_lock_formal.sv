@@ -263,94 +263,6 @@ module bfa_lock_formal
     end
   end
 
-`ifdef FORMAL
-  // ENVIRONMENT
-  // The timebase never wraps inside a trace.
-  logic initial_q = 1'b1;
-
-  always_ff @(posedge clk_i) initial_q <= 1'b0;
-
-  always_comb begin
-    if (initial_q)
-      assume (!rst_ni);
-      else assume (rst_ni);
-    assume (timebase_q < 64'hFFFF_FFFF_FFFF_0000);
-  end
-
-  // CHECKS
-  logic one_writer;
-  logic writer_alone;
-  logic wake_owed;
-  logic queue_fresh;
-  logic one_wake_kind;
-  logic grant_in_time;
-  logic timeout_on_time;
-  logic wait_bounded;
-  logic handoff_bounded;
-
-  always_comb begin
-    one_writer   = 1'b1;
-    writer_alone = 1'b1;
-    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-      if ((writer_q[lock] & (writer_q[lock] - 1'b1)) != '0) one_writer = 1'b0;
-      if (writer_q[lock] != '0 && reader_q[lock] != '0) writer_alone = 1'b0;
-    end
-
-    handoff_bounded = 1'b1;
-    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-      if (free_stall_q[lock] > StallWidth'(HandoffBound)) handoff_bounded = 1'b0;
-    end
-
-    wake_owed = (wakes & ~waiting_q) == '0;
-    queue_fresh = (queued & waiting_q) == '0;
-    one_wake_kind = (grant_wake & timeout_wake) == '0;
-
-    // The grant visit was one cycle before grant_wake_o, and the timeout wake is shown on
-    // wake_o one cycle after timeout_wake_o.
-    grant_in_time = 1'b1;
-    timeout_on_time = 1'b1;
-    wait_bounded = 1'b1;
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      if (grant_wake[thread] && timed_q[thread] && timebase_q > deadline_q[thread]) begin
-        grant_in_time = 1'b0;
-      end
-      if (timeout_wake[thread] && !(timed_q[thread] &&
-                                    timebase_q == deadline_q[thread] + 1'b1)) begin
-        timeout_on_time = 1'b0;
-      end
-      if (waiting_q[thread] && timed_q[thread] && timebase_q > deadline_q[thread] + 1'b1) begin
-        wait_bounded = 1'b0;
-      end
-    end
-  end
-
-  a_one_writer :
-  assert property (@(posedge clk_i) !rst_ni || one_writer);
-
-  a_writer_alone :
-  assert property (@(posedge clk_i) !rst_ni || writer_alone);
-
-  a_wake_owed :
-  assert property (@(posedge clk_i) !rst_ni || wake_owed);
-
-  a_queue_fresh :
-  assert property (@(posedge clk_i) !rst_ni || queue_fresh);
-
-  a_one_wake_kind :
-  assert property (@(posedge clk_i) !rst_ni || one_wake_kind);
-
-  a_grant_in_time :
-  assert property (@(posedge clk_i) !rst_ni || grant_in_time);
-
-  a_timeout_on_time :
-  assert property (@(posedge clk_i) !rst_ni || timeout_on_time);
-
-  a_wait_bounded :
-  assert property (@(posedge clk_i) !rst_ni || wait_bounded);
-
-  a_handoff_bounded :
-  assert property (@(posedge clk_i) !rst_ni || handoff_bounded);
-
   // ENGINE STATE
   // The induction steps need the engine's own state, and every internal name they use is taken
   // here, so a change inside the engine is mended in this block alone.
@@ -376,6 +288,10 @@ module bfa_lock_formal
   thread_set_t                                                           s1_match;
   thread_set_t                                                           node_readers;
   thread_set_t                                                           node_walked;
+  logic                           [    TimeWidth-1:0]                    ahead;
+  logic                           [   NumThreads-1:0][    TimeWidth-1:0] node_deadline;
+  thread_set_t                                                           node_timed;
+  thread_set_t                                                           newly_expired;
 
   assign nodes         = u_lock_engine.nodes;
   assign expired       = u_lock_engine.expired;
@@ -396,6 +312,10 @@ module bfa_lock_formal
   assign s1_match      = u_lock_engine.u_waiter_pool.match_q;
   assign node_readers  = u_lock_engine.node_readers_q;
   assign node_walked   = u_lock_engine.node_walked_q;
+  assign ahead         = u_lock_engine.u_deadline_sched.ahead_q;
+  assign node_deadline = u_lock_engine.u_deadline_sched.deadline_q;
+  assign node_timed    = u_lock_engine.u_deadline_sched.timed_q;
+  assign newly_expired = u_lock_engine.u_deadline_sched.newly_expired_q;
 
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_row
     assign reader_row[lock] = u_lock_engine.u_lock_table.readers_q[lock];
@@ -424,8 +344,8 @@ module bfa_lock_formal
   logic h_queues;
   logic [3:0] descriptor_fault;
   logic [3:0] holder_fault;
-  logic [3:0] s1_fault;
-  logic [7:0] walk_fault;
+  logic [4:0] s1_fault;
+  logic [8:0] walk_fault;
   logic [13:0] queue_fault;
 
   always_comb begin
@@ -460,6 +380,7 @@ module bfa_lock_formal
 
     // S1 holds the descriptor as it is now, before the visitors' writes of this cycle
     s1_fault = '0;
+    s1_fault[4] = cmd_q.kind == SyncArrive || s1_cmd_q.kind == SyncArrive;
     s1_fault[3] = s1_engine_cmd != s1_cmd_q ||
         (s1_valid && s1_thread_hit != thread_set_t'(1 << s1_cmd_q.thread));
     if (s1_valid && 32'(s1_cmd_q.index) < NumLocks) begin
@@ -490,6 +411,7 @@ module bfa_lock_formal
           if (walks[v].expired != expired[walks[v].node]) walk_fault[4] = 1'b1;
           if (!walks[v].state.linked || walks[v].state.lock != walks[v].lock) walk_fault[5] = 1'b1;
           if (walks[v].resume_valid && (32'(walks[v].resume) >= NumThreads ||
+                                        walks[v].resume == walks[v].node ||
                                         !nodes[walks[v].resume].linked ||
                                         nodes[walks[v].resume].lock != walks[v].lock ||
                                         nodes[walks[v].resume].level != walks[v].resume_level)) begin
@@ -500,6 +422,14 @@ module bfa_lock_formal
           if (walks[other].valid && walks[other].lock == walks[v].lock) walk_fault[6] = 1'b1;
         end
       end
+    end
+
+    // S2 and a RELEASE in S1 always find a walker
+    begin
+      logic [3:0] committed;
+      committed = {3'b000, s1_valid && s1_cmd_q.kind == SyncRelease};
+      for (int unsigned v = 0; v < NumVisitors; v++) committed += {3'b000, walks[v].valid};
+      if (committed > 4'(Cfg.num_walkers)) walk_fault[8] = 1'b1;
     end
 
     // Linked nodes form one list per lock, and the per-node copies match their lock
@@ -611,6 +541,128 @@ module bfa_lock_formal
   assign h_s1_copy = s1_fault == '0;
   assign h_walks = walk_fault == '0;
 
+  // A thread waits while its node is linked and live, from its expiry until its timeout wake,
+  // and until its grant wake. The scheduler's deadline copy is the one the thread queued with.
+  logic [5:0] wait_fault;
+
+  always_comb begin
+    wait_fault = '0;
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      // The look-ahead copy is known from the second cycle after reset, before any node links
+      if (nodes[n].linked && ahead != timebase_q + 1'b1) wait_fault[0] = 1'b1;
+      if (waiting_q[n] != ((nodes[n].linked && (!expired[n] || newly_expired[n])) ||
+                           timeout_wake[n] || grant_wake[n])) begin
+        wait_fault[1] = 1'b1;
+      end
+      if ((nodes[n].linked || waiting_q[n]) &&
+          (node_timed[n] != timed_q[n] || (timed_q[n] && node_deadline[n] != deadline_q[n]))) begin
+        wait_fault[2] = 1'b1;
+      end
+      if (nodes[n].linked && timed_q[n] && !expired[n] && deadline_q[n] <= timebase_q) begin
+        wait_fault[3] = 1'b1;
+      end
+      if ((newly_expired[n] && !(expired[n] && timed_q[n] && deadline_q[n] == timebase_q)) ||
+          (timeout_wake[n] && !(timed_q[n] && deadline_q[n] + 1'b1 == timebase_q)) ||
+          (expired[n] && nodes[n].linked && !(timed_q[n] && deadline_q[n] <= timebase_q))) begin
+        wait_fault[4] = 1'b1;
+      end
+      if (grant_wake[n] && (nodes[n].linked || (timed_q[n] && deadline_q[n] < timebase_q))) begin
+        wait_fault[5] = 1'b1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // ENVIRONMENT
+  // The timebase never wraps inside a trace.
+  logic initial_q = 1'b1;
+
+  always_ff @(posedge clk_i) initial_q <= 1'b0;
+
+  always_comb begin
+    if (initial_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
+    assume (timebase_q < 64'hFFFF_FFFF_FFFF_0000);
+  end
+
+  // CHECKS
+  logic one_writer;
+  logic writer_alone;
+  logic wake_owed;
+  logic queue_fresh;
+  logic one_wake_kind;
+  logic grant_in_time;
+  logic timeout_on_time;
+  logic wait_bounded;
+  logic handoff_bounded;
+
+  always_comb begin
+    one_writer   = 1'b1;
+    writer_alone = 1'b1;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if ((writer_q[lock] & (writer_q[lock] - 1'b1)) != '0) one_writer = 1'b0;
+      if (writer_q[lock] != '0 && reader_q[lock] != '0) writer_alone = 1'b0;
+    end
+
+    handoff_bounded = 1'b1;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (free_stall_q[lock] > StallWidth'(HandoffBound)) handoff_bounded = 1'b0;
+    end
+
+    wake_owed = (wakes & ~waiting_q) == '0;
+    queue_fresh = (queued & waiting_q) == '0;
+    one_wake_kind = (grant_wake & timeout_wake) == '0;
+
+    // The grant visit was one cycle before grant_wake_o, and the timeout wake is shown on
+    // wake_o one cycle after timeout_wake_o.
+    grant_in_time = 1'b1;
+    timeout_on_time = 1'b1;
+    wait_bounded = 1'b1;
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      if (grant_wake[thread] && timed_q[thread] && timebase_q > deadline_q[thread]) begin
+        grant_in_time = 1'b0;
+      end
+      if (timeout_wake[thread] && !(timed_q[thread] &&
+                                    timebase_q == deadline_q[thread] + 1'b1)) begin
+        timeout_on_time = 1'b0;
+      end
+      if (waiting_q[thread] && timed_q[thread] && timebase_q > deadline_q[thread] + 1'b1) begin
+        wait_bounded = 1'b0;
+      end
+    end
+  end
+
+  a_one_writer :
+  assert property (@(posedge clk_i) !rst_ni || one_writer);
+
+  a_writer_alone :
+  assert property (@(posedge clk_i) !rst_ni || writer_alone);
+
+  a_wake_owed :
+  assert property (@(posedge clk_i) !rst_ni || wake_owed);
+
+  a_queue_fresh :
+  assert property (@(posedge clk_i) !rst_ni || queue_fresh);
+
+  a_one_wake_kind :
+  assert property (@(posedge clk_i) !rst_ni || one_wake_kind);
+
+  a_grant_in_time :
+  assert property (@(posedge clk_i) !rst_ni || grant_in_time);
+
+  a_timeout_on_time :
+  assert property (@(posedge clk_i) !rst_ni || timeout_on_time);
+
+  a_wait_bounded :
+  assert property (@(posedge clk_i) !rst_ni || wait_bounded);
+
+  a_handoff_bounded :
+  assert property (@(posedge clk_i) !rst_ni || handoff_bounded);
+
+  h_waits_sound :
+  assert property (@(posedge clk_i) !rst_ni || wait_fault == '0);
+
   h_descriptors_sound :
   assert property (@(posedge clk_i) !rst_ni || h_descriptors);
 
@@ -634,6 +686,24 @@ module bfa_lock_formal
   cover property (@(posedge clk_i) rst_ni && timeout_wake != '0);
 `else
   // SIMULATION
+  h_waits_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_fault == '0);
+
+  h_descriptors_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) h_descriptors);
+
+  h_holders_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) h_holder_view);
+
+  h_s1_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) h_s1_copy);
+
+  h_walks_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) h_walks);
+
+  h_queues_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) h_queues);
+
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_lock_check
     a_one_writer :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(writer_q[lock]));

@@ -422,6 +422,9 @@ module bfa_mem_formal
   assert property (@(posedge clk_i) !rst_ni || response_in_time);
 
   // Reached within the proof depth
+  c_op_table_full :
+  cover property (@(posedge clk_i) rst_ni && $countones(outstanding_q) == Cfg.num_ops);
+
   c_second_response :
   cover property (@(posedge clk_i)
     rst_ni && resp_valid && resp_known && slot_sequence_q[resp_port][resp_slot] == 5'd1);

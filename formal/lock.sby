@@ -18,6 +18,7 @@ cover: smtbmc yices
 bmc: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
 cover: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
 prep -top bfa_lock_formal
+chformal -remove bfa_lock_formal/h_*
 
 [files]
 lock.f

@@ -1,23 +1,30 @@
 # The bounded proof runs to depth 19. No response can come before step 16, because every
-# line starts invalid and misses.
+# line starts invalid and misses. The dispatcher's one-accept rule is 1-inductive on its own.
 [tasks]
 bmc
 cover
+prove
 
 [options]
 bmc: mode bmc
 bmc: depth 19
 cover: mode cover
 cover: depth 20
-timeout 840
+prove: mode prove
+prove: depth 1
+bmc: timeout 600
+cover: timeout 300
+prove: timeout 120
 
 [engines]
 bmc: smtbmc bitwuzla
 cover: smtbmc yices
+prove: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -G ZeroData=1 --top bfa_mem_formal -f mem.f
 prep -top bfa_mem_formal
+prove: chformal -remove bfa_mem_formal/a_response_known bfa_mem_formal/a_response_in_order bfa_mem_formal/a_response_in_time
 
 [files]
 mem.f
