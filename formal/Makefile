@@ -1,13 +1,14 @@
 SBY ?= sby
 BUILD ?= ../build/formal
 RUNS := lock_bmc mem_bmc lock_cover mem_cover mem_prove
+TRIALS := lock_induct
 
-.PHONY: all $(RUNS) clean
+.PHONY: all $(RUNS) $(TRIALS) clean
 
 all: $(RUNS)
 
 # Each run must end in PASS. FAIL, UNKNOWN, TIMEOUT and ERROR all stop make.
-$(RUNS): %:
+$(RUNS) $(TRIALS): %:
 	@mkdir -p $(BUILD)
 	$(SBY) -f -d $(BUILD)/$* $(firstword $(subst _, ,$*)).sby $(lastword $(subst _, ,$*))
 

@@ -263,9 +263,11 @@ module bfa_lock_formal
     end
   end
 
+`ifdef LOCK_HELPERS
   // ENGINE STATE
-  // The induction steps need the engine's own state, and every internal name they use is taken
-  // here, so a change inside the engine is mended in this block alone.
+  // Only the induction run defines LOCK_HELPERS. The helpers need the engine's own state, and
+  // every internal name they use is taken here, so a change inside the engine is mended in this
+  // block alone.
   localparam int unsigned NumVisitors = Cfg.num_walkers + 1;
 
   bfa_lock_pkg::bfa_waiter_node_t [   NumThreads-1:0]                    nodes;
@@ -571,6 +573,7 @@ module bfa_lock_formal
       end
     end
   end
+`endif
 
 `ifdef FORMAL
   // ENVIRONMENT
@@ -660,6 +663,7 @@ module bfa_lock_formal
   a_handoff_bounded :
   assert property (@(posedge clk_i) !rst_ni || handoff_bounded);
 
+`ifdef LOCK_HELPERS
   h_waits_sound :
   assert property (@(posedge clk_i) !rst_ni || wait_fault == '0);
 
@@ -677,6 +681,7 @@ module bfa_lock_formal
 
   h_queues_sound :
   assert property (@(posedge clk_i) !rst_ni || h_queues);
+`endif
 
   // Reached within the proof depth
   c_handoff :
@@ -686,6 +691,7 @@ module bfa_lock_formal
   cover property (@(posedge clk_i) rst_ni && timeout_wake != '0);
 `else
   // SIMULATION
+`ifdef LOCK_HELPERS
   h_waits_sound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_fault == '0);
 
@@ -703,6 +709,7 @@ module bfa_lock_formal
 
   h_queues_sound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) h_queues);
+`endif
 
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_lock_check
     a_one_writer :

@@ -35,17 +35,18 @@ module bfa_mem_formal
   localparam int unsigned SequenceWidth = 5;
 
   // RESPONSE BOUND
-  // Every operation in the op table needs at most one ownership of its line, because a snoop
-  // is answered only after the fill's first operation. One ownership costs at most the snoop
-  // it queues behind, the acquire, the home's delay, the fill's wait at I and the execution.
-  localparam int unsigned SnoopCycles = 5 + 4 + (NumWatched - 1) + StallMax;
-  localparam int unsigned AcquireCycles = 4 + 1 + StallMax;
+  // A request reaches K within four cycles of acceptance. Every operation in the op table needs
+  // at most one ownership of its line, because a snoop is answered only after the fill's first
+  // operation. One ownership costs at most the snoop it queues behind, the acquire, the home's
+  // delay, the fill's wait at I and the execution from I to the response.
+  localparam int unsigned SnoopCycles = 6 + 5 + (NumWatched - 1) + StallMax;
+  localparam int unsigned AcquireCycles = 5 + 1 + StallMax;
   localparam int unsigned HomeCycles = FillDelayMax + 1;
   localparam int unsigned FillWaitCycles = NumWatched + 2 * NumTrackers - 1;
-  localparam int unsigned ExecuteCycles = 5 + StallMax;
+  localparam int unsigned ExecuteCycles = 6 + StallMax;
   localparam int unsigned OwnershipCycles =
       SnoopCycles + AcquireCycles + HomeCycles + FillWaitCycles + ExecuteCycles;
-  localparam int unsigned ResponseBound = 2 + Cfg.num_ops * OwnershipCycles;
+  localparam int unsigned ResponseBound = 4 + Cfg.num_ops * OwnershipCycles;
   localparam int unsigned AgeWidth = $clog2(ResponseBound + 2);
   localparam int unsigned StallWidth = $clog2(StallMax + 2);
   localparam int unsigned DelayWidth = $clog2(FillDelayMax + 2);

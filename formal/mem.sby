@@ -1,5 +1,6 @@
 # The bounded proof runs to depth 19. No response can come before step 16, because every
-# line starts invalid and misses. The dispatcher's one-accept rule is 1-inductive on its own.
+# line starts invalid and misses. The one-accept rule holds in every state, so it closes at
+# induction depth 1.
 [tasks]
 bmc
 cover
