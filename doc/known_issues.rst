@@ -30,11 +30,17 @@ Checks not yet built
 - **Coverage.** The ``coverage`` target (90% of lines and branches from the Verilator runs, and
   the test plan's cover points) is not written. The testbenches carry covergroups, and the sync
   tests fail when a listed race is not reached, but nothing reads the covergroups yet.
-- **Formal proofs.** ``make formal`` runs bounded proofs only: the lock invariants to depth 11
-  and per-line order and one response per request to depth 19 (``doc/formal.rst``). Neither
-  closes unbounded, because induction needs invariants on the units' internal state. The proofs
-  are not run by CI yet. Their monitors also run as the simulation tests ``formal_lock`` and
-  ``formal_mem``.
+- **Formal proofs.** Only the memory pipeline's one-accept rule is proved unbounded. The
+  other safety properties are bounded: the lock properties to depth 11 and per-line order and
+  one response per request to depth 19 (see Formal proofs, Results). The lock depth lets eight
+  commands reach S1, which fills at most seven nodes and never drains a full queue, and the
+  memory depth fills the op table but does not drain it. k-induction of the lock ownership
+  properties with the helper invariants did not finish within 15 minutes, and the helpers
+  still name the engine's internals from before S2 and the walkers moved into their own
+  module.
+- **Progress bounds.** ``a_handoff_bounded`` (9 cycles) and ``a_response_in_time``
+  (372 cycles) lie beyond their proof depths, so only the simulation runs of ``formal_lock``
+  and ``formal_mem`` check them.
 - **Murphi counterexamples.** The three counterexamples of ``make model`` have no dedicated
   directed test yet (see the protocol models section of the specification). Their cases are
   reached only by random traffic.
