@@ -280,7 +280,7 @@ Results
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
-     - 20
+     - 22
      - 225 s
      - PASS, eight requests outstanding at step 11, second response on one line at step 18
    * - ``mem_prove``
@@ -292,7 +292,8 @@ Results
 
 ``make formal`` took 9 minutes 43 seconds with two runs at a time, on a shared 8-core machine
 under a load of about 35. Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc``,
-600 s for ``mem_bmc``, 300 s for each cover and 120 s for ``mem_prove``.
+600 s for ``mem_bmc``, 300 s for ``lock_cover``, 600 s for ``mem_cover`` and 120 s for
+``mem_prove``.
 
 Depth
 -----

@@ -10,11 +10,11 @@ prove
 bmc: mode bmc
 bmc: depth 19
 cover: mode cover
-cover: depth 20
+cover: depth 22
 prove: mode prove
 prove: depth 1
 bmc: timeout 600
-cover: timeout 300
+cover: timeout 600
 prove: timeout 120
 
 [engines]
