@@ -490,7 +490,7 @@ module bfa_lock_formal
       end
     end
 
-    // One head and one tail per queue, which with the links rules out a cycle
+    // One head and one tail per queue
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       logic [3:0] heads;
       logic [3:0] tails;
