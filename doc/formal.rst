@@ -13,8 +13,8 @@ defined, so the units' own simulation assertions are left out of the proofs.
 Every property is written twice in its monitor. Under ``FORMAL`` it is a clocked
 ``assert property`` of one expression, which is what Yosys accepts. Otherwise it is concurrent
 SVA, and a short random testbench runs it in the simulator and in Verilator (the ``formal_lock``
-and ``formal_mem`` tests). ``make formal`` runs the proofs two at a time and fails unless every
-run ends in PASS. FAIL, UNKNOWN, TIMEOUT and ERROR all stop it, and every run has a time-out.
+and ``formal_mem`` tests). ``make formal`` runs the proofs ``FORMAL_JOBS`` at a time (2 by
+default) and fails unless every run ends in PASS. FAIL, UNKNOWN, TIMEOUT and ERROR all stop it, and every run has a time-out.
 Its output goes to ``build/formal/``.
 
 Lock engine
