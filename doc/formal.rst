@@ -263,35 +263,35 @@ Results
      - bmc
      - ``abc bmc3``
      - 11
-     - 557 s
+     - 409 s
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
      - 11
-     - 25 s
+     - 17 s
      - PASS, timeout wake at step 7, hand-off grant at step 8
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
      - 19
-     - 329 s
+     - 196 s
      - PASS
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
      - 22
-     - 225 s
+     - 165 s
      - PASS, eight requests outstanding at step 11, second response on one line at step 18
    * - ``mem_prove``
      - prove
      - ``smtbmc yices``
      - 1
-     - 13 s
+     - 11 s
      - PASS, ``a_one_accept`` unbounded
 
-``make formal`` took 9 minutes 43 seconds with two runs at a time, on a shared 8-core machine
-under a load of about 35. Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc``,
+``make formal`` took 6 minutes 50 seconds with two runs at a time, on a shared 8-core machine
+under a load of about 25 (9 minutes 43 seconds in an earlier run under a load of about 35). Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc``,
 600 s for ``mem_bmc``, 300 s for ``lock_cover``, 600 s for ``mem_cover`` and 120 s for
 ``mem_prove``.
 
