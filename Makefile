@@ -53,7 +53,7 @@ SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 export SIM VERILATOR JOBS TEST_TIMEOUT
 
-.PHONY: lint $(BUILDS:%=lint-%) test elab synth synth-unit model formal mutants format format-check check-tools clean
+.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit model formal mutants format format-check check-tools clean
 
 lint: $(BUILDS:%=lint-%)
 
@@ -66,6 +66,18 @@ test:
 
 elab:
 	$(SYNTH_LINT) $(DESIGN)
+
+# COVERAGE
+# Reads the data that the Verilator runs of make test leave in build/test, so make
+# test must run first. A missing or failed run fails the target.
+COVERAGE_LEAST := 90
+COVER_GROUPS := operation_cg atomic_cg compare_cg snoop_cg memory_race_cg design_review_cg \
+	command_cg error_cg handoff_cg race_cg
+
+coverage:
+	python3 dv/coverage/check.py --registry dv/tests.txt --runs build/test \
+		--exclusions dv/coverage/exclusions.txt --out build/coverage --groups "$(COVER_GROUPS)" \
+		--lines $(COVERAGE_LEAST) --branches $(COVERAGE_LEAST)
 
 synth:
 	$(SYNTH) $(TOP) $(SYNTH_DIR)/$(TOP) "$(SLOW_LIBERTY)" "$(DESIGN)" $(SDC)
@@ -96,4 +108,4 @@ check-tools:
 	done
 
 clean:
-	rm -rf build/test build/mutants obj_dir logs
+	rm -rf build/test build/coverage build/mutants obj_dir logs

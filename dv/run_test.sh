@@ -89,9 +89,11 @@ if [ "$kind" = sim ]; then
 fi
 
 # VERILATOR
-build=(--binary --timing --assert -Wall --build-jobs 4 -o sim)
+# Every build counts lines, branches and covergroup bins, and each run leaves its
+# coverage.dat in the run folder for make coverage.
+build=(--binary --timing --assert -Wall --build-jobs 4 -o sim --coverage-line --coverage-user)
 [ -f rtl/lint_waivers.vlt ] && build+=(rtl/lint_waivers.vlt)
-arguments=(+verilator+seed+"$seed" +verilator+quiet)
+arguments=(+verilator+seed+"$seed" +verilator+quiet +verilator+coverage+file+coverage.dat)
 if [ -n "$random_start" ]; then
   build+=(--x-initial unique --x-assign unique)
   arguments+=(+verilator+rand+reset+2)
