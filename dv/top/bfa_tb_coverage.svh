@@ -1,28 +1,61 @@
+// Memory-side races and design-review cases, by bin of memory_race_cg and design_review_cg
+typedef enum int {
+  RaceSnoopBetweenQueuedOps,
+  RaceSnoopCrossedEviction,
+  RaceWriteCleanCrossedSnoop,
+  RaceCompareTwoBeatMeetsWrite
+} bfa_memory_race_e;
+
+typedef enum int {
+  ReviewDirtyEvictionInAcquire,
+  ReviewPartialWriteCleansOneLine,
+  ReviewWriteCleanAfterReqStall,
+  ReviewReacquireOfEvictedLine,
+  ReviewAcquireOfSharedLine,
+  ReviewSnoopParkedOnQueuedOps,
+  ReviewSameWordAtomicsInFlight,
+  ReviewTrackerReusedBeforeCompAck
+} bfa_review_case_e;
+
+// One finished memory transaction, kept for a while to find overlaps
+class bfa_coverage_span;
+  line_addr_t line;
+  bit [AddrWidth-1:4] word;
+  bit compare_two_beat;
+  bit plain_write;
+  bit atomic;
+  longint first;
+  longint last;
+endclass
+
 class bfa_coverage extends bfa_axi_observer;
+  localparam int unsigned RecentSpans = 64;
+  localparam longint ReacquireWindow = 256;
+
   int kind;  // 0 read, 1 write, 2 to 5 atomic store, load, swap, compare
   int size;
   int burst;
   int big_endian;
   int atomic_op;
   int access;
-  int compare_beats;
-  int compare_upper;
-  int snoop_kind;
-  int snoop_record;
-  int snoop_ops_waiting;
-  int snoop_answer;
+  int compare_code;
+  int snoop_code;
+  int record_code;
+  int race;
+  int review;
 
-  covergroup operation_cg;
-    kind_cp: coverpoint kind {
-      bins read = {0};
-      bins write = {1};
-      bins store = {2};
-      bins load = {3};
-      bins swap = {4};
-      bins compare = {5};
-    }
-    size_cp: coverpoint size {bins sizes[] = {[0 : 4]};}
-    burst_cp: coverpoint burst {bins fixed = {0}; bins incr = {1}; bins wrap = {2};}
+  bfa_home home;
+  bfa_coverage_span spans[$];
+  longint req_stalled_cycle = -2;
+  longint evicted_cycle[line_addr_t];
+  longint parked_cycle[line_addr_t];
+  line_addr_t last_clean_line;
+  line_mask_t last_clean_mask;
+  longint last_clean_cycle = -100;
+
+  // AXI OPERATIONS
+
+  covergroup access_cg;
     access_cp: coverpoint access {
       bins memory = {AccessMemory};
       bins malformed = {AccessMalformed};
@@ -30,46 +63,104 @@ class bfa_coverage extends bfa_axi_observer;
       bins refused = {AccessSyncRefused};
       bins unmapped = {AccessUnmapped};
     }
+  endgroup
+
+  covergroup operation_cg;
+    kind_cp: coverpoint kind {bins read = {0}; bins write = {1};}
+    size_cp: coverpoint size {bins sizes[] = {[0 : 4]};}
+    burst_cp: coverpoint burst {bins fixed = {0}; bins incr = {1}; bins wrap = {2};}
     kind_size: cross kind_cp, size_cp;
     kind_burst: cross kind_cp, burst_cp;
   endgroup
 
   covergroup atomic_cg;
+    kind_cp: coverpoint kind {bins store = {2}; bins load = {3};}
     op_cp: coverpoint atomic_op {bins ops[] = {[0 : 7]};}
     endian_cp: coverpoint big_endian {bins little = {0}; bins big = {1};}
     size_cp: coverpoint size {bins sizes[] = {[0 : 3]};}
-    op_endian_size: cross op_cp, endian_cp, size_cp;
+    kind_op_endian_size: cross kind_cp, op_cp, endian_cp, size_cp;
   endgroup
 
+  // AtomicSwap and AtomicCompare have no endianness
   covergroup compare_cg;
-    size_cp: coverpoint size {bins sizes[] = {[1 : 4]};}
-    beats_cp: coverpoint compare_beats {bins one = {1}; bins two = {2};}
-    upper_cp: coverpoint compare_upper {bins lower = {0}; bins upper = {1};}
-    placement: cross size_cp, upper_cp;
+    swap_cp: coverpoint size iff (kind == 4) {bins sizes[] = {[0 : 3]};}
+    compare_cp: coverpoint compare_code iff (kind == 5) {
+      bins bytes_2_lower = {10};
+      bins bytes_2_upper = {11};
+      bins bytes_4_lower = {20};
+      bins bytes_4_upper = {21};
+      bins bytes_8_lower = {30};
+      bins bytes_8_upper = {31};
+      bins bytes_16_lower = {40};
+      bins bytes_16_upper = {41};
+      bins bytes_32_two_beats_incr = {50};
+      bins bytes_32_two_beats_wrap = {51};
+    }
   endgroup
+
+  // COHERENCE
 
   covergroup snoop_cg;
-    kind_cp: coverpoint snoop_kind {bins invalidate = {SnpInvalidate}; bins shared = {SnpShared};}
-    record_cp: coverpoint snoop_record {
-      bins none = {HomeNone}; bins owner = {HomeOwner}; bins sharer = {HomeSharer};
+    answer_cp: coverpoint snoop_code {
+      bins invalidate_rsp_i = {int'(SnpInvalidate) * 8 + int'(AckRspI)};
+      bins invalidate_rsp_i_data = {int'(SnpInvalidate) * 8 + int'(AckRspIData)};
+      bins shared_rsp_i = {int'(SnpShared) * 8 + int'(AckRspI)};
+      bins shared_rsp_s = {int'(SnpShared) * 8 + int'(AckRspS)};
+      bins shared_rsp_s_data = {int'(SnpShared) * 8 + int'(AckRspSData)};
     }
-    waiting_cp: coverpoint snoop_ops_waiting {bins idle = {0}; bins queued = {1};}
-    answer_cp: coverpoint snoop_answer {
-      bins rsp_i = {AckRspI};
-      bins rsp_i_data = {AckRspIData};
-      bins rsp_s = {AckRspS};
-      bins rsp_s_data = {AckRspSData};
+    record_cp: coverpoint record_code {
+      bins invalidate_not_held = {int'(SnpInvalidate) * 4 + int'(HomeNone)};
+      bins invalidate_owner = {int'(SnpInvalidate) * 4 + int'(HomeOwner)};
+      bins invalidate_sharer = {int'(SnpInvalidate) * 4 + int'(HomeSharer)};
+      bins shared_not_held = {int'(SnpShared) * 4 + int'(HomeNone)};
+      bins shared_owner = {int'(SnpShared) * 4 + int'(HomeOwner)};
+      bins shared_sharer = {int'(SnpShared) * 4 + int'(HomeSharer)};
     }
-    race: cross kind_cp, record_cp, waiting_cp;
-    answer: cross kind_cp, answer_cp;
+  endgroup
+
+  covergroup memory_race_cg;
+    race_cp: coverpoint race {
+      bins snoop_between_queued_ops = {RaceSnoopBetweenQueuedOps};
+      bins snoop_crossed_eviction = {RaceSnoopCrossedEviction};
+      bins write_clean_crossed_snoop = {RaceWriteCleanCrossedSnoop};
+      bins compare_two_beat_meets_write = {RaceCompareTwoBeatMeetsWrite};
+    }
+  endgroup
+
+  covergroup design_review_cg;
+    review_cp: coverpoint review {
+      bins dr01_dirty_eviction_in_acquire = {ReviewDirtyEvictionInAcquire};
+      bins dr02_partial_write_cleans_one_line = {ReviewPartialWriteCleansOneLine};
+      bins dr03_write_clean_after_req_stall = {ReviewWriteCleanAfterReqStall};
+      bins dr04_reacquire_of_evicted_line = {ReviewReacquireOfEvictedLine};
+      bins dr06_acquire_of_shared_line = {ReviewAcquireOfSharedLine};
+      bins dr07_snoop_parked_on_queued_ops = {ReviewSnoopParkedOnQueuedOps};
+      bins dr08_same_word_atomics_in_flight = {ReviewSameWordAtomicsInFlight};
+      bins dr13_tracker_reused_before_comp_ack = {ReviewTrackerReusedBeforeCompAck};
+    }
   endgroup
 
   function new();
+    access_cg = new();
     operation_cg = new();
     atomic_cg = new();
     compare_cg = new();
     snoop_cg = new();
+    memory_race_cg = new();
+    design_review_cg = new();
   endfunction
+
+  function void hit_race(bfa_memory_race_e name);
+    race = int'(name);
+    memory_race_cg.sample();
+  endfunction
+
+  function void hit_review(bfa_review_case_e name);
+    review = int'(name);
+    design_review_cg.sample();
+  endfunction
+
+  // TRANSACTIONS
 
   virtual function void completed(bfa_axi_txn txn);
     size   = int'(txn.size);
@@ -81,24 +172,111 @@ class bfa_coverage extends bfa_axi_observer;
     else if (txn.atop[5:4] == AtopLoad) kind = 3;
     else if (txn.atop == AtopSwap) kind = 4;
     else kind = 5;
-    operation_cg.sample();
+    access_cg.sample();
     if (txn.access != AccessMemory) return;
-    if (kind == 2 || kind == 3) begin
-      atomic_op  = int'(txn.atop[2:0]);
-      big_endian = int'(txn.atop[3]);
-      atomic_cg.sample();
-    end else if (kind == 5) begin
-      compare_beats = txn.beats();
-      compare_upper = (txn.len == 1) ? int'(txn.addr[4]) : int'(txn.burst == BurstWrap);
-      compare_cg.sample();
-    end
+
+    case (kind)
+      0, 1: operation_cg.sample();
+      2, 3: begin
+        atomic_op  = int'(txn.atop[2:0]);
+        big_endian = int'(txn.atop[3]);
+        atomic_cg.sample();
+      end
+      default: begin
+        if (txn.len == 1) compare_code = 50 + int'(txn.addr[4]);
+        else compare_code = 10 * size + int'(txn.burst == BurstWrap);
+        compare_cg.sample();
+      end
+    endcase
+    note_span(txn);
   endfunction
 
+  // Two transactions are in flight together when their address phase and last response overlap
+  function void note_span(bfa_axi_txn txn);
+    bfa_coverage_span span = new();
+    span.line = txn.addr[AddrWidth-1:LineOffsetWidth];
+    span.word = txn.addr[AddrWidth-1:4];
+    span.compare_two_beat = kind == 5 && txn.len == 1;
+    span.plain_write = kind == 1;
+    span.atomic = kind >= 2;
+    span.first = txn.addr_cycle;
+    span.last = txn.b_cycle;
+    foreach (txn.r_cycle[beat]) if (txn.r_cycle[beat] > span.last) span.last = txn.r_cycle[beat];
+
+    foreach (spans[index]) begin
+      bfa_coverage_span other = spans[index];
+      if (other.line != span.line || other.last < span.first || span.last < other.first) continue;
+      if (span.compare_two_beat && other.plain_write || span.plain_write && other.compare_two_beat)
+        hit_race(RaceCompareTwoBeatMeetsWrite);
+      if (span.atomic && other.atomic && span.word == other.word)
+        hit_review(ReviewSameWordAtomicsInFlight);
+    end
+    spans.push_back(span);
+    if (spans.size() > RecentSpans) void'(spans.pop_front());
+  endfunction
+
+  // HOME SIDE
+
+  // Called by the home model in every cycle out of reset, before it handles the handshakes
+  function void sample_home(bfa_home source);
+    home = source;
+    if (!home.vif.req_valid) return;
+    if (!home.vif.req_ready) begin
+      req_stalled_cycle = home.cycle;
+      return;
+    end
+    if (home.vif.req.kind == CohAcquireUnique) sample_acquire(home.vif.req);
+    else sample_write_clean(home.vif.req);
+  endfunction
+
+  function void sample_acquire(bfa_coh_req_t message);
+    line_addr_t line = message.line;
+    if (message.evict_valid && message.evict_dirty) hit_review(ReviewDirtyEvictionInAcquire);
+    if (message.evict_valid) begin
+      if (home.snoop_of_line.exists(
+              message.evict_line
+          ) && home.snoop_of_line[message.evict_line].awaits_eviction)
+        hit_race(RaceSnoopCrossedEviction);
+      evicted_cycle[message.evict_line] = home.cycle;
+    end
+    if (evicted_cycle.exists(line) && home.cycle - evicted_cycle[line] <= ReacquireWindow)
+      hit_review(ReviewReacquireOfEvictedLine);
+    if (home.record(line) == HomeSharer) hit_review(ReviewAcquireOfSharedLine);
+    if (parked_cycle.exists(line)) begin
+      if (home.cycle - parked_cycle[line] <= ReacquireWindow) begin
+        hit_race(RaceSnoopBetweenQueuedOps);
+        hit_review(ReviewSnoopParkedOnQueuedOps);
+      end
+      parked_cycle.delete(line);
+    end
+    foreach (home.open_acquire[open_line])
+    if (open_line != line && home.open_acquire[open_line].tracker == message.tracker)
+      hit_review(ReviewTrackerReusedBeforeCompAck);
+  endfunction
+
+  function void sample_write_clean(bfa_coh_req_t message);
+    if (home.record(message.line) != HomeOwner || home.snoop_of_line.exists(message.line))
+      hit_race(RaceWriteCleanCrossedSnoop);
+    if (req_stalled_cycle == home.cycle - 1) hit_review(ReviewWriteCleanAfterReqStall);
+    if (message.line == last_clean_line && home.cycle - last_clean_cycle <= 4 &&
+        message.mask != '1 && (message.mask & last_clean_mask) == '0)
+      hit_review(ReviewPartialWriteCleansOneLine);
+    last_clean_line  = message.line;
+    last_clean_mask  = message.mask;
+    last_clean_cycle = home.cycle;
+  endfunction
+
+  // Called by the home model when a snoop response arrives, before it acts on it
   function void sample_snoop(bfa_home_snoop snoop, bfa_ack_e answer);
-    snoop_kind = int'(snoop.kind);
-    snoop_record = int'(snoop.record);
-    snoop_ops_waiting = int'(snoop.ops_waiting);
-    snoop_answer = int'(answer);
+    snoop_code  = int'(snoop.kind) * 8 + int'(answer);
+    record_code = int'(snoop.kind) * 4 + int'(snoop.record);
     snoop_cg.sample();
+
+    // An owner that answers RSP_I has picked the line as victim, and its eviction is still on req
+    if (answer == AckRspI && snoop.record == HomeOwner) hit_race(RaceSnoopCrossedEviction);
+
+    // The line's queued operations go on after a new ACQUIRE_UNIQUE, seen in sample_acquire
+    if (answer inside {AckRspIData, AckRspSData} && snoop.ops_waiting)
+      parked_cycle[snoop.line] = snoop.cycle;
   endfunction
 endclass

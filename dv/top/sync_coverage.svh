@@ -1,81 +1,116 @@
 class sync_coverage;
+  int command_code;
+  int error_code;
   int mode;
-  int kind;
-  int outcome;  // 0 granted at once, 1 queued or arrived, 2 refused, 3 released, 4 rejected
-  int error;
   int skips;
   int by_unlinker;
   int race_index;
 
-  // Races and settled cases that the tests must reach, by name
+  // Races and settled cases that the tests must reach, in the order of race_cg's bins
   static string race_names[$] = '{
-      "release_at_head_deadline_minus_2",
       "release_at_head_deadline_minus_3",
+      "release_at_head_deadline_minus_2",
+      "release_at_head_deadline_plus_0",
       "release_at_head_deadline_plus_2",
       "expire_all_threads",
+      "reset_with_threads_waiting",
+      "queued_expiring_within_two",
       "three_walkers_counted",
-      "inserted_ahead_of_walk",
-      "queued_during_walk",
-      "runs_merged",
-      "unlinker_started_handoff",
-      "reader_run_woken_together",
       "held at S0 (walkers)",
       "held at S0 (own node)",
+      "unlinker_took_held_acquire_node",
+      "release_with_own_node_linked",
+      "reader_run_woken_together",
+      "expired_reader_left_with_run",
+      "writer_blocked_by_readers",
+      "inserted_ahead_of_walk",
+      "queued_during_walk",
       "granted_as_walk_ended",
-      "queued_expiring_within_two",
+      "granted_past_expired_nodes",
+      "runs_merged",
+      "unlinker_started_handoff",
+      "unlinker_stopped_by_walkers",
+      "unlinker_with_several_candidates",
       "wake_over_write",
       "lock_mode_write_busy",
       "barrier_write_busy",
+      "lock_mode_write_busy_at_access",
+      "barrier_write_busy_at_access",
       "timed_release_at_r",
       "timed_release_at_arrival",
+      "counting_release",
       "arrived_while_release_pending",
       "two_episodes_pending",
       "sense_release_still_pending",
-      "writer_blocked_by_readers",
-      "unlinker_stopped_by_walkers",
-      "unlinker_took_held_acquire_node"
+      "closing_arrive_in_release_cycle"
   };
 
+  // Lock mode by command kind and outcome. The outcome is 0 granted at once, 1 queued or
+  // arrived, 2 refused at once (deadline passed), 3 released and 4 rejected.
   covergroup command_cg;
-    mode_cp: coverpoint mode {
-      bins fifo = {LockFifo};
-      bins priority_levels = {LockPriority};
-      bins reader_writer = {LockReaderWriter};
+    command_cp: coverpoint command_code {
+      bins fifo_acquire_at_once = {(int'(LockFifo) * 4 + int'(SyncAcquire)) * 8 + 0};
+      bins fifo_acquire_queued = {(int'(LockFifo) * 4 + int'(SyncAcquire)) * 8 + 1};
+      bins fifo_acquire_refused = {(int'(LockFifo) * 4 + int'(SyncAcquire)) * 8 + 2};
+      bins fifo_acquire_rejected = {(int'(LockFifo) * 4 + int'(SyncAcquire)) * 8 + 4};
+      bins fifo_acquire_shared_rejected = {(int'(LockFifo) * 4 + int'(SyncAcquireShared)) * 8 + 4};
+      bins fifo_release = {(int'(LockFifo) * 4 + int'(SyncRelease)) * 8 + 3};
+      bins fifo_release_rejected = {(int'(LockFifo) * 4 + int'(SyncRelease)) * 8 + 4};
+      bins priority_acquire_at_once = {(int'(LockPriority) * 4 + int'(SyncAcquire)) * 8 + 0};
+      bins priority_acquire_queued = {(int'(LockPriority) * 4 + int'(SyncAcquire)) * 8 + 1};
+      bins priority_acquire_refused = {(int'(LockPriority) * 4 + int'(SyncAcquire)) * 8 + 2};
+      bins priority_acquire_rejected = {(int'(LockPriority) * 4 + int'(SyncAcquire)) * 8 + 4};
+      bins priority_acquire_shared_rejected = {
+          (int'(LockPriority) * 4 + int'(SyncAcquireShared)) * 8 + 4
+      };
+      bins priority_release = {(int'(LockPriority) * 4 + int'(SyncRelease)) * 8 + 3};
+      bins priority_release_rejected = {(int'(LockPriority) * 4 + int'(SyncRelease)) * 8 + 4};
+      bins reader_writer_acquire_at_once = {(int'(LockReaderWriter) * 4 + int'(SyncAcquire)) * 8 + 0};
+      bins reader_writer_acquire_queued = {(int'(LockReaderWriter) * 4 + int'(SyncAcquire)) * 8 + 1};
+      bins reader_writer_acquire_refused = {(int'(LockReaderWriter) * 4 + int'(SyncAcquire)) * 8 + 2};
+      bins reader_writer_acquire_rejected = {
+          (int'(LockReaderWriter) * 4 + int'(SyncAcquire)) * 8 + 4
+      };
+      bins reader_writer_acquire_shared_at_once = {
+          (int'(LockReaderWriter) * 4 + int'(SyncAcquireShared)) * 8 + 0
+      };
+      bins reader_writer_acquire_shared_queued = {
+          (int'(LockReaderWriter) * 4 + int'(SyncAcquireShared)) * 8 + 1
+      };
+      bins reader_writer_acquire_shared_refused = {
+          (int'(LockReaderWriter) * 4 + int'(SyncAcquireShared)) * 8 + 2
+      };
+      bins reader_writer_acquire_shared_rejected = {
+          (int'(LockReaderWriter) * 4 + int'(SyncAcquireShared)) * 8 + 4
+      };
+      bins reader_writer_release = {(int'(LockReaderWriter) * 4 + int'(SyncRelease)) * 8 + 3};
+      bins reader_writer_release_rejected = {
+          (int'(LockReaderWriter) * 4 + int'(SyncRelease)) * 8 + 4
+      };
+      bins barrier_arrive = {(int'(LockFifo) * 4 + int'(SyncArrive)) * 8 + 1};
+      bins barrier_arrive_rejected = {(int'(LockFifo) * 4 + int'(SyncArrive)) * 8 + 4};
     }
-    kind_cp: coverpoint kind {
-      bins acquire = {SyncAcquire};
-      bins acquire_shared = {SyncAcquireShared};
-      bins release_lock = {SyncRelease};
-      bins arrive = {SyncArrive};
-    }
-    outcome_cp: coverpoint outcome {
-      bins at_once = {0};
-      bins queued = {1};
-      bins refused = {2};
-      bins released = {3};
-      bins rejected = {4};
-    }
-    mode_kind: cross mode_cp, kind_cp;
-    kind_outcome: cross kind_cp, outcome_cp;
   endgroup
 
+  // Bad thread numbers cannot reach the top, whose thread field has exactly num_threads values
   covergroup error_cg;
-    code_cp: coverpoint error {
-      bins not_holder = {SyncErrNotHolder};
-      bins already_held = {SyncErrAlreadyHeld};
-      bins thread_waiting = {SyncErrThreadWaiting};
-      bins shared_exclusive = {SyncErrSharedExclusive};
-      bins barrier_sense = {SyncErrBarrierSense};
-      bins barrier_disabled = {SyncErrBarrierDisabled};
-      bins bad_index = {SyncErrBadIndex};
+    error_cp: coverpoint error_code {
+      bins not_holder_release = {int'(SyncErrNotHolder) * 4 + int'(SyncRelease)};
+      bins already_held_acquire = {int'(SyncErrAlreadyHeld) * 4 + int'(SyncAcquire)};
+      bins already_held_acquire_shared = {int'(SyncErrAlreadyHeld) * 4 + int'(SyncAcquireShared)};
+      bins thread_waiting_acquire = {int'(SyncErrThreadWaiting) * 4 + int'(SyncAcquire)};
+      bins thread_waiting_acquire_shared = {
+          int'(SyncErrThreadWaiting) * 4 + int'(SyncAcquireShared)
+      };
+      bins thread_waiting_release = {int'(SyncErrThreadWaiting) * 4 + int'(SyncRelease)};
+      bins thread_waiting_arrive = {int'(SyncErrThreadWaiting) * 4 + int'(SyncArrive)};
+      bins shared_exclusive_acquire_shared = {
+          int'(SyncErrSharedExclusive) * 4 + int'(SyncAcquireShared)
+      };
+      bins barrier_sense_arrive = {int'(SyncErrBarrierSense) * 4 + int'(SyncArrive)};
+      bins barrier_disabled_arrive = {int'(SyncErrBarrierDisabled) * 4 + int'(SyncArrive)};
+      bins bad_index_arrive = {int'(SyncErrBadIndex) * 4 + int'(SyncArrive)};
     }
-    kind_cp: coverpoint kind {
-      bins acquire = {SyncAcquire};
-      bins acquire_shared = {SyncAcquireShared};
-      bins release_lock = {SyncRelease};
-      bins arrive = {SyncArrive};
-    }
-    code_kind: cross code_cp, kind_cp;
   endgroup
 
   covergroup handoff_cg;
@@ -85,20 +120,50 @@ class sync_coverage;
       bins reader_writer = {LockReaderWriter};
     }
     skips_cp: coverpoint skips {
-      bins none = {0};
-      bins one = {1};
-      bins few = {[2 : 3]};
-      bins many = {[4 : 127]};
+      bins none = {0}; bins one = {1}; bins few = {[2 : 3]}; bins many = {[4 : 127]};
     }
-    origin_cp: coverpoint by_unlinker {
-      bins by_release = {0};
-      bins unlinker = {1};
-    }
+    origin_cp: coverpoint by_unlinker {bins by_release = {0}; bins unlinker = {1};}
     mode_skips: cross mode_cp, skips_cp;
   endgroup
 
   covergroup race_cg;
-    race_cp: coverpoint race_index {bins names[] = {[0 : 24]};}
+    race_cp: coverpoint race_index {
+      bins release_at_head_deadline_minus_3 = {0};
+      bins release_at_head_deadline_minus_2 = {1};
+      bins release_at_head_deadline_plus_0 = {2};
+      bins release_at_head_deadline_plus_2 = {3};
+      bins expire_all_threads = {4};
+      bins reset_with_threads_waiting = {5};
+      bins queued_expiring_within_two = {6};
+      bins three_walkers_counted = {7};
+      bins held_at_s0_walkers = {8};
+      bins held_at_s0_own_node = {9};
+      bins unlinker_took_held_acquire_node = {10};
+      bins release_with_own_node_linked = {11};
+      bins reader_run_woken_together = {12};
+      bins expired_reader_left_with_run = {13};
+      bins writer_blocked_by_readers = {14};
+      bins inserted_ahead_of_walk = {15};
+      bins queued_during_walk = {16};
+      bins granted_as_walk_ended = {17};
+      bins granted_past_expired_nodes = {18};
+      bins runs_merged = {19};
+      bins unlinker_started_handoff = {20};
+      bins unlinker_stopped_by_walkers = {21};
+      bins unlinker_with_several_candidates = {22};
+      bins wake_over_write = {23};
+      bins lock_mode_write_busy = {24};
+      bins barrier_write_busy = {25};
+      bins lock_mode_write_busy_at_access = {26};
+      bins barrier_write_busy_at_access = {27};
+      bins timed_release_at_r = {28};
+      bins timed_release_at_arrival = {29};
+      bins counting_release = {30};
+      bins arrived_while_release_pending = {31};
+      bins two_episodes_pending = {32};
+      bins sense_release_still_pending = {33};
+      bins closing_arrive_in_release_cycle = {34};
+    }
   endgroup
 
   function new();
@@ -108,16 +173,16 @@ class sync_coverage;
     race_cg = new();
   endfunction
 
-  function void sample_command(bfa_lock_mode_e lock_mode, bfa_sync_kind_e command_kind, int command_outcome);
-    mode = int'(lock_mode);
-    kind = int'(command_kind);
-    outcome = command_outcome;
+  function void sample_command(bfa_lock_mode_e lock_mode, bfa_sync_kind_e command_kind,
+                               int command_outcome);
+    // ARRIVE has no lock, so its mode is left out
+    bfa_lock_mode_e counted = (command_kind == SyncArrive) ? LockFifo : lock_mode;
+    command_code = (int'(counted) * 4 + int'(command_kind)) * 8 + command_outcome;
     command_cg.sample();
   endfunction
 
   function void sample_error(bfa_sync_error_e code, bfa_sync_kind_e command_kind);
-    error = int'(code);
-    kind = int'(command_kind);
+    error_code = int'(code) * 4 + int'(command_kind);
     error_cg.sample();
   endfunction
 
