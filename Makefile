@@ -76,7 +76,8 @@ COVER_GROUPS := operation_cg atomic_cg compare_cg snoop_cg memory_race_cg design
 
 coverage:
 	python3 dv/coverage/check.py --registry dv/tests.txt --runs build/test \
-		--exclusions dv/coverage/exclusions.txt --out build/coverage --groups "$(COVER_GROUPS)" \
+		--exclusions dv/coverage/exclusions.txt --out build/coverage --design $(DESIGN) \
+		--groups "$(COVER_GROUPS)" \
 		--lines $(COVERAGE_LEAST) --branches $(COVERAGE_LEAST)
 
 synth:

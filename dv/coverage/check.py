@@ -134,6 +134,7 @@ def main():
     parser.add_argument("--runs", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--design", required=True, help="file list whose modules must all have data")
     parser.add_argument("--groups", required=True, help="covergroups that must be present")
     parser.add_argument("--lines", type=float, required=True, help="least line figure in percent")
     parser.add_argument("--branches", type=float, required=True, help="least branch figure in percent")
@@ -215,6 +216,13 @@ def main():
             per_file[path][0] += 1
         else:
             missed_lines.append(f"{path}:{line}")
+
+    # A module that no run built would drop out of both figures
+    with open(arguments.design) as handle:
+        for text in handle:
+            path = text.strip()
+            if path.endswith(".sv") and not path.endswith("_pkg.sv") and path not in per_file:
+                fail(errors, f"{path} has no line points in any run")
 
     report = os.path.join(arguments.out, "missed.txt")
     with open(report, "w") as handle:
