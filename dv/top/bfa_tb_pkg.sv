@@ -28,5 +28,6 @@ package bfa_tb_pkg;
   `include "bfa_tb_coverage.svh"
   `include "bfa_tb_env.svh"
   `include "bfa_mem_tests.svh"
+  `include "bfa_coverage_tests.svh"
 
 endpackage

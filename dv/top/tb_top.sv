@@ -148,6 +148,7 @@ module tb_top;
     env.home.idle();
 
     test = bfa_mem_tests::create(name);
+    if (test == null) test = bfa_coverage_tests::create(name);
 `ifdef BFA_SYNC_TESTS
     if (test == null) test = sync_tests_pkg::sync_tests::create(name);
 `endif
