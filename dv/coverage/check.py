@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import fnmatch
 import os
 import re
 import subprocess
@@ -90,7 +91,8 @@ def read_exclusions(path, errors):
                 fail(errors, f"{path}:{number}: want 'file | source text | reason'")
                 continue
             exclusions.append({"file": fields[0], "text": fields[1], "reason": fields[2],
-                               "where": f"{path}:{number}", "matched": 0})
+                               "region": " ... " in fields[1], "where": f"{path}:{number}",
+                               "matched": 0})
     return exclusions
 
 
@@ -105,12 +107,37 @@ def source_lines(path, cache, errors):
     return cache[path]
 
 
+# A region runs from a line holding its opening text to the matching `endif or closing text
+def in_region(exclusion, lines, index):
+    opening, closing = exclusion["text"].split(" ... ", 1)
+    depth = 0
+    inside = False
+    for number, text in enumerate(lines[: index + 1]):
+        if not inside:
+            if opening in text:
+                inside, depth = True, 0
+            continue
+        if text.lstrip().startswith(("`ifdef", "`ifndef")):
+            depth += 1
+        elif closing in text:
+            if depth == 0:
+                inside = number == index
+            else:
+                depth -= 1
+    return inside
+
+
 def excluded_by(point, exclusions, cache, errors):
     lines = source_lines(point["f"], cache, errors)
     index = int(point["l"]) - 1
     text = lines[index] if 0 <= index < len(lines) else ""
     for exclusion in exclusions:
-        if exclusion["file"] == point["f"] and exclusion["text"] in text:
+        if not fnmatch.fnmatch(point["f"], exclusion["file"]):
+            continue
+        if exclusion["region"]:
+            if in_region(exclusion, lines, index):
+                return exclusion
+        elif exclusion["text"] in text:
             return exclusion
     return None
 
@@ -190,7 +217,9 @@ def main():
         if exclusion:
             exclusion["matched"] += 1
             excluded += 1
-            if count:
+            # A region holds code outside the design, which may run, and a single point
+            # is excluded as unreachable, which it must then be
+            if count and not exclusion["region"]:
                 fail(errors, f"{exclusion['where']}: excluded point {point['f']}:{point['l']} "
                      f"({point['t']} {point.get('o', '')}) was reached {count} times")
             continue
