@@ -697,7 +697,7 @@ class bfa_mem_reset extends bfa_mem_test;
       env.release_reset($urandom_range(6, 1));
       foreach (first[port]) begin
         env.axi[port].wait_done(first[port]);
-        bfa_report::check(first[port].addr_cycle == env.first_cycle, $sformatf(
+        bfa_report::check(env.taken_after_reset(first[port].addr_cycle), $sformatf(
                           "%s: address taken in cycle %0d, the first cycle after reset is %0d",
                           first[port].describe(),
                           first[port].addr_cycle,

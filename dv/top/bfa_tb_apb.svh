@@ -11,11 +11,15 @@ class bfa_apb_driver;
     vif.req <= req;
   endfunction
 
-  // One transfer. Returns aborted when reset cut it short.
+  int unsigned longest_wait;  // wait states of the slowest transfer
+
+  // One transfer, with as many wait states as the unit inserts. Returns aborted when reset cut
+  // it short.
   task automatic transfer(bit write, bit [ApbAddrWidth-1:0] addr, bit [31:0] wdata,
-                          output bit [31:0] rdata, output bit error, output bit aborted);
+                          output bit [31:0] rdata, output bit error, output bit aborted,
+                          input bit [3:0] strobes = '1);
     bfa_apb_req_t req = '0;
-    int cycles;
+    int unsigned waits;
     while (busy) @(posedge vif.clk);
     busy = 1;
     aborted = 0;
@@ -27,7 +31,7 @@ class bfa_apb_driver;
     req.paddr  = addr;
     req.pwrite = write;
     req.pwdata = wdata;
-    req.pstrb  = '1;
+    req.pstrb  = strobes;
     req.psel   = 1'b1;
     vif.req <= req;
     @(posedge vif.clk);
@@ -35,7 +39,7 @@ class bfa_apb_driver;
     // Access
     req.penable = 1'b1;
     vif.req <= req;
-    cycles = 1;
+    waits = 0;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
@@ -43,13 +47,12 @@ class bfa_apb_driver;
         break;
       end
       if (vif.rsp.pready) break;
-      cycles++;
+      waits++;
     end
     if (!aborted) begin
       rdata = vif.rsp.prdata;
       error = vif.rsp.pslverr;
-      bfa_report::check(cycles == 1, $sformatf(
-                        "APB %04h: access phase took %0d cycles", addr, cycles));
+      if (waits > longest_wait) longest_wait = waits;
     end
     idle();
     busy = 0;

@@ -1,5 +1,7 @@
-// The checker watches only the handshake and reset fields of each bus
+// The checker watches only the handshake, ID and reset fields of each bus, and keeps its counts
+// with blocking updates because a response and a request of one ID can meet in a cycle
 /* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off BLKSEQ */
 module bfa_tb_checker
   import bfa_pkg::*;
   import bfa_tb_pkg::bfa_report;
@@ -43,14 +45,6 @@ module bfa_tb_checker
     reset_quiet_a :
     assert property (@(posedge clk_i) !rst_ni |-> !(axi_rsp_i[port].aw_ready || axi_rsp_i[port].w_ready || axi_rsp_i[port].b_valid || axi_rsp_i[port].ar_ready || axi_rsp_i[port].r_valid))
     else bfa_report::fail($sformatf("port %0d: READY or VALID high in reset", port));
-    first_cycle_ready_a :
-    assert property (@(posedge clk_i) $rose(
-        rst_ni
-    ) |-> axi_rsp_i[port].aw_ready && axi_rsp_i[port].ar_ready)
-    else
-      bfa_report::fail(
-          $sformatf("port %0d: AWREADY and ARREADY not both high in the first cycle after reset", port
-          ));
 
     // Bench outputs
     aw_stable_a :
@@ -94,25 +88,100 @@ module bfa_tb_checker
   coh_reset_quiet_a :
   assert property (@(posedge clk_i) !rst_ni |-> !(coh_req_valid_i || coh_rsp_ready_i || coh_snp_ready_i || coh_ack_valid_i))
   else bfa_report::fail($sformatf("coherence READY or VALID high in reset"));
-  coh_first_cycle_a :
-  assert property (@(posedge clk_i) $rose(rst_ni) |-> coh_rsp_ready_i && coh_snp_ready_i)
-  else
-    bfa_report::fail($sformatf("coherence rsp and snp not ready in the first cycle after reset"));
 
   // APB, INTERRUPT AND WAKE LINES
   apb_reset_quiet_a :
   assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_i.pready && !irq_i)
   else bfa_report::fail($sformatf("PREADY or irq_o high in reset"));
-  apb_ready_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.psel && apb_req_i.penable |-> apb_rsp_i.pready)
-  else bfa_report::fail($sformatf("PREADY low in an access phase"));
-  first_cycle_apb_a :
-  assert property (@(posedge clk_i) $rose(rst_ni) && apb_req_i.psel && !apb_req_i.penable
-                   |=> apb_rsp_i.pready)
-  else bfa_report::fail($sformatf("APB setup in the first cycle after reset did not complete next"));
+
   wake_reset_a :
   assert property (@(posedge clk_i) !rst_ni || $rose(rst_ni) |-> &wake_i)
   else bfa_report::fail($sformatf("wake_o not all ones in reset or in the first cycle after it"));
+
+  // READY AFTER RESET AND APB WAIT STATES
+  // Registered READYs rise at the end of the first cycle after reset and are high in the second.
+  // A unit whose READYs are already high in the first cycle takes the transfer there, and the
+  // bench follows that as well. APB has one wait state, or none for such a unit. These checks
+  // are procedural because the simulators differ on sequence operators.
+  int unsigned  cycles_up;  // edges with rst_ni high since the last reset
+  logic         first_ready;
+  int unsigned  apb_waits;
+  logic         all_ready;
+
+  always_comb begin
+    all_ready = coh_rsp_ready_i && coh_snp_ready_i;
+    for (int port = 0; port < 4; port++)
+    all_ready &= axi_rsp_i[port].aw_ready && axi_rsp_i[port].ar_ready;
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cycles_up <= 0;
+      apb_waits <= 0;
+    end else begin
+      if (cycles_up == 0) first_ready <= all_ready;
+      if (cycles_up == 1 && !(first_ready || all_ready))
+        bfa_report::fail("AWREADY, ARREADY and the coherence rsp and snp READYs not all high by the second cycle after reset");
+      if (cycles_up < 2) cycles_up <= cycles_up + 1;
+
+      if (apb_req_i.psel && apb_req_i.penable && !apb_rsp_i.pready) begin
+        if (apb_waits >= 1) bfa_report::fail("APB access phase with more than one wait state");
+        apb_waits <= apb_waits + 1;
+      end else begin
+        apb_waits <= 0;
+      end
+    end
+  end
+
+  // RESPONSES WITHOUT A TRANSACTION
+  // Every B needs a write whose AW was taken and not yet answered, and every R beat a read or an
+  // atomic with read data. The check is on VALID, so a response held by a low READY is caught
+  // too, and it runs from the first cycle after reset.
+  int unsigned writes_open[4][256];
+  int unsigned reads_open [4][256];
+  logic [3:0] b_held;
+  logic [3:0] r_held;
+
+  function automatic logic atomic_with_data(logic [5:0] atop);
+    return atop[5:4] == AtopLoad || atop == AtopSwap || atop == AtopCompare;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      foreach (writes_open[port, id]) begin
+        writes_open[port][id] = 0;
+        reads_open[port][id]  = 0;
+      end
+      b_held <= '0;
+      r_held <= '0;
+    end else begin
+      for (int port = 0; port < 4; port++) begin
+        bfa_axi_req_t req;
+        bfa_axi_rsp_t rsp;
+        req = axi_req_i[port];
+        rsp = axi_rsp_i[port];
+
+        // Checks, against the transactions taken before this cycle
+        if (rsp.b_valid && !b_held[port] && writes_open[port][rsp.b.id] == 0)
+          bfa_report::fail($sformatf("port %0d: B with ID %02h and no write outstanding", port, rsp.b.id));
+        if (rsp.r_valid && !r_held[port] && reads_open[port][rsp.r.id] == 0)
+          bfa_report::fail($sformatf("port %0d: R with ID %02h and no read outstanding", port, rsp.r.id));
+        b_held[port] <= rsp.b_valid && !req.b_ready;
+        r_held[port] <= rsp.r_valid && !req.r_ready;
+
+        // Handshakes of this cycle
+        if (req.aw_valid && rsp.aw_ready) begin
+          writes_open[port][req.aw.id]++;
+          if (atomic_with_data(req.aw.atop)) reads_open[port][req.aw.id]++;
+        end
+        if (req.ar_valid && rsp.ar_ready) reads_open[port][req.ar.id]++;
+        if (rsp.b_valid && req.b_ready && writes_open[port][rsp.b.id] != 0)
+          writes_open[port][rsp.b.id]--;
+        if (rsp.r_valid && req.r_ready && rsp.r.last && reads_open[port][rsp.r.id] != 0)
+          reads_open[port][rsp.r.id]--;
+      end
+    end
+  end
 
   // DISPATCHER
   one_acceptance_a :

@@ -7,6 +7,8 @@ class bfa_env;
   bfa_home home;
   bfa_mem_model model;
   bfa_coverage coverage;
+  virtual sync_probe_if probe;
+  sync_env sync;  // sync side of the reference model, run in every test
 
   longint cycle;
   longint first_cycle;  // first cycle after the last reset
@@ -17,7 +19,8 @@ class bfa_env;
   int drain_limit = 100000;
 
   function new(virtual bfa_unit_bus unit_bus, virtual bfa_axi_bus ports[NumPorts],
-               virtual bfa_coh_bus coh, virtual bfa_apb_bus apb_bus);
+               virtual bfa_coh_bus coh, virtual bfa_apb_bus apb_bus,
+               virtual sync_probe_if sync_probe);
     unit = unit_bus;
     home = new(coh);
     model = new(home);
@@ -30,11 +33,16 @@ class bfa_env;
       axi[port].observers.push_back(model);
       axi[port].observers.push_back(coverage);
     end
+    probe = sync_probe;
+    sync  = new(this);
   endfunction
 
   // CYCLE LOOP
 
   task automatic run();
+    fork
+      sync.run();
+    join_none
     forever begin
       @(posedge unit.clk);
       cycle++;
@@ -94,6 +102,19 @@ class bfa_env;
     assert_reset();
     release_reset(cycles);
   endtask
+
+  // Enables the interrupt of a random set of error classes, so irq_o is checked in every test
+  task automatic enable_errors();
+    bit error;
+    apb.write(RegErrEnable, 32'($urandom_range(31, 1)), error);
+    bfa_report::check(!error, "ErrEnable refused a write");
+  endtask
+
+  // A transfer held through reset is taken in the first cycle after it, or in the second when
+  // the unit's READYs are registered
+  function bit taken_after_reset(longint handshake);
+    return handshake == first_cycle || handshake == first_cycle + 1;
+  endfunction
 
   // PAGE ATTRIBUTES
 
@@ -212,6 +233,7 @@ class bfa_env;
     if (check_memory_at_end && !held) check_memory();
     drain();
     model.check_write_cleans();
+    sync.final_checks();
     bfa_report::figure($sformatf(
                        "traffic: %0d operations, %0d reads and %0d atomics checked, %0d acquires, %0d snoops, %0d home changes, %0d resets",
                        model.operations,

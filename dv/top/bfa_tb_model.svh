@@ -425,22 +425,36 @@ class bfa_mem_model extends bfa_axi_observer;
     return addr >= cfg.sync_base && addr < cfg.sync_base + cfg.sync_size;
   endfunction
 
-  static function bit well_formed(bfa_axi_txn txn);
+  // ACCESS code of an atomic in the atomic region, or 0 when it is well formed. The checks
+  // run in the order the specification gives.
+  static function bit [3:0] atomic_fault(bfa_axi_txn txn);
     longint unsigned bytes = longint'(1) << txn.size;
     longint unsigned addr = 64'(txn.addr);
-    if (txn.atop[5:4] == 2'b11 && txn.atop[3:1] != 3'b000) return 0;
+    if (txn.atop[5:4] == 2'b11 && txn.atop[3:1] != 3'b000) return AccessErrAtomicType;
     if (txn.atop == AtopCompare) begin
       longint unsigned total = bytes * (longint'(txn.len) + 1);
       bit upper;
       if (!((txn.len == 0 && txn.size >= 1 && txn.size <= 4) || (txn.len == 1 && txn.size == 4)))
-        return 0;
-      if (addr % (total / 2) != 0) return 0;
+        return AccessErrAtomicSize;
+      if (addr % (total / 2) != 0) return AccessErrAtomicAlign;
       upper = (addr % total) >= (total / 2);
-      return txn.burst == (upper ? BurstWrap : BurstIncr);
+      return txn.burst == (upper ? BurstWrap : BurstIncr) ? 4'd0 : AccessErrAtomicBurst;
     end
-    if (txn.len != 0 || txn.size > 3) return 0;
-    if (addr % bytes != 0) return 0;
-    return txn.burst == BurstIncr;
+    if (txn.len != 0 || txn.size > 3) return AccessErrAtomicSize;
+    if (addr % bytes != 0) return AccessErrAtomicAlign;
+    return txn.burst == BurstIncr ? 4'd0 : AccessErrAtomicBurst;
+  endfunction
+
+  static function bit well_formed(bfa_axi_txn txn);
+    return atomic_fault(txn) == 0;
+  endfunction
+
+  // A plain burst that breaks a rule the unit checks
+  static function bit burst_fault(bfa_axi_txn txn);
+    if (txn.size > 4 || txn.burst == 2'd3) return 1;
+    if (txn.burst != BurstWrap) return 0;
+    if (!(txn.len inside {8'd1, 8'd3, 8'd7, 8'd15})) return 1;
+    return txn.addr % (AddrWidth'(1) << txn.size) != 0;
   endfunction
 
   static function int failed_r_beats(bfa_axi_txn txn);
@@ -451,7 +465,7 @@ class bfa_mem_model extends bfa_axi_observer;
 
   function bit sync_command(bfa_axi_txn txn);
     bit [AddrWidth-1:0] offset = txn.addr - cfg.sync_base;
-    if (txn.len != 0 || txn.size != 4 || txn.addr[3:0] != 0 || txn.atop != 0) return 0;
+    if (txn.len != 0 || txn.size != 4 || txn.addr[3:0] != 0 || txn.atop[5:4] != AtopNone) return 0;
     if (txn.wstrb.size() == 0 || txn.wstrb[0] != '1) return 0;
     return offset[15:14] == 2'b00;
   endfunction
@@ -472,15 +486,37 @@ class bfa_mem_model extends bfa_axi_observer;
         txn.expected_resp = RespSlverr;
         txn.expected_r_beats = txn.write ? failed_r_beats(txn) : int'(txn.len) + 1;
       end
-    end else if (txn.is_atomic() && !well_formed(txn)) begin
+    end else if (txn.is_atomic() ? !well_formed(txn) : burst_fault(txn)) begin
       txn.access = AccessMalformed;
       txn.expected_resp = RespSlverr;
-      txn.expected_r_beats = failed_r_beats(txn);
+      txn.expected_r_beats = txn.write ? failed_r_beats(txn) : int'(txn.len) + 1;
     end else begin
       txn.access = AccessMemory;
       txn.expected_resp = RespOkay;
       txn.expected_r_beats = txn.write ? (txn.expects_r() ? 1 : 0) : int'(txn.len) + 1;
     end
+  endfunction
+
+  // Error class and code that a refused transaction raises. Returns 0 for one that is not
+  // refused.
+  function bit error_code(bfa_axi_txn txn, output bfa_err_class_e err_class, output bit [3:0] code);
+    decode(txn);
+    err_class = ErrClassAccess;
+    code = '0;
+    case (txn.access)
+      AccessUnmapped: begin
+        err_class = ErrClassDecode;
+        code = txn.write ? DecodeErrWrite : DecodeErrRead;
+      end
+      AccessSyncRefused: begin
+        if (!txn.write) code = AccessErrSyncRead;
+        else if (txn.atop[5:4] != AtopNone) code = AccessErrSyncAtomic;
+        else code = AccessErrSyncWrite;
+      end
+      AccessMalformed: code = txn.is_atomic() ? atomic_fault(txn) : AccessErrBurstRule;
+      default: return 0;
+    endcase
+    return 1;
   endfunction
 
   // OPERATIONS

@@ -18,6 +18,13 @@ package bfa_tb_pkg;
   typedef class bfa_home;
   typedef class bfa_mem_model;
   typedef class bfa_env;
+  typedef class sync_env;
+
+  // A conditional between two string literals is sized as a vector by some tools and padded
+  function automatic string choose(bit condition, string when_true, string when_false);
+    if (condition) return when_true;
+    return when_false;
+  endfunction
 
   `include "bfa_tb_report.svh"
   `include "bfa_tb_axi.svh"
@@ -26,7 +33,13 @@ package bfa_tb_pkg;
   `include "bfa_tb_model.svh"
   `include "bfa_tb_home.svh"
   `include "bfa_tb_coverage.svh"
+  `include "sync_coverage.svh"
+  `include "sync_model.svh"
+  `include "sync_scoreboard.svh"
+  `include "sync_thread.svh"
+  `include "sync_env.svh"
   `include "bfa_tb_env.svh"
   `include "bfa_mem_tests.svh"
+  `include "sync_tests.svh"
 
 endpackage

@@ -13,7 +13,17 @@ class bfa_report;
   // watchdog, so a broken design fails in seconds
   static int unsigned max_errors = 50;
 
+  // While set, failures are counted in `captured` instead, so a checker can be shown to fire
+  static bit capture;
+  static int unsigned captured;
+  static string last_captured;
+
   static function void fail(string message);
+    if (capture) begin
+      captured++;
+      last_captured = message;
+      return;
+    end
     errors++;
     $error("%s", message);
     if (errors >= max_errors) begin

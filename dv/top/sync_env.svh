@@ -1,7 +1,3 @@
-class sync_probe_handle;
-  static virtual sync_probe_if bus;
-endclass
-
 typedef enum int {
   EventData,
   EventResponse,
@@ -34,7 +30,7 @@ class sync_env extends bfa_axi_observer;
 
   function new(bfa_env harness);
     env = harness;
-    probe = sync_probe_handle::bus;
+    probe = harness.probe;
     coverage = new();
     model = new();
     model.coverage = coverage;
@@ -86,17 +82,20 @@ class sync_env extends bfa_axi_observer;
     events.push_back('{kind: kind, txn: txn, cycle: probe.timebase});
   endfunction
 
+  // A refused transaction is captured within 4 cycles of the handshake that completes it, and
+  // perhaps from its first handshake on
+  function void port_error(bfa_axi_txn txn, longint cycle);
+    bfa_err_class_e err_class;
+    bit [3:0] code;
+    sync_time_t first = probe.timebase - sync_time_t'(cycle - txn.addr_cycle);
+    if (!env.model.error_code(txn, err_class, code)) return;
+    model.log_error(err_class, code, 8'(txn.port), txn.addr, first, probe.timebase);
+  endfunction
+
   virtual function void data_complete(bfa_axi_txn txn, int beat, longint cycle);
     if (beat != txn.beats() - 1) return;
-    if (is_command(txn)) begin
-      push(EventData, txn);
-    end else if (in_sync(txn.addr)) begin
-      bit atomic = txn.atop[5:4] != AtopNone;
-      model.log_error(ErrClassAccess, atomic ? AccessErrSyncAtomic : AccessErrSyncWrite, 8'(txn.port), txn.addr,
-                      probe.timebase + 4, 0);
-    end else if (!in_atomic(txn.addr)) begin
-      model.log_error(ErrClassDecode, DecodeErrWrite, 8'(txn.port), txn.addr, probe.timebase + 4, 0);
-    end
+    if (is_command(txn)) push(EventData, txn);
+    else port_error(txn, cycle);
   endfunction
 
   virtual function void write_response(bfa_axi_txn txn, longint cycle);
@@ -107,10 +106,8 @@ class sync_env extends bfa_axi_observer;
     if (is_status_read(txn)) begin
       reads.push_back(txn);
       read_times.push_back(probe.timebase);
-    end else if (in_sync(txn.addr)) begin
-      model.log_error(ErrClassAccess, AccessErrSyncRead, 8'(txn.port), txn.addr, probe.timebase + 4, 0);
-    end else if (!in_atomic(txn.addr)) begin
-      model.log_error(ErrClassDecode, DecodeErrRead, 8'(txn.port), txn.addr, probe.timebase + 4, 0);
+    end else begin
+      port_error(txn, cycle);
     end
   endfunction
 
@@ -214,24 +211,11 @@ class sync_env extends bfa_axi_observer;
     env.apb.read(addr, data, error);
   endtask
 
-  // A write with its own strobes, which the driver always sets
+  // A write with its own strobes, which the driver otherwise sets all
   task automatic apb_write_strobes(bit [15:0] addr, bit [31:0] data, bit [3:0] strobes, output bit error);
-    bfa_apb_req_t req = '0;
-    while (env.apb.busy || !probe.rst_n) @(posedge probe.clk);
-    env.apb.busy = 1;
-    req.paddr = addr;
-    req.pwrite = 1;
-    req.pwdata = data;
-    req.pstrb = strobes;
-    req.psel = 1;
-    env.apb.vif.req <= req;
-    @(posedge probe.clk);
-    req.penable = 1;
-    env.apb.vif.req <= req;
-    @(posedge probe.clk);
-    error = env.apb.vif.rsp.pslverr;
-    env.apb.idle();
-    env.apb.busy = 0;
+    bit [31:0] unused;
+    bit aborted;
+    env.apb.transfer(1, addr, data, unused, error, aborted, strobes);
   endtask
 
   task automatic set_lock_mode(int lock, bfa_lock_mode_e mode);
@@ -302,6 +286,30 @@ class sync_env extends bfa_axi_observer;
 
   // END OF TEST
 
+  // Reads every error register once the last error has had time to show, and fails when the
+  // model could not check one of them
+  task automatic check_error_registers();
+    bit [15:0] registers[6] = '{RegErrStatus, RegErrEnable, RegErrCount, RegErrInfo, RegErrAddrLow, RegErrAddrHigh};
+    int unsigned checked = model.error_reads_checked;
+    int waited = 0;
+    while ((model.error_log.size() != 0 || !probe.rst_n) && waited < settle_limit) begin
+      @(posedge probe.clk);
+      waited++;
+    end
+    wait_cycles(2);
+    foreach (registers[index]) begin
+      bit [31:0] data;
+      bit error;
+      apb_read(registers[index], data, error);
+    end
+    wait_cycles(2);
+    bfa_report::check(model.error_reads_checked == checked + 6,
+                      $sformatf("only %0d of the 6 error registers were checked at the end",
+                                model.error_reads_checked - checked));
+    bfa_report::figure($sformatf("errors: %0d captured, %0d to %0d counted, %0d possible records", model.error_serial,
+                                 model.count_low, model.count_high, model.record_options.size()));
+  endtask
+
   function void report();
     string text = "";
     board.report();
@@ -319,7 +327,12 @@ class sync_env extends bfa_axi_observer;
     wait_threads_idle();
     wait_settled();
     env.finish();
-    wait_cycles(4);
+  endtask
+
+  // Run by the environment at the end of every test, after the memory checks
+  task automatic final_checks();
+    wait_settled();
+    check_error_registers();
     board.final_checks();
     report();
   endtask

@@ -80,9 +80,44 @@ typedef struct {
   bit [3:0]       code;
   bit [7:0]       source;
   bit [43:0]      addr;
+  sync_time_t     earliest;  // first cycle in which it may be visible
   sync_time_t     due;  // visible at the latest from here
-  bit             exact;  // visible exactly from due
+  int unsigned    serial;
+  bit             sticky_may_clear;  // a W1C of its class may have come after it
+  bit             count_may_clear;  // an ErrCount clear may have come after it
 } sync_error_t;
+
+// One value that the error record can hold, given the orders the specification allows
+class sync_record_option;
+  bit          valid;
+  sync_error_t error;
+  bit          gone[int unsigned];  // errors that were visible before the last clear
+
+  function sync_record_option copy();
+    sync_record_option other = new();
+    other.valid = valid;
+    other.error = error;
+    other.gone  = gone;
+    return other;
+  endfunction
+
+  function bit [31:0] info();
+    return {valid, 7'b0, error.source, 4'b0, error.code, 5'b0, error.err_class};
+  endfunction
+
+  // A cleared record keeps its fields, and only its valid bit drops
+  function bit same(sync_record_option other);
+    if (info() != other.info() || error.addr != other.error.addr || gone.size() != other.gone.size()) return 0;
+    foreach (gone[serial]) if (!other.gone.exists(serial)) return 0;
+    return 1;
+  endfunction
+endclass
+
+typedef enum int {
+  ApbIdle,
+  ApbSetup,  // the setup cycle was the last one
+  ApbWaiting  // an access phase with PREADY low
+} sync_apb_phase_e;
 
 class sync_model;
   bfa_cfg_t cfg = BfaDefaultCfg;
@@ -131,6 +166,8 @@ class sync_model;
   bit write_due[NumThreads];
   bfa_status_t write_value[NumThreads];
   bit write_ambiguous[NumThreads];
+  bit arrive_due[NumThreads];  // ARRIVE status, visible two cycles after acceptance
+  bfa_status_t arrive_value[NumThreads];
   bit waiting[NumThreads];  // from the visible WAITING to the cycle before the wake
 
   // WAKES
@@ -143,6 +180,8 @@ class sync_model;
   bit bar_timed[NumBarriers];
   bit [7:0] bar_participants[NumBarriers];
   sync_time_t bar_release[NumBarriers];
+  sync_time_t bar_release_before[NumBarriers];  // R that register reads return until
+  sync_time_t bar_release_from[NumBarriers];  // this cycle, after a timed close
   sync_time_t bar_period[NumBarriers];
   bit [7:0] bar_arrived[NumBarriers];
   bit bar_sense[NumBarriers];
@@ -166,13 +205,19 @@ class sync_model;
   bit keep_log;
 
   // ERROR CAPTURE
-  bit track_errors;
+  // Errors become visible within a window, so the model keeps every outcome the windows allow
+  // and narrows them down with each register read.
+  bit track_errors = 1;
   sync_error_t error_log[$];  // not yet visible for certain
+  int unsigned error_serial;
+  int unsigned errors_applied;
   bit [4:0] err_sticky;
+  bit [4:0] sticky_unsure;
   bit [4:0] err_enable;
-  bit [31:0] err_count;
-  bit record_valid;
-  sync_error_t record;
+  longint unsigned count_low;
+  longint unsigned count_high;
+  sync_record_option record_options[$];
+  int unsigned error_reads_checked;
 
   // CYCLE RESULTS
   int visits_now;
@@ -278,6 +323,7 @@ class sync_model;
       history[thread].push_back('{from: now, value: '0});
       write_due[thread] = 0;
       write_ambiguous[thread] = 0;
+      arrive_due[thread] = 0;
       waiting[thread] = 0;
     end
     linked_at_start = '0;
@@ -288,6 +334,8 @@ class sync_model;
       bar_timed[barrier] = 0;
       bar_participants[barrier] = '0;
       bar_release[barrier] = '0;
+      bar_release_before[barrier] = '0;
+      bar_release_from[barrier] = '0;
       bar_period[barrier] = '0;
       bar_arrived[barrier] = '0;
       bar_sense[barrier] = 0;
@@ -309,13 +357,16 @@ class sync_model;
     s1_cmd = null;
     error_log.delete();
     err_sticky = '0;
+    sticky_unsure = '0;
     err_enable = '0;
-    err_count = '0;
-    record_valid = 0;
-    record.err_class = ErrClassDecode;
-    record.code = '0;
-    record.source = '0;
-    record.addr = '0;
+    count_low = 0;
+    count_high = 0;
+    record_options.delete();
+    begin
+      sync_record_option empty = new();
+      record_options.push_back(empty);
+    end
+    apb_phase = ApbIdle;
     s1_lock = -1;
   endfunction
 
@@ -325,6 +376,11 @@ class sync_model;
     status[thread] = value;
     history[thread].push_back('{from: now, value: value});
     if (history[thread].size() > HistoryDepth) void'(history[thread].pop_front());
+  endfunction
+
+  function void write_arrive(int thread, bfa_status_t value);
+    arrive_due[thread] = 1;
+    arrive_value[thread] = value;
   endfunction
 
   // An immediate write becomes visible in the next cycle
@@ -402,6 +458,14 @@ class sync_model;
         set_status(thread, write_value[thread]);
         if (write_value[thread].state == StatusWaiting) waiting[thread] = 1;
       end
+    end
+
+    // An accepted ARRIVE makes its thread wait from the next cycle, one before its status shows
+    foreach (arrive_due[thread]) begin
+      if (!arrive_due[thread]) continue;
+      arrive_due[thread] = 0;
+      write_next(thread, arrive_value[thread]);
+      if (arrive_value[thread].state == StatusWaiting) waiting[thread] = 1;
     end
   endfunction
 
@@ -517,10 +581,12 @@ class sync_model;
     bit barrier = command.kind == SyncArrive;
     command.expected_resp = RespSlverr;
     command.outcome = {"rejected ", error.name()};
-    if (command.thread < cfg.num_threads)
-      write_next(command.thread, make_status(StatusError, command.index, command.kind == SyncAcquireShared, barrier,
-                                             error));
-    log_error(ErrClassSync, 4'(error), 8'(command.thread), 44'(command.index), command.accept_time + 4, 0);
+    if (command.thread < cfg.num_threads && barrier)
+      write_arrive(command.thread, make_status(StatusError, command.index, 0, 1, error));
+    else if (command.thread < cfg.num_threads)
+      write_next(command.thread, make_status(StatusError, command.index, command.kind == SyncAcquireShared, 0, error));
+    log_error(ErrClassSync, 4'(error), 8'(command.thread), 44'(command.index), command.accept_time,
+              command.accept_time);
     if (errors_seen.exists(error.name())) errors_seen[error.name()]++;
     else errors_seen[error.name()] = 1;
     if (coverage != null) coverage.sample_error(error, command.kind);
@@ -746,7 +812,7 @@ class sync_model;
       return;
     end
 
-    write_next(thread, make_status(StatusWaiting, barrier, 0, 1));
+    write_arrive(thread, make_status(StatusWaiting, barrier, 0, 1));
     bar_arrived[barrier]++;
     bar_episode[barrier][thread] = 1;
     command.outcome = "arrived";
@@ -757,6 +823,8 @@ class sync_model;
       if (bar_timed[barrier]) begin
         if (bar_release[barrier] > due) due = bar_release[barrier];
         race(choose(bar_release[barrier] > now + 3, "timed_release_at_r", "timed_release_at_arrival"));
+        bar_release_before[barrier] = bar_release[barrier];
+        bar_release_from[barrier] = now + 2;
         bar_release[barrier] = bar_release[barrier] + bar_period[barrier];
       end else begin
         race("counting_release");
@@ -912,62 +980,227 @@ class sync_model;
 
   // ERROR CAPTURE
 
+  // An error whose failing request completed its handshake in cycle `handshake`, or whose first
+  // handshake came earlier, is visible from some cycle after `first` up to `handshake` + 4
   function void log_error(bfa_err_class_e err_class, bit [3:0] code, bit [7:0] source, bit [43:0] addr,
-                          sync_time_t due, bit exact);
+                          sync_time_t first, sync_time_t handshake);
+    log_window(err_class, code, source, addr, first + 1, handshake + 4);
+  endfunction
+
+  function void log_window(bfa_err_class_e err_class, bit [3:0] code, bit [7:0] source, bit [43:0] addr,
+                           sync_time_t earliest, sync_time_t due);
     sync_error_t error;
     if (!track_errors) return;
     error.err_class = err_class;
     error.code = code;
     error.source = source;
     error.addr = addr;
+    error.earliest = earliest;
     error.due = due;
-    error.exact = exact;
+    error.serial = error_serial++;
+    error.sticky_may_clear = 0;
+    error.count_may_clear = 0;
     error_log.push_back(error);
   endfunction
 
-  function void apply_error(sync_error_t error);
-    err_sticky[error.err_class] = 1;
-    if (err_count != '1) err_count++;
-    if (!record_valid) begin
-      record = error;
-      record_valid = 1;
+  function void merge_options();
+    sync_record_option kept[$];
+    foreach (record_options[index]) begin
+      bit duplicate = 0;
+      if (record_options[index].valid) record_options[index].gone.delete();
+      foreach (kept[other]) if (kept[other].same(record_options[index])) duplicate = 1;
+      if (!duplicate) kept.push_back(record_options[index]);
     end
+    if (kept.size() > 64) begin
+      bfa_report::fail($sformatf("model: %0d possible error records at %0d", kept.size(), now));
+      kept = kept[0:63];
+    end
+    record_options = kept;
   endfunction
 
-  // Errors whose latest visible cycle has come. Returns 1 while some error may or may not show yet.
+  // The error is visible by now. A record that was still empty took it or another error that
+  // may have shown up first.
+  function void apply_error(sync_error_t error);
+    sync_record_option grown[$];
+    err_sticky[error.err_class] = 1;
+    sticky_unsure[error.err_class] = error.sticky_may_clear;
+    if (count_high != 64'hFFFF_FFFF) count_high++;
+    if (!error.count_may_clear && count_low != 64'hFFFF_FFFF) count_low++;
+    errors_applied++;
+    foreach (record_options[index]) begin
+      sync_record_option option = record_options[index];
+      if (option.valid) begin
+        grown.push_back(option);
+        continue;
+      end
+      if (option.gone.exists(error.serial)) begin
+        grown.push_back(option);
+        continue;
+      end
+      begin
+        sync_record_option taken = option.copy();
+        taken.valid = 1;
+        taken.error = error;
+        grown.push_back(taken);
+      end
+      foreach (error_log[other]) begin
+        sync_record_option taken;
+        if (error_log[other].serial == error.serial || error_log[other].earliest > now ||
+            option.gone.exists(error_log[other].serial))
+          continue;
+        taken = option.copy();
+        taken.valid = 1;
+        taken.error = error_log[other];
+        grown.push_back(taken);
+        race("error_record_order_free");
+      end
+    end
+    record_options = grown;
+    merge_options();
+  endfunction
+
+  // Applies the errors whose latest visible cycle has come. Returns 1 while some error may or
+  // may not show yet.
   function bit errors_settle();
     bit unsure = 0;
     for (int index = 0; index < error_log.size(); index++) begin
       if (error_log[index].due <= now) begin
-        apply_error(error_log[index]);
+        sync_error_t error = error_log[index];
         error_log.delete(index);
         index--;
-      end else if (!error_log[index].exact) begin
-        unsure = 1;
+        apply_error(error);
       end
     end
+    foreach (error_log[index]) if (error_log[index].earliest <= now) unsure = 1;
     return unsure;
   endfunction
 
-  // REGISTERS
-  // A transfer is sampled in its setup phase. A read returns the value of that cycle, and the
-  // checks that refuse a write look at that cycle. PSLVERR and the write's effect come in the
-  // access phase.
+  // Clearing writes that take effect at the end of this cycle. Errors still on their way may
+  // have arrived before or after them.
+  function void clear_sticky(bit [4:0] mask);
+    err_sticky &= ~mask;
+    sticky_unsure &= ~mask;
+    foreach (error_log[index])
+      if (mask[error_log[index].err_class] && error_log[index].earliest <= now) error_log[index].sticky_may_clear = 1;
+  endfunction
 
-  bit apb_setup;
+  function void clear_count();
+    count_low  = 0;
+    count_high = 0;
+    foreach (error_log[index]) if (error_log[index].earliest <= now) error_log[index].count_may_clear = 1;
+  endfunction
+
+  function void clear_record();
+    int unsigned early[$];
+    sync_record_option cleared[$];
+    foreach (error_log[index]) if (error_log[index].earliest <= now) early.push_back(error_log[index].serial);
+    if (early.size() > 6) begin
+      bfa_report::fail($sformatf("model: record cleared at %0d with %0d errors on their way", now, early.size()));
+      early = early[0:5];
+    end
+    foreach (record_options[previous]) begin
+      for (int subset = 0; subset < (1 << early.size()); subset++) begin
+        sync_record_option option = record_options[previous].copy();
+        option.valid = 0;
+        option.gone.delete();
+        foreach (early[index]) if (subset[index]) option.gone[early[index]] = 1;
+        cleared.push_back(option);
+      end
+    end
+    if (early.size() != 0) race("error_record_clear_meets_error");
+    record_options = cleared;
+    merge_options();
+  endfunction
+
+  function bit irq_known();
+    return (sticky_unsure & err_enable) == 0;
+  endfunction
+
+  // A read of an error register in the cycle it was sampled, checked against every value the
+  // model allows and narrowing the model down to the value seen
+  function void check_error_read(bit [15:0] addr, bit [31:0] seen, string what, bit narrow);
+    bit matched = 0;
+    string expected = "";
+    case (addr)
+      RegErrStatus: begin
+        matched = (seen[4:0] & ~sticky_unsure) == (err_sticky & ~sticky_unsure) && seen[31:5] == 0;
+        expected = $sformatf("%05b with %05b either way", err_sticky, sticky_unsure);
+        if (matched && narrow) begin
+          err_sticky = seen[4:0];
+          sticky_unsure = '0;
+        end
+      end
+      RegErrEnable: begin
+        matched = seen == {27'b0, err_enable};
+        expected = $sformatf("%08h", {27'b0, err_enable});
+      end
+      RegErrCount: begin
+        matched = longint'(seen) >= count_low && longint'(seen) <= count_high;
+        expected = count_low == count_high ? $sformatf("%0d", count_low) :
+            $sformatf("%0d to %0d", count_low, count_high);
+        if (matched && narrow) begin
+          count_low  = 64'(seen);
+          count_high = 64'(seen);
+        end
+      end
+      default: begin
+        sync_record_option kept[$];
+        foreach (record_options[index]) begin
+          sync_record_option option = record_options[index];
+          bit [31:0] value;
+          case (addr)
+            RegErrInfo: value = option.info();
+            RegErrAddrLow: value = option.error.addr[31:0];
+            default: value = {20'b0, option.error.addr[43:32]};
+          endcase
+          expected = {expected, choose(index == 0, "", " or "), $sformatf("%08h", value)};
+          if (value == seen) kept.push_back(option);
+        end
+        matched = kept.size() != 0;
+        if (matched && narrow) record_options = kept;
+      end
+    endcase
+    error_reads_checked++;
+    bfa_report::check(matched, $sformatf("%s: %08h, expected %s", what, seen, expected));
+  endfunction
+
+  // REGISTERS
+  // A transfer with its wait state is handled in its first access cycle: a read returns the
+  // value of that cycle, every check that refuses a write looks at that cycle, and the write
+  // takes effect at its end. A transfer that completes in its first access cycle is sampled in
+  // its setup cycle instead, with the Busy check repeated and the write applied in the access
+  // cycle.
+
+  sync_apb_phase_e apb_phase;
   bfa_apb_req_t apb_setup_req;
+  bit apb_handled;  // handled in the first access cycle, written already
   bit [31:0] apb_read_value;
   bit apb_read_known;
+  bit apb_error_read;
+
+  // Error registers as the read sampled them
+  bit [4:0] snap_sticky;
+  bit [4:0] snap_unsure;
+  bit [4:0] snap_enable;
+  longint unsigned snap_count_low;
+  longint unsigned snap_count_high;
+  sync_record_option snap_options[$];
+  int unsigned snap_applied;
   bit [3:0] apb_refusal;  // CONFIG code, or 0
   string apb_reason;
   bit apb_lock_busy;
 
+  function sync_time_t shown_release(int barrier);
+    return now < bar_release_from[barrier] ? bar_release_before[barrier] : bar_release[barrier];
+  endfunction
+
   function bit [31:0] barrier_read(int barrier, int offset);
+    sync_time_t release_time = shown_release(barrier);
     case (offset)
       int'(RegBarrierConfig): return {bar_enable[barrier], bar_timed[barrier], 22'b0, bar_participants[barrier]};
       int'(RegBarrierState): return {16'b0, bar_arrived[barrier], 6'b0, release_pending(barrier), bar_sense[barrier]};
-      int'(RegBarrierReleaseLow): return bar_release[barrier][31:0];
-      int'(RegBarrierReleaseHigh): return bar_release[barrier][63:32];
+      int'(RegBarrierReleaseLow): return release_time[31:0];
+      int'(RegBarrierReleaseHigh): return release_time[63:32];
       int'(RegBarrierPeriodLow): return bar_period[barrier][31:0];
       default: return bar_period[barrier][63:32];
     endcase
@@ -1006,23 +1239,39 @@ class sync_model;
         (kind == 6 && offset == int'(RegBarrierState));
   endfunction
 
-  function bit [31:0] error_read(bit [15:0] addr);
-    case (addr)
-      RegErrStatus: return {27'b0, err_sticky};
-      RegErrEnable: return {27'b0, err_enable};
-      RegErrCount: return err_count;
-      RegErrInfo: return {record_valid, 7'b0, record.source, 4'b0, record.code, 5'b0, record.err_class};
-      RegErrAddrLow: return record.addr[31:0];
-      default: return {20'b0, record.addr[43:32]};
-    endcase
+  // Checks a read of an error register against the state it sampled. The model narrows down
+  // to the value seen unless an error has come since.
+  function void error_read_done(bit [15:0] addr, bit [31:0] seen, string what);
+    bit [4:0] live_sticky = err_sticky;
+    bit [4:0] live_unsure = sticky_unsure;
+    bit [4:0] live_enable = err_enable;
+    longint unsigned live_low = count_low;
+    longint unsigned live_high = count_high;
+    sync_record_option live_options[$] = record_options;
+    err_sticky = snap_sticky;
+    sticky_unsure = snap_unsure;
+    err_enable = snap_enable;
+    count_low = snap_count_low;
+    count_high = snap_count_high;
+    record_options = snap_options;
+    check_error_read(addr, seen, what, 1);
+    err_enable = live_enable;
+    if (errors_applied != snap_applied) begin
+      err_sticky = live_sticky;
+      sticky_unsure = live_unsure;
+      count_low = live_low;
+      count_high = live_high;
+      record_options = live_options;
+    end
   endfunction
 
-  // Setup phase of a read, taken before this cycle's acceptances
-  function void apb_setup_read(bfa_apb_req_t req, bit errors_unsure);
+  // Sampling cycle of a read, taken before this cycle's acceptances
+  function void apb_take_read(bfa_apb_req_t req, bit errors_unsure);
     int index;
     int offset;
     int kind = decode(req.paddr, index, offset);
     apb_read_known = 1;
+    apb_error_read = 0;
     apb_refusal = '0;
     case (kind)
       0: begin
@@ -1033,7 +1282,15 @@ class sync_model;
       1: apb_read_value = cfg.id_value;
       2: begin
         apb_read_known = track_errors && !errors_unsure;
-        apb_read_value = error_read(req.paddr);
+        apb_error_read = 1;
+        snap_sticky = err_sticky;
+        snap_unsure = sticky_unsure;
+        snap_enable = err_enable;
+        snap_count_low = count_low;
+        snap_count_high = count_high;
+        snap_options.delete();
+        foreach (record_options[option]) snap_options.push_back(record_options[option].copy());
+        snap_applied = errors_applied;
       end
       3: apb_read_value = page_reg[index];
       4: apb_read_value = {30'b0, lock_mode[index]};
@@ -1051,8 +1308,8 @@ class sync_model;
     apb_lock_busy = lock_busy(index) || walk_at_start[index] || (presented && presented_lock == index);
   endfunction
 
-  // Setup phase of a write, taken at the end of the cycle
-  function void apb_setup_write(bfa_apb_req_t req);
+  // Checks of a write in its sampling cycle, taken at the end of the cycle
+  function void apb_check_write(bfa_apb_req_t req);
     int index;
     int offset;
     int kind = decode(req.paddr, index, offset);
@@ -1094,10 +1351,10 @@ class sync_model;
     case (kind)
       2: begin
         case (req.paddr)
-          RegErrStatus: err_sticky &= ~data[4:0];
-          RegErrInfo: if (data[31]) record_valid = 0;
+          RegErrStatus: clear_sticky(data[4:0]);
+          RegErrInfo: if (data[31]) clear_record();
           RegErrEnable: err_enable = data[4:0];
-          RegErrCount: err_count = '0;
+          RegErrCount: clear_count();
           default: ;
         endcase
       end
@@ -1138,18 +1395,20 @@ class sync_model;
     end
   endfunction
 
-  // Access phase: checks the answer and applies a write at the end of the cycle
-  function void apb_access(bfa_apb_req_t req, bfa_apb_rsp_t rsp);
+  // The cycle in which PREADY is high: checks the answer, and applies a write that was not
+  // handled earlier at the end of the cycle
+  function void apb_complete(bfa_apb_req_t req, bfa_apb_rsp_t rsp);
     string what = $sformatf("APB %s of %04h at %0d", choose(req.pwrite, "write", "read"), req.paddr, now);
-    if (!apb_setup || apb_setup_req.paddr != req.paddr || apb_setup_req.pwrite != req.pwrite) begin
+    if (apb_phase == ApbIdle || apb_setup_req.paddr != req.paddr || apb_setup_req.pwrite != req.pwrite) begin
       bfa_report::fail($sformatf("%s: access phase without its setup phase", what));
       return;
     end
-    apb_setup = 0;
     bfa_report::check(rsp.pslverr == (apb_refusal != 0),
                       $sformatf("%s: PSLVERR %0d, expected %0d %s", what, rsp.pslverr, apb_refusal != 0, apb_reason));
     if (!req.pwrite) begin
-      if (apb_read_known && int'(req.paddr) >= int'(RegStatusBase) && int'(req.paddr) < int'(RegBarrierBase))
+      if (apb_read_known && apb_error_read)
+        error_read_done(req.paddr, rsp.prdata, what);
+      else if (apb_read_known && int'(req.paddr) >= int'(RegStatusBase) && int'(req.paddr) < int'(RegBarrierBase))
         bfa_report::check(rsp.prdata == apb_read_value,
                           $sformatf("%s: status %s, expected %s", what, status_text(rsp.prdata),
                                     status_text(apb_read_value)));
@@ -1160,9 +1419,9 @@ class sync_model;
       bfa_report::check(rsp.prdata == 0, $sformatf("%s: PRDATA %08h on a write", what, rsp.prdata));
     end
     if (apb_refusal != 0) begin
-      log_error(ErrClassConfig, apb_refusal, 8'd0, 44'(req.paddr), now + 1, 1);
+      log_window(ErrClassConfig, apb_refusal, 8'd0, 44'(req.paddr), now + 1, now + 1);
       count_outcome({"register access refused: ", apb_reason});
-    end else if (req.pwrite) begin
+    end else if (req.pwrite && !apb_handled) begin
       apply_write(req);
     end
   endfunction
@@ -1188,13 +1447,15 @@ class sync_model;
   function void step(const ref sync_sample_t sample);
     bit errors_unsure;
     bit setup = sample.apb_req.psel && !sample.apb_req.penable;
-    bit access = sample.apb_req.psel && sample.apb_req.penable && sample.apb_rsp.pready;
+    bit access = sample.apb_req.psel && sample.apb_req.penable;
+    bit first_access = access && apb_phase == ApbSetup;
+    bit complete = access && sample.apb_rsp.pready;
+    bit waited = first_access && !sample.apb_rsp.pready;  // handled in this cycle
     now = sample.timebase;
     woken.delete();
     if (!sample.rst_n) begin
       in_reset = 1;
       reset_state();
-      apb_setup = 0;
       expected_wake = '1;
       return;
     end
@@ -1212,15 +1473,16 @@ class sync_model;
     if (first_cycle) expected_wake = '1;
     release_barriers();
     errors_unsure = errors_settle();
-    if (track_errors && !errors_unsure)
+    if (track_errors && !errors_unsure && irq_known())
       bfa_report::check(sample.irq == |(err_sticky & err_enable),
                         $sformatf("irq_o %0d at %0d with ErrStatus %05b and ErrEnable %05b", sample.irq, now,
                                   err_sticky, err_enable));
     if (setup) begin
-      apb_setup = 1;
       apb_setup_req = sample.apb_req;
-      if (!sample.apb_req.pwrite) apb_setup_read(sample.apb_req, errors_unsure);
+      apb_handled = 0;
+      if (!sample.apb_req.pwrite) apb_take_read(sample.apb_req, errors_unsure);
     end
+    if (waited && !sample.apb_req.pwrite) apb_take_read(sample.apb_req, errors_unsure);
 
     run_visits();
     if (s1_cmd != null) begin
@@ -1232,14 +1494,22 @@ class sync_model;
     end
     walker_count = visits_now + int'(s1_release);
     if (walker_count >= 3) race("three_walkers_counted");
-    if ((setup || access) && sample.apb_req.pwrite)
+    if ((setup || first_access) && sample.apb_req.pwrite)
       apb_lock_snapshot(sample.apb_req, sample.lock_valid, int'(sample.lock_cmd.index));
 
     lane_cycle(sample);
 
-    if (setup && sample.apb_req.pwrite) apb_setup_write(sample.apb_req);
-    if (access && sample.apb_req.pwrite) apb_access_busy(sample.apb_req);
-    if (access) apb_access(sample.apb_req, sample.apb_rsp);
+    if (setup && sample.apb_req.pwrite) apb_check_write(sample.apb_req);
+    if (waited && sample.apb_req.pwrite) begin
+      apb_check_write(sample.apb_req);
+      if (apb_refusal == 0) apply_write(sample.apb_req);
+    end
+    if (waited) apb_handled = 1;
+    if (first_access && complete && sample.apb_req.pwrite) apb_access_busy(sample.apb_req);
+    if (complete) apb_complete(sample.apb_req, sample.apb_rsp);
+    if (setup) apb_phase = ApbSetup;
+    else if (access && !complete) apb_phase = ApbWaiting;
+    else apb_phase = ApbIdle;
     check_invariants();
   endfunction
 

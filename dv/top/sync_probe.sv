@@ -1,48 +1,17 @@
+// Checks of the sync lane at the acceptance points, bound into the top level
 module sync_probe
   import bfa_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic          [TimeWidth-1:0] timebase_i,
-    input logic          [        127:0] wake_i,
-    input logic                          irq_i,
-    input bfa_apb_req_t                  apb_req_i,
-    input bfa_apb_rsp_t                  apb_rsp_i,
-    input logic                          lock_valid_i,
-    input logic                          lock_ready_i,
-    input bfa_sync_cmd_t                 lock_cmd_i,
-    input logic                          barrier_valid_i,
-    input logic                          barrier_ready_i,
-    input bfa_sync_cmd_t                 barrier_cmd_i
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          irq_i,
+    input logic          lock_valid_i,
+    input logic          lock_ready_i,
+    input bfa_sync_cmd_t lock_cmd_i,
+    input logic          barrier_valid_i,
+    input logic          barrier_ready_i,
+    input bfa_sync_cmd_t barrier_cmd_i
 );
-
-  sync_probe_if bus (.clk(clk_i));
-
-  assign bus.rst_n = rst_ni;
-  assign bus.timebase = timebase_i;
-  assign bus.wake = wake_i;
-  assign bus.irq = irq_i;
-  assign bus.apb_req = apb_req_i;
-  assign bus.apb_rsp = apb_rsp_i;
-  assign bus.lock_valid = lock_valid_i;
-  assign bus.lock_ready = lock_ready_i;
-  assign bus.lock_cmd = lock_cmd_i;
-  assign bus.barrier_valid = barrier_valid_i;
-  assign bus.barrier_ready = barrier_ready_i;
-  assign bus.barrier_cmd = barrier_cmd_i;
-
-  initial sync_tests_pkg::sync_probe_handle::bus = bus;
-
-  // The classes may start after the first cycle has gone by, so the probe keeps its timebase
-  logic                 rst_seen;
-  logic [TimeWidth-1:0] reset_end;
-
-  always @(posedge clk_i) begin
-    if (rst_ni && !rst_seen) reset_end <= timebase_i;
-    rst_seen <= rst_ni;
-  end
-
-  assign bus.reset_end = rst_ni && !rst_seen ? timebase_i : reset_end;
 
   // SYNC LANE
   logic          lane_quiet;
@@ -100,11 +69,7 @@ endmodule
 bind bfa_top sync_probe u_sync_probe (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .timebase_i     (timebase_i),
-    .wake_i         (wake_o),
     .irq_i          (irq_o),
-    .apb_req_i      (apb_req_i),
-    .apb_rsp_i      (apb_rsp_o),
     .lock_valid_i   (u_lock_engine.cmd_valid_i),
     .lock_ready_i   (u_lock_engine.cmd_ready_o),
     .lock_cmd_i     (u_lock_engine.cmd_i),

@@ -1,4 +1,5 @@
-// Read by the sync classes through a virtual interface
+// Driven by the top level and read by the sync classes through a virtual interface
+/* verilator lint_off UNDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
 interface sync_probe_if (
     input logic clk
@@ -7,7 +8,6 @@ interface sync_probe_if (
 
   logic                          rst_n;
   logic          [TimeWidth-1:0] timebase;
-  logic          [TimeWidth-1:0] reset_end;  // timebase of the first cycle after the last reset
   logic          [        127:0] wake;
   logic                          irq;
   bfa_apb_req_t                  apb_req;
@@ -20,4 +20,17 @@ interface sync_probe_if (
   logic                          barrier_valid;
   logic                          barrier_ready;
   bfa_sync_cmd_t                 barrier_cmd;
+
+  // Timebase of the first cycle after the last reset, kept because the classes may start
+  // after that cycle has gone by
+  logic                          rst_seen;
+  logic          [TimeWidth-1:0] reset_end_q;
+  logic          [TimeWidth-1:0] reset_end;
+
+  always @(posedge clk) begin
+    if (rst_n && !rst_seen) reset_end_q <= timebase;
+    rst_seen <= rst_n;
+  end
+
+  assign reset_end = rst_n && !rst_seen ? timebase : reset_end_q;
 endinterface

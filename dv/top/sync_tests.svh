@@ -8,10 +8,7 @@ class sync_test extends bfa_test;
   string required_races[$];
 
   virtual task run(bfa_env env);
-    sync = new(env);
-    fork
-      sync.run();
-    join_none
+    sync = env.sync;
     body(env);
     wait_running();
     sync.finish();
@@ -877,8 +874,9 @@ class sync_reset extends sync_test;
       longint handshake;
       sync.env.axi[first[index].port].wait_done(first[index]);
       handshake = first[index].addr_cycle;
-      bfa_report::check(handshake == env.first_cycle,
-                        $sformatf("%s: handshake in cycle %0d, not the first after reset (%0d)", first[index].describe(),
+      bfa_report::check(env.taken_after_reset(handshake),
+                        $sformatf("%s: handshake in cycle %0d, not the first or second after reset (%0d)",
+                                  first[index].describe(),
                                   handshake, env.first_cycle));
     end
 
@@ -965,7 +963,6 @@ class sync_regs extends sync_test;
     bit [15:0] errors[6] = '{RegErrStatus, RegErrEnable, RegErrCount, RegErrInfo, RegErrAddrLow, RegErrAddrHigh};
     int locks[5] = '{0, 1, 77, 254, 255};
     bit error;
-    sync.model.track_errors = 1;
     read(RegId);
     foreach (errors[index]) read(errors[index]);
 
@@ -1081,7 +1078,6 @@ class sync_regs extends sync_test;
     sync.wait_cycles(3);
     write(RegErrEnable, 32'h0);
     read(RegErrStatus);
-    sync.model.track_errors = 0;
   endtask
 endclass
 

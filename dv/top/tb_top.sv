@@ -99,6 +99,22 @@ module tb_top;
   end
   assign unit.executed = dut.u_mem_pipe.resp_valid_o;
 
+  // Acceptance points of the sync lane, and what the sync model samples with them
+  sync_probe_if sync_bus (.clk(clk));
+
+  assign sync_bus.rst_n = unit.rst_n;
+  assign sync_bus.timebase = unit.timebase;
+  assign sync_bus.wake = unit.wake;
+  assign sync_bus.irq = unit.irq;
+  assign sync_bus.apb_req = apb.req;
+  assign sync_bus.apb_rsp = apb.rsp;
+  assign sync_bus.lock_valid = dut.u_lock_engine.cmd_valid_i;
+  assign sync_bus.lock_ready = dut.u_lock_engine.cmd_ready_o;
+  assign sync_bus.lock_cmd = dut.u_lock_engine.cmd_i;
+  assign sync_bus.barrier_valid = dut.u_barrier.cmd_valid_i;
+  assign sync_bus.barrier_ready = dut.u_barrier.cmd_ready_o;
+  assign sync_bus.barrier_cmd = dut.u_barrier.cmd_i;
+
   bfa_tb_checker protocol_checker (
       .clk_i          (clk),
       .rst_ni         (unit.rst_n),
@@ -142,15 +158,13 @@ module tb_top;
     ports[1] = axi[1];
     ports[2] = axi[2];
     ports[3] = axi[3];
-    env = new(unit, ports, coh, apb);
+    env = new(unit, ports, coh, apb, sync_bus);
     env.apb.idle();
     foreach (env.axi[port]) env.axi[port].idle();
     env.home.idle();
 
     test = bfa_mem_tests::create(name);
-`ifdef BFA_SYNC_TESTS
-    if (test == null) test = sync_tests_pkg::sync_tests::create(name);
-`endif
+    if (test == null) test = sync_tests::create(name);
     if (test == null) begin
       $error("no test named %s", name);
       $finish;
@@ -161,6 +175,7 @@ module tb_top;
       env.run();
     join_none
     env.release_reset(5);
+    env.enable_errors();
     test.run(env);
     void'(bfa_report::verdict());
     $finish;

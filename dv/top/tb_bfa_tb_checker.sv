@@ -1,0 +1,194 @@
+// Shows that the bench's protocol checker flags responses that no transaction asked for
+module tb_bfa_tb_checker;
+  import bfa_pkg::*;
+  import bfa_tb_pkg::bfa_report;
+
+  logic                 clk;
+  logic                 rst_n;
+  bfa_axi_req_t [  3:0] axi_req;
+  bfa_axi_rsp_t [  3:0] axi_rsp;
+  bfa_apb_req_t         apb_req;
+  bfa_apb_rsp_t         apb_rsp;
+  logic         [127:0] wake;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  bfa_tb_checker protocol_checker (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .axi_req_i      (axi_req),
+      .axi_rsp_i      (axi_rsp),
+      .coh_req_valid_i(1'b0),
+      .coh_req_ready_i(1'b0),
+      .coh_req_i      ('0),
+      .coh_rsp_valid_i(1'b0),
+      .coh_rsp_ready_i(rst_n),
+      .coh_rsp_i      ('0),
+      .coh_snp_valid_i(1'b0),
+      .coh_snp_ready_i(rst_n),
+      .coh_snp_i      ('0),
+      .coh_ack_valid_i(1'b0),
+      .coh_ack_ready_i(1'b0),
+      .coh_ack_i      ('0),
+      .apb_req_i      (apb_req),
+      .apb_rsp_i      (apb_rsp),
+      .wake_i         (wake),
+      .irq_i          (1'b0),
+      .accept_i       (4'b0)
+  );
+
+  // STIMULUS
+
+  // Quiet buses, with the address READYs following reset as a unit's do
+  task automatic quiet();
+    foreach (axi_req[port]) begin
+      axi_req[port] = '0;
+      axi_rsp[port] = '0;
+      axi_req[port].b_ready = rst_n;
+      axi_req[port].r_ready = rst_n;
+      axi_rsp[port].aw_ready = rst_n;
+      axi_rsp[port].ar_ready = rst_n;
+    end
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    quiet();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    quiet();
+  endtask
+
+  // Runs `cycles` cycles and returns how many failures the checker reported in them
+  task automatic flagged_in(int cycles, output int unsigned count);
+    int unsigned start = bfa_report::captured;
+    repeat (cycles) @(negedge clk);
+    count = bfa_report::captured - start;
+  endtask
+
+  task automatic expect_flags(string what, int unsigned count, int unsigned expected);
+    bfa_report::check(count == expected, $sformatf(
+                      "%s: checker reported %0d failures, expected %0d (last: %s)",
+                      what,
+                      count,
+                      expected,
+                      bfa_report::last_captured
+                      ));
+  endtask
+
+  task automatic write_address(int port, bit [IdWidth-1:0] id, bit [5:0] atop);
+    axi_req[port].aw_valid = 1'b1;
+    axi_req[port].aw.id = id;
+    axi_req[port].aw.atop = atop;
+    @(negedge clk);
+    axi_req[port].aw_valid = 1'b0;
+  endtask
+
+  task automatic read_address(int port, bit [IdWidth-1:0] id);
+    axi_req[port].ar_valid = 1'b1;
+    axi_req[port].ar.id = id;
+    @(negedge clk);
+    axi_req[port].ar_valid = 1'b0;
+  endtask
+
+  task automatic write_response(int port, bit [IdWidth-1:0] id);
+    axi_rsp[port].b_valid = 1'b1;
+    axi_rsp[port].b.id = id;
+    @(negedge clk);
+    axi_rsp[port].b_valid = 1'b0;
+  endtask
+
+  task automatic read_beat(int port, bit [IdWidth-1:0] id, bit last);
+    axi_rsp[port].r_valid = 1'b1;
+    axi_rsp[port].r.id = id;
+    axi_rsp[port].r.last = last;
+    @(negedge clk);
+    axi_rsp[port].r_valid = 1'b0;
+  endtask
+
+  // TEST
+
+  initial begin
+    int unsigned count;
+    bfa_report::test_name = "tb_checker";
+    bfa_report::min_checks = 8;
+    rst_n = 1'b1;
+    wake = '1;
+    apb_req = '0;
+    apb_rsp = '0;
+    quiet();
+    #1 rst_n = 1'b0;
+    apply_reset();
+    bfa_report::capture = 1;
+
+    // A B in the first cycle after reset, as from a response slot left full by reset
+    axi_rsp[0].b_valid = 1'b1;
+    flagged_in(1, count);
+    axi_rsp[0].b_valid = 1'b0;
+    expect_flags("B in the first cycle after reset", count, 1);
+
+    // An R held by a low RREADY for three cycles is one failure
+    apply_reset();
+    @(negedge clk);
+    axi_req[2].r_ready = 1'b0;
+    axi_rsp[2].r_valid = 1'b1;
+    axi_rsp[2].r.id = 8'h05;
+    axi_rsp[2].r.last = 1'b1;
+    flagged_in(3, count);
+    axi_req[2].r_ready = 1'b1;
+    begin
+      int unsigned more;
+      flagged_in(1, more);
+      count += more;
+    end
+    axi_rsp[2].r_valid = 1'b0;
+    expect_flags("R held under a low RREADY", count, 1);
+
+    // A write and its B pass, a second B for it does not
+    write_address(1, 8'h07, 6'h00);
+    write_response(1, 8'h07);
+    flagged_in(1, count);
+    expect_flags("B of an open write", count, 0);
+    write_response(1, 8'h07);
+    flagged_in(1, count);
+    expect_flags("second B of one write", count, 1);
+
+    // A B whose ID is not the open write's
+    write_address(1, 8'h11, 6'h00);
+    write_response(1, 8'h12);
+    flagged_in(1, count);
+    expect_flags("B with another ID", count, 1);
+    write_response(1, 8'h11);
+
+    // A read burst of two beats passes, a third beat does not
+    read_address(3, 8'h03);
+    read_beat(3, 8'h03, 1'b0);
+    read_beat(3, 8'h03, 1'b1);
+    flagged_in(1, count);
+    expect_flags("beats of an open read", count, 0);
+    read_beat(3, 8'h03, 1'b1);
+    flagged_in(1, count);
+    expect_flags("R beat after the burst ended", count, 1);
+
+    // An AtomicLoad answers with B and R, a plain write with B only
+    write_address(0, 8'h09, {AtopLoad, 4'h0});
+    read_beat(0, 8'h09, 1'b1);
+    write_response(0, 8'h09);
+    flagged_in(1, count);
+    expect_flags("B and R of an AtomicLoad", count, 0);
+    write_address(0, 8'h0A, 6'h00);
+    read_beat(0, 8'h0A, 1'b1);
+    write_response(0, 8'h0A);
+    flagged_in(1, count);
+    expect_flags("R of a plain write", count, 1);
+
+    bfa_report::capture = 0;
+    void'(bfa_report::verdict());
+    $finish;
+  end
+
+endmodule
