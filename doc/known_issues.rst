@@ -63,8 +63,15 @@ Weaknesses
   ID. AXI5 forbids a manager to reuse the ID of an outstanding transaction for an atomic, and the
   port relies on that rule.
 - A timebase that wraps past 2^64 is not handled.
-- Error capture is checked by ``sync_regs`` only. The other tests do not check the error record
-  or ErrCount.
+- Every top-level test predicts error capture and ``irq_o``, and reads the error registers back
+  at its end. An error is only known to be visible within its window (up to 4 cycles after its
+  handshake), so while windows overlap the testbench accepts every record, count and sticky bit
+  that some order of arrival gives, and it checks ``irq_o`` only in cycles in which no error
+  may or may not be visible yet.
+- The testbench accepts AXI and coherence READYs that are already high in the first cycle after
+  reset, and APB transfers without a wait state, as well as the registered behaviour that the
+  specification now gives. It therefore does not fail a unit that answers one cycle earlier
+  than specified at these points.
 - Area is above the plan's budget in a few places: the reader sets of the reader-writer locks
   (256 x 128 flops), the per-ID tail tables of the ports (about 3,600 flops per port), the fill
   buffer (eight 64x64 macros, half their rows unused) and the barrier release times.

@@ -63,14 +63,14 @@ module tb_bfa_tb_checker;
     quiet();
   endtask
 
-  // Runs `cycles` cycles and returns how many failures the checker reported in them
-  task automatic flagged_in(int cycles, output int unsigned count);
-    int unsigned start = bfa_report::captured;
-    repeat (cycles) @(negedge clk);
-    count = bfa_report::captured - start;
-  endtask
+  int unsigned mark;  // failures reported before the case under test
 
-  task automatic expect_flags(string what, int unsigned count, int unsigned expected);
+  // Lets one more edge pass and checks how many failures the checker reported since the mark
+  task automatic expect_flags(string what, int unsigned expected);
+    int unsigned count;
+    @(negedge clk);
+    count = bfa_report::captured - mark;
+    bfa_report::capture = 0;
     bfa_report::check(count == expected, $sformatf(
                       "%s: checker reported %0d failures, expected %0d (last: %s)",
                       what,
@@ -78,6 +78,8 @@ module tb_bfa_tb_checker;
                       expected,
                       bfa_report::last_captured
                       ));
+    bfa_report::capture = 1;
+    mark = bfa_report::captured;
   endtask
 
   task automatic write_address(int port, bit [IdWidth-1:0] id, bit [5:0] atop);
@@ -113,78 +115,72 @@ module tb_bfa_tb_checker;
   // TEST
 
   initial begin
-    int unsigned count;
     bfa_report::test_name = "tb_checker";
-    bfa_report::min_checks = 8;
+    bfa_report::min_checks = 10;
     rst_n = 1'b1;
     wake = '1;
     apb_req = '0;
     apb_rsp = '0;
     quiet();
     #1 rst_n = 1'b0;
-    apply_reset();
+    quiet();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    quiet();
     bfa_report::capture = 1;
+    mark = bfa_report::captured;
 
     // A B in the first cycle after reset, as from a response slot left full by reset
     axi_rsp[0].b_valid = 1'b1;
-    flagged_in(1, count);
+    @(negedge clk);
     axi_rsp[0].b_valid = 1'b0;
-    expect_flags("B in the first cycle after reset", count, 1);
+    expect_flags("B in the first cycle after reset", 1);
 
     // An R held by a low RREADY for three cycles is one failure
     apply_reset();
     @(negedge clk);
+    mark = bfa_report::captured;
     axi_req[2].r_ready = 1'b0;
     axi_rsp[2].r_valid = 1'b1;
     axi_rsp[2].r.id = 8'h05;
     axi_rsp[2].r.last = 1'b1;
-    flagged_in(3, count);
+    repeat (3) @(negedge clk);
     axi_req[2].r_ready = 1'b1;
-    begin
-      int unsigned more;
-      flagged_in(1, more);
-      count += more;
-    end
+    @(negedge clk);
     axi_rsp[2].r_valid = 1'b0;
-    expect_flags("R held under a low RREADY", count, 1);
+    expect_flags("R held under a low RREADY", 1);
 
     // A write and its B pass, a second B for it does not
     write_address(1, 8'h07, 6'h00);
     write_response(1, 8'h07);
-    flagged_in(1, count);
-    expect_flags("B of an open write", count, 0);
+    expect_flags("B of an open write", 0);
     write_response(1, 8'h07);
-    flagged_in(1, count);
-    expect_flags("second B of one write", count, 1);
+    expect_flags("second B of one write", 1);
 
     // A B whose ID is not the open write's
     write_address(1, 8'h11, 6'h00);
     write_response(1, 8'h12);
-    flagged_in(1, count);
-    expect_flags("B with another ID", count, 1);
+    expect_flags("B with another ID", 1);
     write_response(1, 8'h11);
+    expect_flags("B of the write left open", 0);
 
     // A read burst of two beats passes, a third beat does not
     read_address(3, 8'h03);
     read_beat(3, 8'h03, 1'b0);
     read_beat(3, 8'h03, 1'b1);
-    flagged_in(1, count);
-    expect_flags("beats of an open read", count, 0);
+    expect_flags("beats of an open read", 0);
     read_beat(3, 8'h03, 1'b1);
-    flagged_in(1, count);
-    expect_flags("R beat after the burst ended", count, 1);
+    expect_flags("R beat after the burst ended", 1);
 
     // An AtomicLoad answers with B and R, a plain write with B only
     write_address(0, 8'h09, {AtopLoad, 4'h0});
     read_beat(0, 8'h09, 1'b1);
     write_response(0, 8'h09);
-    flagged_in(1, count);
-    expect_flags("B and R of an AtomicLoad", count, 0);
+    expect_flags("B and R of an AtomicLoad", 0);
     write_address(0, 8'h0A, 6'h00);
     read_beat(0, 8'h0A, 1'b1);
     write_response(0, 8'h0A);
-    flagged_in(1, count);
-    expect_flags("R of a plain write", count, 1);
+    expect_flags("R of a plain write", 1);
 
     bfa_report::capture = 0;
     void'(bfa_report::verdict());
