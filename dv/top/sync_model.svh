@@ -1454,6 +1454,7 @@ class sync_model;
     now = sample.timebase;
     woken.delete();
     if (!sample.rst_n) begin
+      if (!in_reset && threads_asleep()) race("reset_with_threads_waiting");
       in_reset = 1;
       reset_state();
       expected_wake = '1;
@@ -1511,6 +1512,11 @@ class sync_model;
     else if (access && !complete) apb_phase = ApbWaiting;
     else apb_phase = ApbIdle;
     check_invariants();
+  endfunction
+
+  function bit threads_asleep();
+    foreach (linked[thread]) if (linked[thread] || waiting[thread]) return 1;
+    return 0;
   endfunction
 
   // Nothing in flight, though locks may still be held
