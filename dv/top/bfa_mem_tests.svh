@@ -354,6 +354,9 @@ class bfa_mem_random extends bfa_mem_test;
       env.set_page_mode(2, 1);
     end
     fork
+      env.poll_errors();
+    join_none
+    fork
       begin
         env.wait_cycles(count * 2);
         if (!$test$plusargs("write_back")) env.set_page_mode(1, 1);
@@ -363,6 +366,7 @@ class bfa_mem_random extends bfa_mem_test;
       if (ports > 2) random_port(env, 2, traffic[2], count, depth);
       if (ports > 3) random_port(env, 3, traffic[3], count, depth);
     join
+    env.polling = 0;
     env.finish();
   endtask
 endclass
@@ -674,6 +678,9 @@ class bfa_mem_reset extends bfa_mem_test;
     env.home.latency = 25;
     env.home.snoop_per_mille = 20;
     env.home.change_per_mille = 3;
+    fork
+      env.poll_errors(120);
+    join_none
     for (int round = 0; round < 4; round++) begin
       bfa_axi_txn first[4];
       stop = 0;
@@ -705,6 +712,7 @@ class bfa_mem_reset extends bfa_mem_test;
                           ));
       end
     end
+    env.polling = 0;
     env.finish();
   endtask
 endclass

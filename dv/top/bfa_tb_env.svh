@@ -110,6 +110,34 @@ class bfa_env;
     bfa_report::check(!error, "ErrEnable refused a write");
   endtask
 
+  // Reads the error registers now and then while traffic runs, and sometimes clears them, so
+  // the capture windows meet clearing writes. Runs until `polling` drops.
+  bit polling;
+
+  task automatic poll_errors(int gap_max = 60);
+    bit [ApbAddrWidth-1:0] registers[6] = '{
+        RegErrStatus,
+        RegErrEnable,
+        RegErrCount,
+        RegErrInfo,
+        RegErrAddrLow,
+        RegErrAddrHigh
+    };
+    polling = 1;
+    while (polling) begin
+      bit [31:0] data;
+      bit error;
+      repeat ($urandom_range(gap_max, 1)) @(posedge unit.clk);
+      if (!unit.rst_n) continue;
+      case ($urandom_range(9))
+        0: apb.write(RegErrInfo, 32'h8000_0000, error);
+        1: apb.write(RegErrStatus, 32'($urandom_range(31)), error);
+        2: apb.write(RegErrCount, 32'h0, error);
+        default: apb.read(registers[$urandom_range(5)], data, error);
+      endcase
+    end
+  endtask
+
   // A transfer held through reset is taken in the first cycle after it, or in the second when
   // the unit's READYs are registered
   function bit taken_after_reset(longint handshake);

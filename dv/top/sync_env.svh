@@ -292,6 +292,10 @@ class sync_env extends bfa_axi_observer;
     bit [15:0] registers[6] = '{RegErrStatus, RegErrEnable, RegErrCount, RegErrInfo, RegErrAddrLow, RegErrAddrHigh};
     int unsigned checked = model.error_reads_checked;
     int waited = 0;
+    if (!probe.rst_n) begin
+      bfa_report::fail("the test ended in reset, so the error registers were not read");
+      return;
+    end
     while ((model.error_log.size() != 0 || !probe.rst_n) && waited < settle_limit) begin
       @(posedge probe.clk);
       waited++;

@@ -1001,6 +1001,8 @@ class sync_model;
     error.sticky_may_clear = 0;
     error.count_may_clear = 0;
     error_log.push_back(error);
+    trace($sformatf("error %0d logged: class %0d code %0d source %0d address %011h, visible from %0d to %0d",
+                    error.serial, err_class, code, source, addr, earliest, due));
   endfunction
 
   function void merge_options();
@@ -1022,6 +1024,7 @@ class sync_model;
   // may have shown up first.
   function void apply_error(sync_error_t error);
     sync_record_option grown[$];
+    trace($sformatf("error %0d visible", error.serial));
     err_sticky[error.err_class] = 1;
     sticky_unsure[error.err_class] = error.sticky_may_clear;
     if (count_high != 64'hFFFF_FFFF) count_high++;
@@ -1078,6 +1081,7 @@ class sync_model;
   // Clearing writes that take effect at the end of this cycle. Errors still on their way may
   // have arrived before or after them.
   function void clear_sticky(bit [4:0] mask);
+    trace($sformatf("ErrStatus %05b cleared", mask));
     err_sticky &= ~mask;
     sticky_unsure &= ~mask;
     foreach (error_log[index])
@@ -1085,12 +1089,14 @@ class sync_model;
   endfunction
 
   function void clear_count();
+    trace("ErrCount cleared");
     count_low  = 0;
     count_high = 0;
     foreach (error_log[index]) if (error_log[index].earliest <= now) error_log[index].count_may_clear = 1;
   endfunction
 
   function void clear_record();
+    trace("error record cleared");
     int unsigned early[$];
     sync_record_option cleared[$];
     foreach (error_log[index]) if (error_log[index].earliest <= now) early.push_back(error_log[index].serial);

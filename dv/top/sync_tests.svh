@@ -1101,7 +1101,7 @@ class sync_random extends sync_test;
           int lock = locks[$urandom_range(5)];
           int barrier = $urandom_range(4);
           repeat ($urandom_range(40, 5)) @(posedge sync.probe.clk);
-          case ($urandom_range(5))
+          case ($urandom_range(6))
             // The mode a lock already has, to test the busy check without changing behaviour
             0: sync.apb_write(16'(RegLockModeBase + 4 * lock), {30'b0, sync.model.lock_mode[lock]}, error);
             1: sync.apb_read(sync.barrier_reg(barrier, RegBarrierState), data, error);
@@ -1110,6 +1110,7 @@ class sync_random extends sync_test;
                            sync_env::barrier_config(sync.model.bar_enable[barrier], sync.model.bar_timed[barrier],
                                                     int'(sync.model.bar_participants[barrier])), error);
             3: sync.apb_read(sync.barrier_reg(barrier, 5'($urandom_range(1) * 4) + RegBarrierReleaseLow), data, error);
+            4: sync.apb_read(16'(RegErrStatus + 4 * $urandom_range(2)), data, error);
             default: sync.apb_read(16'(RegStatusBase + 4 * $urandom_range(127)), data, error);
           endcase
         end
