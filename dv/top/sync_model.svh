@@ -1096,9 +1096,9 @@ class sync_model;
   endfunction
 
   function void clear_record();
-    trace("error record cleared");
     int unsigned early[$];
     sync_record_option cleared[$];
+    trace("error record cleared");
     foreach (error_log[index]) if (error_log[index].earliest <= now) early.push_back(error_log[index].serial);
     if (early.size() > 6) begin
       bfa_report::fail($sformatf("model: record cleared at %0d with %0d errors on their way", now, early.size()));
