@@ -12,6 +12,7 @@ class bfa_apb_driver;
   endfunction
 
   int unsigned longest_wait;  // wait states of the slowest transfer
+  int unsigned resets;  // counted by the environment as it asserts reset
 
   // One transfer, with as many wait states as the unit inserts. Returns aborted when reset cut
   // it short.
@@ -20,12 +21,14 @@ class bfa_apb_driver;
                           input bit [3:0] strobes = '1);
     bfa_apb_req_t req = '0;
     int unsigned waits;
+    int unsigned resets_at_start;
     while (busy) @(posedge vif.clk);
     busy = 1;
     aborted = 0;
     error = 0;
     rdata = '0;
     while (!vif.rst_n) @(posedge vif.clk);
+    resets_at_start = resets;
 
     // Setup
     req.paddr  = addr;
@@ -36,13 +39,14 @@ class bfa_apb_driver;
     vif.req <= req;
     @(posedge vif.clk);
 
-    // Access
+    // Access, unless a reset came and went during the setup phase
+    if (!vif.rst_n || resets != resets_at_start) aborted = 1;
     req.penable = 1'b1;
-    vif.req <= req;
+    if (!aborted) vif.req <= req;
     waits = 0;
-    forever begin
+    while (!aborted) begin
       @(posedge vif.clk);
-      if (!vif.rst_n) begin
+      if (!vif.rst_n || resets != resets_at_start) begin
         aborted = 1;
         break;
       end

@@ -78,10 +78,13 @@ class bfa_env;
 
   // RESET
 
-  // Asserts reset at a random point inside the cycle and drops everything in flight
+  // Asserts reset at a random point inside a cycle and drops everything in flight. The point is
+  // counted from a rising edge so that it never falls on one.
   task automatic assert_reset();
+    @(posedge unit.clk);
     repeat ($urandom_range(9, 1)) #1;
     unit.rst_n = 1'b0;
+    apb.resets++;
     held = 1;
     foreach (axi[port]) axi[port].flush();
     home.reset();
