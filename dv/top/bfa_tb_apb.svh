@@ -20,8 +20,8 @@ class bfa_apb_driver;
                           output bit [31:0] rdata, output bit error, output bit aborted,
                           input bit [3:0] strobes = '1);
     bfa_apb_req_t req = '0;
-    int unsigned waits;
-    int unsigned resets_at_start;
+    int unsigned  waits;
+    int unsigned  resets_at_start;
     while (busy) @(posedge vif.clk);
     busy = 1;
     aborted = 0;
@@ -31,11 +31,11 @@ class bfa_apb_driver;
     resets_at_start = resets;
 
     // Setup
-    req.paddr  = addr;
+    req.paddr = addr;
     req.pwrite = write;
     req.pwdata = wdata;
-    req.pstrb  = strobes;
-    req.psel   = 1'b1;
+    req.pstrb = strobes;
+    req.psel = 1'b1;
     vif.req <= req;
     @(posedge vif.clk);
 

@@ -132,7 +132,9 @@ class bfa_env;
       bit error;
       repeat ($urandom_range(gap_max, 1)) @(posedge unit.clk);
       if (!unit.rst_n) continue;
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0: apb.write(RegErrInfo, 32'h8000_0000, error);
         1: apb.write(RegErrStatus, 32'($urandom_range(31)), error);
         2: apb.write(RegErrCount, 32'h0, error);
