@@ -101,6 +101,10 @@ class bfa_home;
     bfa_report::fail($sformatf("coherence: %s", message));
   endfunction
 
+  function bit snoop_in_flight(line_addr_t line);
+    return snoop_of_line.exists(line) && snoop_of_line[line].sent && !snoop_of_line[line].answered;
+  endfunction
+
   function bit line_busy(line_addr_t line);
     return open_acquire.exists(line) || snoop_of_line.exists(line);
   endfunction
@@ -137,7 +141,8 @@ class bfa_home;
       bfa_home_acquire acquire = new();
       acquires++;
       if (message.evict_valid) evict(message.evict_line, message.evict_dirty, message.data);
-      if (record(message.line) == HomeOwner)
+      // The unit may have answered a snoop of the line already, with the answer still on ack
+      if (record(message.line) == HomeOwner && !snoop_in_flight(message.line))
         violation($sformatf("ACQUIRE_UNIQUE for line %010h, which the unit owns", message.line));
       if (open_acquire.exists(message.line))
         violation($sformatf("second ACQUIRE_UNIQUE open for line %010h", message.line));
