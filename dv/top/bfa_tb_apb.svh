@@ -11,8 +11,8 @@ class bfa_apb_driver;
     vif.req <= req;
   endfunction
 
-  int unsigned longest_wait;  // wait states of the slowest transfer
-  int unsigned resets;  // counted by the environment as it asserts reset
+  int unsigned longest_wait = 0;  // wait states of the slowest transfer
+  int unsigned resets = 0;  // counted by the environment as it asserts reset
 
   // One transfer, with as many wait states as the unit inserts. Returns aborted when reset cut
   // it short.

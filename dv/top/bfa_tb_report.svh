@@ -14,8 +14,8 @@ class bfa_report;
   static int unsigned max_errors = 50;
 
   // While set, failures are counted in `captured` instead, so a checker can be shown to fire
-  static bit capture;
-  static int unsigned captured;
+  static bit capture = 0;
+  static int unsigned captured = 0;
   static string last_captured;
 
   static function void fail(string message);

@@ -93,6 +93,20 @@ class sync_record_option;
   sync_error_t error;
   bit          gone[int unsigned];  // errors that were visible before the last clear
 
+  // The record reads as zero after reset, so nothing may rely on default values here
+  function new();
+    valid = 0;
+    error.err_class = ErrClassDecode;
+    error.code = '0;
+    error.source = '0;
+    error.addr = '0;
+    error.earliest = '0;
+    error.due = '0;
+    error.serial = 0;
+    error.sticky_may_clear = 0;
+    error.count_may_clear = 0;
+  endfunction
+
   function sync_record_option copy();
     sync_record_option other = new();
     other.valid = valid;
@@ -209,15 +223,15 @@ class sync_model;
   // and narrows them down with each register read.
   bit track_errors = 1;
   sync_error_t error_log[$];  // not yet visible for certain
-  int unsigned error_serial;
-  int unsigned errors_applied;
+  int unsigned error_serial = 0;
+  int unsigned errors_applied = 0;
   bit [4:0] err_sticky;
   bit [4:0] sticky_unsure;
   bit [4:0] err_enable;
   longint unsigned count_low;
   longint unsigned count_high;
   sync_record_option record_options[$];
-  int unsigned error_reads_checked;
+  int unsigned error_reads_checked = 0;
 
   // CYCLE RESULTS
   int visits_now;
