@@ -164,6 +164,146 @@ class bfa_tracker_reuse extends bfa_mem_test;
   endtask
 endclass
 
+// Sync cases that random work rarely reaches: commands from a thread asleep on a barrier,
+// hand-offs past two or three expired nodes in every mode, acquires and releases while expired
+// nodes are still linked, and a rejected command whose status write meets a TIMEOUT wake
+class sync_cover_cases extends sync_test;
+  function new();
+    min_checks = 200;
+    required_races = '{
+        "release_with_own_node_linked",
+        "granted_past_expired_nodes",
+        "granted_as_walk_ended",
+        "expired_reader_left_with_run",
+        "wake_over_write"
+    };
+  endfunction
+
+  virtual task body(bfa_env env);
+    exact_ports();
+    waiting_thread_commands();
+    few_skips(LockFifo, 2);
+    few_skips(LockPriority, 3);
+    few_skips(LockReaderWriter, 2);
+    for (int offset = 0; offset < 8; offset++) walk_end(offset);
+    reader_run_with_expired();
+    for (int offset = -6; offset <= 2; offset++) wake_over_write(offset);
+  endtask
+
+  task automatic arrive_async(int thread, int barrier);
+    running++;
+    fork
+      begin
+        bfa_status_t value;
+        bit lost;
+        sync.threads[thread].arrive(barrier, value, lost);
+        running--;
+      end
+    join_none
+  endtask
+
+  task automatic wait_waiting(int thread);
+    int waited = 0;
+    while (!sync.model.waiting[thread] && waited < 1000) begin
+      @(posedge sync.probe.clk);
+      waited++;
+    end
+    bfa_report::check(sync.model.waiting[thread], $sformatf("thread %0d never waited", thread));
+  endtask
+
+  // ACQUIRE and ACQUIRE_SHARED from a thread that waits on a barrier, so no node of its own holds
+  // them at S0
+  task automatic waiting_thread_commands();
+    sync.set_barrier(10, 1, 0, 2);
+    sync.set_lock_mode(61, LockReaderWriter);
+    arrive_async(40, 10);
+    wait_waiting(40);
+    sync.raw_command(40, SyncAcquire, 60);
+    sync.raw_command(40, SyncAcquireShared, 61);
+    sync.raw_command(40, SyncRelease, 60);
+    arrive_async(41, 10);
+    wait_running();
+  endtask
+
+  // Low-numbered nodes that expire first keep the unlinker busy, so the nodes expiring two cycles
+  // later stay linked for a release to walk past
+  task automatic few_skips(bfa_lock_mode_e mode, int expired_count);
+    int lock = 70 + int'(mode);
+    int holder = 30;
+    int live = 34;
+    sync_time_t deadline = now() + 300;
+    if (mode != LockFifo) sync.set_lock_mode(lock, mode);
+    unlinker_backlog(80, 100, 0, 24, deadline - 2);
+    acquire_check(holder, lock, StatusGranted);
+    for (int index = 0; index < expired_count; index++) waiter(31 + index, lock, 0, deadline, 0, 0);
+    waiter(live, lock, 0, NoDeadline, 0, 2);
+
+    // The owner of an expired node releases what it holds while that node is still linked
+    acquire_check(50, 90, StatusGranted);
+    waiter(51, 90, 0, NoDeadline, 0, 0);
+    acquire_check(53, 92, StatusGranted);
+    waiter(50, 92, 0, deadline, 0, 0);
+
+    wait_for_cycle(deadline + 4);
+    release_thread(holder);
+    release_thread(50);
+    wait_running();
+    release_thread(53);
+    sync.wait_settled();
+  endtask
+
+  // Every queued node has expired, so the walk ends with the lock free, and an acquire lands at
+  // or near the cycle in which it ends
+  task automatic walk_end(int offset);
+    int lock = 94;
+    sync_time_t deadline = now() + 300;
+    unlinker_backlog(80, 100, 0, 24, deadline - 2);
+    acquire_check(30, lock, StatusGranted);
+    waiter(31, lock, 0, deadline, 0, 0);
+    waiter(32, lock, 0, deadline, 0, 0);
+    wait_for_cycle(deadline + 4);
+    void'(sync.post(30, SyncRelease, lock));
+    sync.threads[30].held_lock = -1;
+    sync.board.unclaim(30, lock);
+    if (offset > 0) wait_for_cycle(deadline + 4 + sync_time_t'(offset));
+    acquire_check(33, lock, StatusGranted);
+    release_thread(33);
+    wait_running();
+    sync.wait_settled();
+  endtask
+
+  // A reader run on a reader-writer lock holds a live and an expired member
+  task automatic reader_run_with_expired();
+    int lock = 96;
+    sync_time_t deadline = now() + 300;
+    sync.set_lock_mode(lock, LockReaderWriter);
+    unlinker_backlog(80, 100, 0, 24, deadline - 2);
+    acquire_check(30, lock, StatusGranted);
+    waiter(31, lock, 1, NoDeadline, 0, 2);
+    waiter(32, lock, 1, deadline, 0, 0);
+    waiter(33, lock, 1, NoDeadline, 0, 2);
+    wait_for_cycle(deadline + 4);
+    release_thread(30);
+    wait_running();
+    sync.wait_settled();
+  endtask
+
+  // A RELEASE from a thread that waits is rejected, and its status write lands near the
+  // thread's TIMEOUT wake
+  task automatic wake_over_write(int offset);
+    int lock = 98;
+    int thread = 45;
+    sync_time_t deadline = now() + 200;
+    acquire_check(30, lock, StatusGranted);
+    waiter(thread, lock, 0, deadline, 0, 0);
+    wait_for_cycle(deadline + sync_time_t'(offset - 1));
+    void'(sync.post(thread, SyncRelease, lock));
+    wait_running();
+    release_thread(30);
+    sync.wait_settled();
+  endtask
+endclass
+
 class bfa_coverage_tests;
   static function bfa_test create(string name);
     case (name)
@@ -181,6 +321,10 @@ class bfa_coverage_tests;
       end
       "top_tracker_reuse": begin
         bfa_tracker_reuse test = new();
+        return test;
+      end
+      "sync_cover_cases": begin
+        sync_cover_cases test = new();
         return test;
       end
       default: return null;
