@@ -296,7 +296,7 @@ class sync_cover_cases extends sync_test;
     sync_time_t deadline = now() + 200;
     acquire_check(30, lock, StatusGranted);
     waiter(thread, lock, 0, deadline, 0, 0);
-    wait_for_cycle(deadline + sync_time_t'(offset - 1));
+    wait_for_cycle(deadline - 1 + sync_time_t'(offset));
     void'(sync.post(thread, SyncRelease, lock));
     wait_running();
     release_thread(30);
