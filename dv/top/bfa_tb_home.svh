@@ -118,6 +118,7 @@ class bfa_home;
       drive();
       return;
     end
+    if (coverage != null) coverage.sample_home(this);
 
     if (vif.rsp_valid && vif.rsp_ready) data_sent();
     if (vif.snp_valid && vif.snp_ready) snoop_sent();
