@@ -304,6 +304,37 @@ class sync_cover_cases extends sync_test;
   endtask
 endclass
 
+// APB transfers at offsets that are not word aligned, and a rejected sync command whose error
+// capture meets that of an unmapped APB transfer in one cycle
+class sync_error_collisions extends sync_test;
+  function new();
+    min_checks = 50;
+  endfunction
+
+  virtual task body(bfa_env env);
+    bit [31:0] data;
+    bit error;
+    exact_ports();
+    for (int offset = 1; offset < 4; offset++) begin
+      sync.apb_read(16'(RegErrEnable + offset), data, error);
+      bfa_report::check(error, $sformatf("APB read of %04h not refused", RegErrEnable + offset));
+      sync.apb_write(16'(RegErrEnable + offset), 32'h7, error);
+      bfa_report::check(error, $sformatf("APB write of %04h not refused", RegErrEnable + offset));
+    end
+
+    for (int delay = 0; delay < 8; delay++) begin
+      fork
+        void'(sync.post(60 + delay, SyncRelease, 100 + delay));
+        begin
+          repeat (delay) @(posedge sync.probe.clk);
+          sync.apb_read(16'(RegErrEnable + 2), data, error);
+        end
+      join
+      sync.wait_settled();
+    end
+  endtask
+endclass
+
 class bfa_coverage_tests;
   static function bfa_test create(string name);
     case (name)
@@ -325,6 +356,10 @@ class bfa_coverage_tests;
       end
       "sync_cover_cases": begin
         sync_cover_cases test = new();
+        return test;
+      end
+      "sync_error_collisions": begin
+        sync_error_collisions test = new();
         return test;
       end
       default: return null;
