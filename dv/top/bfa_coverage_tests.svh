@@ -316,10 +316,11 @@ class sync_error_collisions extends sync_test;
     bit error;
     exact_ports();
     for (int offset = 1; offset < 4; offset++) begin
-      sync.apb_read(16'(RegErrEnable + offset), data, error);
-      bfa_report::check(error, $sformatf("APB read of %04h not refused", RegErrEnable + offset));
-      sync.apb_write(16'(RegErrEnable + offset), 32'h7, error);
-      bfa_report::check(error, $sformatf("APB write of %04h not refused", RegErrEnable + offset));
+      bit [15:0] address = RegErrEnable + 16'(offset);
+      sync.apb_read(address, data, error);
+      bfa_report::check(error, $sformatf("APB read of %04h not refused", address));
+      sync.apb_write(address, 32'h7, error);
+      bfa_report::check(error, $sformatf("APB write of %04h not refused", address));
     end
 
     for (int delay = 0; delay < 8; delay++) begin
