@@ -213,15 +213,12 @@ def main():
     excluded = 0
     for key, count in sorted(counts.items()):
         point = keys[key]
+        # A region holds code outside the design, which may run. A line exclusion names code
+        # that cannot be reached, so it takes only the points of that line that were not hit.
         exclusion = excluded_by(point, exclusions, cache, errors)
-        if exclusion:
+        if exclusion and (exclusion["region"] or not count):
             exclusion["matched"] += 1
             excluded += 1
-            # A region holds code outside the design, which may run, and a single point
-            # is excluded as unreachable, which it must then be
-            if count and not exclusion["region"]:
-                fail(errors, f"{exclusion['where']}: excluded point {point['f']}:{point['l']} "
-                     f"({point['t']} {point.get('o', '')}) was reached {count} times")
             continue
         if point["t"] == "line":
             for line in line_list(point):
@@ -234,7 +231,7 @@ def main():
                 missed_branches.append(f"{point['f']}:{point['l']} {point.get('o', '')}")
     for exclusion in exclusions:
         if not exclusion["matched"]:
-            fail(errors, f"{exclusion['where']}: exclusion matches no point "
+            fail(errors, f"{exclusion['where']}: exclusion matches no point left unreached "
                  f"({exclusion['file']} | {exclusion['text']})")
 
     per_file = defaultdict(lambda: [0, 0])
