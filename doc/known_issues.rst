@@ -27,9 +27,6 @@ Missed targets
 Checks not yet built
 --------------------
 
-- **Coverage.** The ``coverage`` target (90% of lines and branches from the Verilator runs, and
-  the test plan's cover points) is not written. The testbenches carry covergroups, and the sync
-  tests fail when a listed race is not reached, but nothing reads the covergroups yet.
 - **Formal proofs.** ``make formal`` runs bounded proofs only: the lock invariants to depth 11
   and per-line order and one response per request to depth 19 (``doc/formal.rst``). Neither
   closes unbounded, because induction needs invariants on the units' internal state. The proofs
@@ -39,7 +36,8 @@ Checks not yet built
   directed test yet (see the protocol models section of the specification). Their cases are
   reached only by random traffic.
 - **Busy at access.** No test yet reaches a LockMode or barrier write refused only by the
-  access-cycle busy check.
+  access-cycle busy check. ``make coverage`` fails on the two cover points of these cases
+  (``lock_mode_write_busy_at_access`` and ``barrier_write_busy_at_access`` of ``race_cg``).
 - **Mutants.** Four rows of the mutant table survive their tests: m007 and m010 in the
   dispatcher, m012 in the execute stage and m028 in the response slots. Until each has a test
   that kills it or an equivalence proof, CI runs the mutant rows of every other unit and leaves
@@ -72,6 +70,16 @@ Weaknesses
   reset, and APB transfers without a wait state, as well as the registered behaviour that the
   specification now gives. It therefore does not fail a unit that answers one cycle earlier
   than specified at these points.
+- Verilator puts no line point on a continuous assignment and measures no expressions or
+  toggles, so the line and branch figures of ``make coverage`` say nothing about logic written
+  as plain ``assign`` statements (about 560 of them in ``rtl/``).
+- ErrCount saturation (``bfa_regs``) is the one RTL block that no test reaches, because it needs
+  2^32 errors. It is counted as missed, not excluded.
+- Two cover points approximate their case from the ports. A snoop between two queued
+  operations of one line is counted when a snoop is answered with data while the reference
+  model still holds operations to that line and the line is acquired again within 256 cycles.
+  Two atomics on one word count when both are in flight together, whatever the cycles in which
+  they issue. DR-05 has no cover point, because the ports do not show it.
 - Area is above the plan's budget in a few places: the reader sets of the reader-writer locks
   (256 x 128 flops), the per-ID tail tables of the ports (about 3,600 flops per port), the fill
   buffer (eight 64x64 macros, half their rows unused) and the barrier release times.

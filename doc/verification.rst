@@ -1,0 +1,191 @@
+============
+Verification
+============
+
+The tests in ``dv/tests.txt`` run in the simulator and, where they carry the ``v`` flag, in
+Verilator 5.052. Every Verilator build is made with ``--coverage-line --coverage-user``, and each
+run writes its ``coverage.dat`` into its own run folder under ``build/test``. ``make coverage``
+then only merges and checks that data, so ``make test`` must run first.
+
+Coverage
+========
+
+``make coverage`` merges the data files of every ``v`` test whose Verilator run passed, and
+fails when a run is missing, failed or left no data file. A test marked ``xfail`` is left out.
+The merge is written by ``verilator_coverage --write`` to ``build/coverage/merged.dat``, and the
+check reads that file line by line and fails on any line it cannot parse. Only points in
+``rtl/`` count, and the points of one source position add up over every instance and every
+bench, unit benches included. The target fails when either figure is below 90% or when any
+cover point is missed, and it names each missed point. Missed lines and branches are listed in
+``build/coverage/missed.txt``.
+
+What the figures measure
+------------------------
+
+Verilator 5.052 writes two kinds of code point under ``--coverage-line``.
+
+- A line point stands for a block of statements and lists the source lines it holds. Blocks
+  are the bodies of processes, of case items, of ``else if`` arms and of branches inside
+  loops and functions. The line figure counts source lines, and a line is hit when every point
+  that lists it was hit at least once.
+- A branch point is one arm of an ``if`` statement or of a ``?:`` operator, continuous
+  assignments included. An ``if`` without ``else`` still has two arms, so its not-taken side
+  must be seen too. Case items are line points, not branches, and conditions inside
+  expressions are not split further.
+
+Continuous assignments and declarations carry no line point, so an ``assign`` without ``?:``
+is outside both figures. Expression, toggle and FSM coverage are not measured.
+
+Exclusions
+----------
+
+Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its reason. An entry names a
+file pattern and either a piece of text from one source line or a region given by its opening
+and closing text. Keying on text keeps an entry in place while lines move.
+
+- A region holds code that is not part of the design. The one region in use is the assertions
+  section at the end of every module (```ifndef SYNTHESIS`` to its ```endif``), with the
+  checker functions and monitor state that only the assertions read. Its points are dropped
+  whether they ran or not.
+- A line entry names code that no legal stimulus can reach at the configuration the tests run.
+  It drops only the points of that line that were never hit, so a reachable arm on the same
+  line still counts.
+
+The check fails when an entry drops nothing, which is what happens when its code has changed or
+has become reachable. Two line entries are in use: the barrier's bad-thread code and the
+coherence agent's unknown-tracker code. Their fields have exactly as many values as there are
+threads and trackers at the default configuration, and no bench runs those units smaller.
+
+Figures
+-------
+
+We measured these on the RTL and suite of the branch that added the target, with 41 of the 42
+``v`` tests contributing data. ``mem_random`` failed its own checks in that run (an error
+register read, a testbench expectation), so ``make coverage`` refused its data and failed. The
+figures below are those that the same check printed over the other 41 runs.
+
+.. list-table:: Coverage of the RTL
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Lines
+     - at least 90%
+     - 99.8% (1,308 of 1,310)
+     - ``make coverage``
+   * - Branches
+     - at least 90%
+     - 100.0% (813 of 813)
+     - ``make coverage``
+   * - Cover point bins
+     - every bin
+     - 303 of 305
+     - ``make coverage``
+
+The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The two missed
+bins are the LockMode and barrier writes refused only by the access-cycle busy check, which no
+test reaches yet (see the known issues).
+
+Cost
+----
+
+Coverage is built into every Verilator run of ``make test``. The top-level testbench took 382 s
+of compiler CPU time with coverage against PLAIN s without it, and a run of ``mem_throughput``
+RUNCOST. ``make coverage`` itself merges and checks in about 5 s.
+
+Cover points
+============
+
+The covergroups sit in the top-level testbench (``dv/top/bfa_tb_coverage.svh`` and
+``dv/top/sync_coverage.svh``). Verilator 5.052 ignores ``binsof`` and returns 0 from
+``get_coverage()``, so every bin is a legal case written out by name, and a cross is used only
+where all its combinations are legal. The check reads the bins from the merged data file.
+
+.. list-table:: Covergroups
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Covergroup
+     - Bins
+   * - ``access_cg``
+     - Each AXI access class: atomic region, malformed, sync command or status read, refused
+       sync access, unmapped.
+   * - ``operation_cg``
+     - Plain reads and writes by size (1 to 16 bytes) and by burst type.
+   * - ``atomic_cg``
+     - AtomicStore and AtomicLoad by operation, endianness and size (1 to 8 bytes), 128 bins.
+   * - ``compare_cg``
+     - AtomicSwap by size, and AtomicCompare by size and placement of the compare value: 2 to
+       16 bytes in one beat in the lower or upper half, and 32 bytes in two beats with INCR or
+       WRAP. AtomicSwap and AtomicCompare have no endianness in AXI5.
+   * - ``snoop_cg``
+     - Each legal snoop response to each snoop kind, and each snoop kind against the home's
+       record of the line (not held, owner, sharer).
+   * - ``memory_race_cg``
+     - A snoop answered with data while operations to its line were still queued, followed by
+       the re-acquire of the line. A snoop crossing an eviction (RSP_I from the recorded owner,
+       or an ACQUIRE_UNIQUE that carries the eviction of a line with a snoop waiting for it). A
+       WRITE_CLEAN taken while a snoop of its line is open or after the snoop took the line. A
+       two-beat AtomicCompare and a plain write to the same line in flight together.
+   * - ``design_review_cg``
+     - The design-review cases seen at the coherence and AXI ports: a dirty eviction in an
+       ACQUIRE_UNIQUE (DR-01), two partial WRITE_CLEANs of one line within four cycles (DR-02), a
+       WRITE_CLEAN right after req was held back (DR-03), a line acquired again soon after its
+       eviction (DR-04), an ACQUIRE_UNIQUE for a line the home records as shared (DR-06), a snoop
+       parked on queued operations (DR-07), two atomics to one word in flight (DR-08) and a
+       tracker number reused before the COMP_ACK of its previous use (DR-13).
+   * - ``command_cg``
+     - Lock mode by command kind and outcome (granted at once, queued, refused by its deadline,
+       released, rejected), with only the legal combinations, and ARRIVE accepted or rejected.
+   * - ``error_cg``
+     - Each rejection code with each command kind that can raise it at the default
+       configuration. Bad thread numbers and bad lock numbers cannot reach the top there.
+   * - ``handoff_cg``
+     - Hand-offs by lock mode and by the number of expired nodes skipped (none, one, two or
+       three, four or more), and hand-offs started by the unlinker.
+   * - ``race_cg``
+     - The sync races by name, among them a release accepted 3 or 2 cycles before, in, and 2
+       cycles after the head waiter's deadline cycle, all 128 threads expiring in one cycle,
+       a reset while threads wait, and the sync-side design-review cases (DR-09 to DR-12 and
+       the second round's cases 1 and 6).
+
+DR-05 (an operation in T while its entry releases) depends on the internal T and K timing and
+has no effect that the ports show, so no covergroup observes it. ``top_release_join_race``, the
+memory pipeline bench and the pipeline model cover it. DR-14 is the ``reader_writer_release_rejected``
+bin of ``command_cg``. AXI5 gives AtomicCompare no endianness, so the race of a two-beat
+AtomicCompare with a plain write is covered in both placements of the compare value (INCR and
+WRAP), and the endianness of the other atomics is covered by ``atomic_cg``.
+
+Directed tests for cover points
+-------------------------------
+
+These tests were added because random traffic reached their cases rarely or never. Each is
+checked by the reference models like every other top-level test.
+
+.. list-table:: Directed tests
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus
+   * - ``top_compare_write_race``
+     - A two-beat AtomicCompare and a plain write to the same line, the write from 4 cycles
+       ahead to 12 cycles behind the compare, in both placements and both halves of the line.
+   * - ``top_snoop_between_ops``
+     - Two to eight operations queued on a missing line, and a snoop 0 to 5 cycles after the
+       COMP_ACK of its fill.
+   * - ``top_write_clean_snoop``
+     - Writes to write-through lines with req held back 75% of the time while the home snoops
+       the same lines.
+   * - ``top_tracker_reuse``
+     - Primary misses only, with ack held back 85% of the time.
+   * - ``sync_cover_cases``
+     - Commands from a thread asleep on a barrier, hand-offs past two and three expired nodes in
+       every mode, a release and an acquire while expired nodes are still linked, a reader run
+       with an expired member, and rejected commands whose status write meets a TIMEOUT wake.
+   * - ``sync_error_collisions``
+     - APB transfers at offsets that are not word aligned, and a rejected sync command whose
+       error capture meets that of a refused APB transfer.
