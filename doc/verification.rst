@@ -60,9 +60,9 @@ Figures
 -------
 
 We measured these on the RTL and suite of the branch that added the target, with 41 of the 42
-``v`` tests contributing data. ``mem_random`` failed its own checks in that run (an error
-register read, a testbench expectation), so ``make coverage`` refused its data and failed. The
-figures below are those that the same check printed over the other 41 runs.
+``v`` tests contributing data. ``mem_random`` failed its checks in that run (a status-read
+error that the port adapter captured late), so ``make coverage`` refused its data and failed.
+The figures below are those that the same check printed over the other 41 runs.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1

@@ -38,8 +38,11 @@ def data_files(registry, runs, errors):
                     status = result.read().strip()
             except OSError:
                 status = "no result"
+            if status == "no result":
+                fail(errors, f"{name}: no Verilator result, run make test first")
+                continue
             if status != "passed":
-                fail(errors, f"{name}: Verilator run {status}, run make test first")
+                fail(errors, f"{name}: Verilator run {status}, so its data is not counted")
                 continue
             data = os.path.join(run, "coverage.dat")
             if not os.path.isfile(data):
