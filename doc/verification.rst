@@ -92,9 +92,11 @@ test reaches yet (see the known issues).
 Cost
 ----
 
-Coverage is built into every Verilator run of ``make test``. The top-level testbench took 382 s
-of compiler CPU time with coverage against PLAIN s without it, and a run of ``mem_throughput``
-RUNCOST. ``make coverage`` itself merges and checks in about 5 s.
+Coverage is built into every Verilator run of ``make test``, and the mutant runs, which use the
+simulator, do not pay for it. Building the top-level testbench took 382 s of compiler CPU time
+with coverage and 255 s without it (226 s and 193 s of wall time on two jobs of a busy machine),
+and a run of ``mem_throughput`` took 30.3 s instead of 27.7 s. ``make coverage`` itself merges
+and checks in about 5 s.
 
 Cover points
 ============
