@@ -6,45 +6,6 @@ class sync_coverage;
   int by_unlinker;
   int race_index;
 
-  // Races and settled cases that the tests must reach, in the order of race_cg's bins
-  static string race_names[$] = '{
-      "release_at_head_deadline_minus_3",
-      "release_at_head_deadline_minus_2",
-      "release_at_head_deadline_plus_0",
-      "release_at_head_deadline_plus_2",
-      "expire_all_threads",
-      "reset_with_threads_waiting",
-      "queued_expiring_within_two",
-      "three_walkers_counted",
-      "held at S0 (walkers)",
-      "held at S0 (own node)",
-      "unlinker_took_held_acquire_node",
-      "release_with_own_node_linked",
-      "reader_run_woken_together",
-      "expired_reader_left_with_run",
-      "writer_blocked_by_readers",
-      "inserted_ahead_of_walk",
-      "queued_during_walk",
-      "granted_as_walk_ended",
-      "granted_past_expired_nodes",
-      "runs_merged",
-      "unlinker_started_handoff",
-      "unlinker_stopped_by_walkers",
-      "unlinker_with_several_candidates",
-      "wake_over_write",
-      "lock_mode_write_busy",
-      "barrier_write_busy",
-      "lock_mode_write_busy_at_access",
-      "barrier_write_busy_at_access",
-      "timed_release_at_r",
-      "timed_release_at_arrival",
-      "counting_release",
-      "arrived_while_release_pending",
-      "two_episodes_pending",
-      "sense_release_still_pending",
-      "closing_arrive_in_release_cycle"
-  };
-
   // Lock mode by command kind and outcome. The outcome is 0 granted at once, 1 queued or
   // arrived, 2 refused at once (deadline passed), 3 released and 4 rejected.
   covergroup command_cg;
@@ -193,12 +154,46 @@ class sync_coverage;
     handoff_cg.sample();
   endfunction
 
+  // Races and settled cases that the tests must reach, by their bins in race_cg
   function void sample_race(string name);
-    foreach (race_names[index]) begin
-      if (race_names[index] == name) begin
-        race_index = index;
-        race_cg.sample();
-      end
-    end
+    case (name)
+      "release_at_head_deadline_minus_3": race_index = 0;
+      "release_at_head_deadline_minus_2": race_index = 1;
+      "release_at_head_deadline_plus_0": race_index = 2;
+      "release_at_head_deadline_plus_2": race_index = 3;
+      "expire_all_threads": race_index = 4;
+      "reset_with_threads_waiting": race_index = 5;
+      "queued_expiring_within_two": race_index = 6;
+      "three_walkers_counted": race_index = 7;
+      "held at S0 (walkers)": race_index = 8;
+      "held at S0 (own node)": race_index = 9;
+      "unlinker_took_held_acquire_node": race_index = 10;
+      "release_with_own_node_linked": race_index = 11;
+      "reader_run_woken_together": race_index = 12;
+      "expired_reader_left_with_run": race_index = 13;
+      "writer_blocked_by_readers": race_index = 14;
+      "inserted_ahead_of_walk": race_index = 15;
+      "queued_during_walk": race_index = 16;
+      "granted_as_walk_ended": race_index = 17;
+      "granted_past_expired_nodes": race_index = 18;
+      "runs_merged": race_index = 19;
+      "unlinker_started_handoff": race_index = 20;
+      "unlinker_stopped_by_walkers": race_index = 21;
+      "unlinker_with_several_candidates": race_index = 22;
+      "wake_over_write": race_index = 23;
+      "lock_mode_write_busy": race_index = 24;
+      "barrier_write_busy": race_index = 25;
+      "lock_mode_write_busy_at_access": race_index = 26;
+      "barrier_write_busy_at_access": race_index = 27;
+      "timed_release_at_r": race_index = 28;
+      "timed_release_at_arrival": race_index = 29;
+      "counting_release": race_index = 30;
+      "arrived_while_release_pending": race_index = 31;
+      "two_episodes_pending": race_index = 32;
+      "sense_release_still_pending": race_index = 33;
+      "closing_arrive_in_release_cycle": race_index = 34;
+      default: return;
+    endcase
+    race_cg.sample();
   endfunction
 endclass
