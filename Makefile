@@ -71,7 +71,7 @@ elab:
 # Reads the data that the Verilator runs of make test leave in build/test, so make
 # test must run first. A missing or failed run fails the target.
 COVERAGE_LEAST := 90
-COVER_GROUPS := operation_cg atomic_cg compare_cg snoop_cg memory_race_cg design_review_cg \
+COVER_GROUPS := access_cg operation_cg atomic_cg compare_cg snoop_cg memory_race_cg design_review_cg \
 	command_cg error_cg handoff_cg race_cg
 
 coverage:
