@@ -25,9 +25,10 @@ What the figures measure
 Verilator 5.052 writes two kinds of code point under ``--coverage-line``.
 
 - A line point stands for a block of statements and lists the source lines it holds. Blocks
-  are the bodies of processes, of case items, of ``else if`` arms and of branches inside
-  loops and functions. The line figure counts source lines, and a line is hit when every point
-  that lists it was hit at least once.
+  are the bodies of processes and functions, of case items and of ``else if`` arms. The arms
+  of an ``if`` nested inside an ``else if`` arm are also line points, not branches. The line
+  figure counts source lines, and a line is hit when every point that lists it was hit at
+  least once.
 - A branch point is one arm of an ``if`` statement or of a ``?:`` operator, continuous
   assignments included. An ``if`` without ``else`` still has two arms, so its not-taken side
   must be seen too. Case items are line points, not branches, and conditions inside
