@@ -307,13 +307,14 @@ APB4 signals
      - Must be all ones on a write, because every write writes the whole register.
    * - ``pready``
      - 1
-     - High in every access phase, so every transfer takes exactly two cycles.
+     - Low in the first cycle of every access phase and high in the second, so every transfer
+       takes exactly three cycles (one wait state).
    * - ``prdata``
      - 32
-     - Read data, valid in the access phase. Zero for writes.
+     - Read data, valid in the cycle in which PREADY is high. Zero for writes.
    * - ``pslverr``
      - 1
-     - Error, valid in the access phase (see `Registers`_)
+     - Error, valid in the cycle in which PREADY is high (see `Registers`_)
 
 Reset
 -----
@@ -336,8 +337,8 @@ The first cycle after reset is the cycle that ends with the first rising edge at
 ``rst_ni`` is high. In that cycle AWREADY and ARREADY of every port, ``coh_rsp_ready_o`` and
 ``coh_snp_ready_o`` are high, so an address or message presented in that cycle is taken at that
 edge. A port takes W beats only after their AW, so WREADY is not promised in that cycle. An APB
-transfer whose setup phase is in that cycle completes in the next cycle. Arrival stamps count
-from zero in that cycle (see `Ordering`_).
+transfer whose setup phase is in that cycle completes two cycles later, after its one wait
+state. Arrival stamps count from zero in that cycle (see `Ordering`_).
 
 ``wake_o`` is all ones while ``rst_ni`` is low and in the first cycle after reset, and it then
 follows the wake rules. Every status word reads RESET from reset until the thread's first
@@ -941,7 +942,7 @@ status read in the sync aperture. Software can read any word over APB (see `Regi
      - kind
      - 0
    * - ARRIVE accepted in cycle a
-     - a + 1
+     - a + 2
      - WAITING
      - barrier
      - 0
@@ -953,7 +954,7 @@ status read in the sync aperture. Software can read any word over APB (see `Regi
      - 0
      - 1
    * - Rejected command
-     - S1 + 1, or a + 1 for ARRIVE
+     - S1 + 1, or a + 2 for ARRIVE
      - ERROR
      - command's index
      - kind
@@ -961,10 +962,10 @@ status read in the sync aperture. Software can read any word over APB (see `Regi
 
 "kind" is 1 for ACQUIRE_SHARED (or ARRIVE in the barrier column), "hold" is 1 when the released
 hold was a reader hold, and S1 is the cycle after acceptance. The error field is zero in every
-row except the last. When a wake and an immediate write (from S1 or a barrier acceptance) would
-take effect in the same cycle for one thread, the status shows the wake's value. When the S1
-result of a lock command and the acceptance of an ARRIVE one cycle younger take effect in the same
-cycle for one thread, the status shows the ARRIVE's value.
+row except the last. When a wake and an immediate write (from S1 or an ARRIVE) would take effect
+in the same cycle for one thread, the status shows the wake's value. Two immediate writes never
+take effect in the same cycle, because the sync lane hands on one command per cycle and both
+units make a command's status visible two cycles after its acceptance.
 
 Responses and rejected commands
 -------------------------------
@@ -979,10 +980,11 @@ code, no wake, and an error capture in class SYNC. The checks run in the order o
 and the first that applies gives the code. The lock engine checks at S1 and the barrier unit at
 acceptance.
 
-A thread is waiting from the cycle in which its WAITING status becomes visible (after a queued
-acquire or an accepted ARRIVE) up to the cycle before its wake. A rejected command overwrites the
-status word with ERROR but does not end the wait, so the thread stays waiting and its wake still
-comes.
+A thread is waiting up to the cycle before its wake. The wait starts in the cycle in which the
+WAITING status of a queued acquire becomes visible (S1 + 1), or in the cycle after the acceptance
+of an ARRIVE that is not rejected (a + 1, one cycle before its WAITING status becomes visible). A
+rejected command overwrites the status word with ERROR but does not end the wait, so the thread
+stays waiting and its wake still comes.
 
 .. list-table:: Sync error codes (``bfa_sync_error_e``)
    :header-rows: 1
@@ -1230,7 +1232,7 @@ The arrival that brings the count to the participant count closes the episode. T
 to zero, the sense flips, and a release of the closed episode's sense is pending for time X,
 which is a + 3 for a counting barrier and max(R, a + 3) for a timed one. When a timed episode
 closes, R advances by P (modulo 2^64) for the next episode, and register reads return the new R
-from cycle a + 1 on.
+from cycle a + 2 on.
 
 Every thread of the episode wakes together in the cycle in which ``timebase_i`` equals X, with
 status RELEASED and the barrier number. From that cycle on, that release is no longer pending.
@@ -1254,12 +1256,14 @@ starting from zero after reset.
    * - 100
      - ARRIVE from thread 4 (sense 0) accepted. Count 1.
    * - 101
-     - Thread 4 reads WAITING. Done.
+     - Done for thread 4.
    * - 102
-     - ARRIVE from thread 9 (sense 0) accepted. Count returns to 0, sense becomes 1, release
-       pending for 105. The B of thread 4 can leave from this cycle on.
+     - Thread 4 reads WAITING, and its B can leave from this cycle on. ARRIVE from thread 9
+       (sense 0) accepted. Count returns to 0, sense becomes 1, release pending for 105.
    * - 103
-     - Thread 9 reads WAITING. Done.
+     - Done for thread 9.
+   * - 104
+     - Thread 9 reads WAITING.
    * - 105
      - ``wake_o`` bits 4 and 9 high, both read RELEASED, release no longer pending
 
@@ -1479,13 +1483,19 @@ Registers
 =========
 
 The registers sit behind the APB4 port at the byte offsets of the ``Reg*`` constants in
-``bfa_pkg``. Every transfer has no wait state. The unit samples the transfer in its setup phase,
-so a read returns the value that the register held in the setup cycle, and every check that can
-refuse a write looks at the state in that cycle. The Busy check of a LockMode or barrier write
-is made again in the access cycle, and the write is refused if the lock or barrier is busy in
-either cycle. A write that is not refused takes effect at the
-end of its access phase and is seen from the next cycle. Reserved bits read as zero and ignore
-writes. W1C bits clear where a one is written, and any write clears a WC register.
+``bfa_pkg``. Every transfer has one wait state, because PRDATA, PSLVERR and PREADY are driven
+from registers. The unit registers the transfer at the end of its setup phase and handles it
+in the first access cycle, with PREADY low. It answers in the second access cycle, with PREADY
+high.
+
+- A read returns the value that the register held in the first access cycle.
+- Every check that can refuse a write, the Busy check included, looks at the state in the first
+  access cycle and nowhere else.
+- A write that is not refused takes effect at the end of the first access cycle, so the new
+  value is seen from the second access cycle on, the cycle in which the transfer completes.
+
+Reserved bits read as zero and ignore writes. W1C bits clear where a one is written, and any
+write clears a WC register.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1589,25 +1599,27 @@ When several apply, the code is the first that applies in this order.
 - Unmapped (1): any read or write of an unmapped offset. A read returns zero.
 - ReadOnly (2): a write to a read-only register (ID, ErrAddrLow, ErrAddrHigh, Status,
   BarrierState).
-- Busy (3): a LockMode write while the lock is busy, or a write of a barrier register while the
-  barrier is busy. A lock is busy in a cycle when it is held, has any node linked, has a
-  hand-off in progress, is named by the command in S1, or is named by a command presented at the
-  lock engine's input (accepted or held). A barrier is busy in a cycle when its arrival count is
-  not zero, a release is pending, or an ARRIVE for it was accepted in that cycle or the one
-  before.
+- Busy (3): a LockMode write while the lock is busy in the first access cycle, or a write of a
+  barrier register while the barrier is busy in that cycle. A lock is busy in a cycle when it is
+  held, has any node linked, has a hand-off in progress, is named by the command in S1, or is
+  named by a command presented at the lock engine's input (accepted or held). A barrier is busy
+  in a cycle when its arrival count is not zero, a release is pending, or an ARRIVE for it was
+  accepted in that cycle or the one before.
 - BadValue (4): a write whose PSTRB is not all ones, a LockMode write of the reserved value 3, or a
   BarrierConfig write that sets enable with a participant count of 0 or above ``num_threads``.
 
-A command reads its lock's mode when it is accepted (S0), and the barrier unit reads a barrier's configuration when
-it checks an ARRIVE, so no command can see a mode or configuration change in the middle of its
-work.
+A command reads its lock's mode when it is accepted (S0), and the barrier unit reads a barrier's
+configuration when it checks an ARRIVE, so no command can see a mode or configuration change in
+the middle of its work. A command on the lock accepted in the first access cycle of a LockMode
+write makes that write fail with Busy, and one accepted in the second access cycle or later sees
+the new mode. The same holds for an ARRIVE and a barrier write.
 
 The 64-bit release time is written low half first. A BarrierReleaseLow write stores its value in
 one staging register shared by all barriers. A BarrierReleaseHigh write of barrier b then sets R
 of barrier b to the written high half and the staged low half. Software must not write another
 BarrierReleaseLow between the two. Reads of BarrierReleaseLow and BarrierReleaseHigh return R as
-the barrier unit holds it, which advances by P when each timed episode closes. The period halves are
-written directly.
+the barrier unit holds it, which advances by P when each timed episode closes (see `Barriers`_).
+The period halves are written directly.
 
 Error capture
 -------------
