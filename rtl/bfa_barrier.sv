@@ -56,37 +56,25 @@ module bfa_barrier
   logic [ NumThreads-1:0]                                      thread_sense_q;
 
   // LOOK-AHEAD TIMEBASE
-  // Holds timebase + 2 of the current cycle. The fire flags are registered, so a release
-  // compares one cycle early and its wake leaves in the cycle before the timebase reaches X.
-  // The add of 3 is written as a log-depth prefix of carries to keep it off the ripple form
-  // that synthesis otherwise picks for an input path.
+  // The timebase is registered on entry, so timebase_q lags it by one. timebase_ahead_q is
+  // formed from that copy and holds timebase + 2 of the current cycle. The fire flags are
+  // registered, so a release compares one cycle early and its wake reaches the thread-status
+  // register in the cycle before the timebase reaches X. Both copies are wrong for two
+  // cycles after reset, when no release can be pending.
+  logic [  TimeWidth-1:0]                                      timebase_q;
   logic [  TimeWidth-1:0]                                      timebase_ahead_q;
-  logic [  TimeWidth-1:0]                                      timebase_ahead;
-
-  always_comb begin
-    logic [TimeWidth-1:0] ones;
-    logic [          2:0] low_sum;
-    low_sum = {1'b0, timebase_i[1:0]} + 3'd3;
-    ones    = {timebase_i[TimeWidth-1:2], low_sum[2], 1'b1};
-    for (int span = 1; span < TimeWidth; span = span * 2) begin
-      for (int bit_index = TimeWidth - 1; bit_index >= span; bit_index--) begin
-        ones[bit_index] = ones[bit_index] & ones[bit_index-span];
-      end
-    end
-    timebase_ahead = {timebase_i[TimeWidth-1:2] ^ ones[TimeWidth-2:1], low_sum[1:0]};
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      timebase_q       <= '0;
       timebase_ahead_q <= '0;
     end else begin
-      timebase_ahead_q <= timebase_ahead;
+      timebase_q       <= timebase_i;
+      timebase_ahead_q <= timebase_q + TimeWidth'(4);
     end
   end
 
   // ARRIVAL CHECK
-  // The reject code is built from four muxed flags and a short sum of products, because the
-  // status write has to leave in the acceptance cycle.
   logic            [BarrierIdWidth-1:0]      barrier;
   logic            [ ThreadIdWidth-1:0]      thread;
   logic                                      index_in_range;
@@ -146,54 +134,58 @@ module bfa_barrier
   end
 
   assign rejected = !thread_in_range || bad_index || thread_waiting || refused;
-  assign cmd_ready_o = rst_ni;
+
+  // The barrier unit never holds a command
+  assign cmd_ready_o = 1'b1;
   assign accept = cmd_valid_i && cmd_ready_o;
   assign accepted = accept && !rejected;
 
   // RESULTS
-  // The status write goes out in the acceptance cycle and shows in the next one.
-  always_comb begin
-    status_write_valid_o   = accept && thread_in_range;
-    status_write_thread_o  = thread;
-    status_write_o         = '0;
-    status_write_o.barrier = 1'b1;
-    status_write_o.index   = cmd_i.index;
-    status_write_o.error   = reject_code;
-    status_write_o.state   = rejected ? StatusError : StatusWaiting;
-  end
-
+  // Done, the error event and the status write all leave from registers in the cycle after
+  // acceptance, so the status shows two cycles after it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_valid_o  <= 1'b0;
-      error_valid_o <= 1'b0;
+      done_valid_o         <= 1'b0;
+      error_valid_o        <= 1'b0;
+      status_write_valid_o <= 1'b0;
     end else begin
-      done_valid_o  <= accept;
-      error_valid_o <= accept && rejected;
+      done_valid_o         <= accept;
+      error_valid_o        <= accept && rejected;
+      status_write_valid_o <= accept && thread_in_range;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      done_o.tag        <= cmd_i.tag;
-      done_o.error      <= rejected;
-      error_o.err_class <= ErrClassSync;
-      error_o.code      <= reject_code;
-      error_o.source    <= 8'(thread);
-      error_o.addr      <= AddrWidth'(cmd_i.index);
+      done_o.tag             <= cmd_i.tag;
+      done_o.error           <= rejected;
+      error_o.err_class      <= ErrClassSync;
+      error_o.code           <= reject_code;
+      error_o.source         <= 8'(thread);
+      error_o.addr           <= AddrWidth'(cmd_i.index);
+      status_write_thread_o  <= thread;
+      status_write_o         <= '0;
+      status_write_o.barrier <= 1'b1;
+      status_write_o.index   <= cmd_i.index;
+      status_write_o.error   <= reject_code;
+      status_write_o.state   <= rejected ? StatusError : StatusWaiting;
     end
   end
 
   // CLOSING ARRIVAL
   // A close is finished over the next two cycles from registers. In the first the fire
-  // time max(R, a + 3) is formed and the flag for a release at a + 3 is set, in the second
-  // it is compared once more and then written to its entry. Until then the general
-  // compare must not look at that entry's old fire time.
+  // time max(R, a + 3) is formed, the flag for a release at a + 3 is set and R advances by
+  // P. In the second the fire time is compared once more and then written to its entry.
+  // Until then the general compare must not look at that entry's old fire time.
   logic                      close_valid_q;
   logic [BarrierIdWidth-1:0] close_barrier_q;
   logic                      close_sense_q;
   logic                      close_timed_q;
   logic [     TimeWidth-1:0] close_release_q;
+  logic [     TimeWidth-1:0] close_period_q;
   logic                      closing;
+  logic [     TimeWidth-1:0] next_release;
+  logic                      release_forward;
 
   logic                      settle_valid_q;
   logic [BarrierIdWidth-1:0] settle_barrier_q;
@@ -201,6 +193,11 @@ module bfa_barrier
   logic [     TimeWidth-1:0] settle_time_q;
 
   assign closing = accepted && closes[barrier];
+
+  // A barrier of one can close again in the next cycle, before its new R is written, so the
+  // sum is forwarded.
+  assign next_release = close_release_q + close_period_q;
+  assign release_forward = close_valid_q && close_timed_q && close_barrier_q == barrier;
 
   logic                 release_later;
   logic [TimeWidth-1:0] close_fire_time;
@@ -223,7 +220,8 @@ module bfa_barrier
       close_barrier_q <= barrier;
       close_sense_q   <= sense_q[barrier];
       close_timed_q   <= barrier_cfg_i[barrier].timed;
-      close_release_q <= release_time_q[barrier];
+      close_release_q <= release_forward ? next_release : release_time_q[barrier];
+      close_period_q  <= barrier_cfg_i[barrier].period;
     end
     if (close_valid_q) begin
       settle_barrier_q <= close_barrier_q;
@@ -266,7 +264,10 @@ module bfa_barrier
   end
 
   // BARRIER UPDATE
-  // A timed barrier's release time advances by the period when its episode closes.
+  // A timed barrier's release time advances by the period in the cycle after its close.
+  // The register block refuses a release-time write to a busy barrier with PSLVERR, and the
+  // write is dropped here on the same busy bit. A close leaves its release pending, so the
+  // two never meet on one barrier.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sense_q        <= '0;
@@ -281,8 +282,12 @@ module bfa_barrier
         fire_time_q[settle_barrier_q][settle_sense_q] <= settle_time_q;
       end
 
-      if (release_write_valid_i && 32'(release_write_index_i) < NumBarriers) begin
+      if (release_write_valid_i && 32'(release_write_index_i) < NumBarriers
+          && !barrier_busy_o[release_write_index_i]) begin
         release_time_q[release_write_index_i] <= release_write_time_i;
+      end
+      if (close_valid_q && close_timed_q) begin
+        release_time_q[close_barrier_q] <= next_release;
       end
 
       if (accepted) begin
@@ -290,9 +295,6 @@ module bfa_barrier
           arrived_q[barrier]                   <= '0;
           sense_q[barrier]                     <= !sense_q[barrier];
           pending_q[barrier][sense_q[barrier]] <= 1'b1;
-          if (barrier_cfg_i[barrier].timed) begin
-            release_time_q[barrier] <= release_time_q[barrier] + barrier_cfg_i[barrier].period;
-          end
         end else begin
           arrived_q[barrier] <= arrived_q[barrier] + 1'b1;
         end
@@ -317,22 +319,14 @@ module bfa_barrier
     end
   end
 
-  // A thread accepted in this cycle cannot be released in the next, so the wake is taken
-  // one cycle early from the registered episode and the next fire flags.
-  logic [NumThreads-1:0] wake_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wake_q <= '0;
-    end else begin
-      for (int index = 0; index < NumThreads; index++) begin
-        wake_q[index] <= waiting_q[index]
-            && fire_next[thread_barrier_q[index]][thread_sense_q[index]];
-      end
+  // The wake is selected from the registered fire flags and is registered again in the
+  // thread-status unit, which drives the wake lines.
+  always_comb begin
+    for (int index = 0; index < NumThreads; index++) begin
+      wake_o[index] = waiting_q[index] && fire_q[thread_barrier_q[index]][thread_sense_q[index]];
     end
   end
 
-  assign wake_o = wake_q;
   assign wake_barrier_o = thread_barrier_q;
 
   // REGISTER VIEW
@@ -372,16 +366,21 @@ module bfa_barrier
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     close_valid_q |-> close_fire_time >= timebase_i + TimeWidth'(2));
 
+  a_timebase_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && $past(
+      rst_ni, 2
+  ) |-> timebase_ahead_q == timebase_i + TimeWidth'(2));
+
+  a_no_write_on_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_valid_q && close_timed_q && release_write_valid_i
+      && !barrier_busy_o[release_write_index_i] |-> release_write_index_i != close_barrier_q);
+
   a_no_double_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     closing |-> !pending_q[barrier][sense_q[barrier]]);
-
-  for (genvar index = 0; index < NumThreads; index++) begin : g_wake_check
-    a_wake_matches_fire :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wake_o[index] == (waiting_q[index]
-        && fire_q[thread_barrier_q[index]][thread_sense_q[index]]));
-  end
 
   a_fresh_close_not_firing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
