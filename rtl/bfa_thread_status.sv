@@ -24,7 +24,7 @@ module bfa_thread_status
     input logic [Cfg.num_threads-1:0]                     barrier_wake_i,
     input logic [Cfg.num_threads-1:0][BarrierIdWidth-1:0] wake_barrier_i,
 
-    // Status reads
+    // Status reads, each word one cycle after its thread
     input  logic        [NumReaders-1:0][ThreadIdWidth-1:0] read_thread_i,
     output bfa_status_t [NumReaders-1:0]                    read_word_o,
 
@@ -96,8 +96,6 @@ module bfa_thread_status
         waiting_d[thread] = 1'b0;
       end
 
-      // The barrier writes at acceptance and the lock engine a cycle later, so when both
-      // meet on one thread the barrier's command is the younger one and its word shows.
       if (lock_write_valid_i && lock_write_thread_i == ThreadIdWidth'(thread)) begin
         status_d[thread] = pack_status(lock_write_i);
       end
@@ -145,11 +143,22 @@ module bfa_thread_status
   assign thread_waiting_o = waiting_q;
 
   // READ PORTS
-  // The APB read selects a word in the same cycle as its address arrives. The select is
+  // The thread number is registered on entry and the word is selected from the registers,
+  // so a reader sees the word of the thread it showed one cycle before. The select is
   // decoded to one-hot lines from two predecoded halves, and the words are merged by an OR
   // tree, which is shallower than a tree of two-way muxes with a select of high fanout.
   localparam int unsigned LowBits = ThreadIdWidth / 2;
   localparam int unsigned HighBits = ThreadIdWidth - LowBits;
+
+  logic [NumReaders-1:0][ThreadIdWidth-1:0] read_thread_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_thread_q <= '0;
+    end else begin
+      read_thread_q <= read_thread_i;
+    end
+  end
 
   for (genvar reader = 0; reader < NumReaders; reader++) begin : g_reader
     logic           [ 2**LowBits-1:0] low_select;
@@ -159,8 +168,8 @@ module bfa_thread_status
     always_comb begin
       low_select = '0;
       high_select = '0;
-      low_select[read_thread_i[reader][LowBits-1:0]] = 1'b1;
-      high_select[read_thread_i[reader][ThreadIdWidth-1:LowBits]] = 1'b1;
+      low_select[read_thread_q[reader][LowBits-1:0]] = 1'b1;
+      high_select[read_thread_q[reader][ThreadIdWidth-1:LowBits]] = 1'b1;
     end
 
     always_comb begin
@@ -181,6 +190,12 @@ module bfa_thread_status
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((grant_wake_i & timeout_wake_i) | (grant_wake_i & barrier_wake_i)
       | (timeout_wake_i & barrier_wake_i)) == '0);
+
+  // The sync lane hands on one command per cycle and both units write two cycles after
+  // acceptance, so their immediate writes never meet.
+  a_one_immediate_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(lock_write_valid_i && barrier_write_valid_i));
 
   a_lock_write_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
