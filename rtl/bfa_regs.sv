@@ -45,13 +45,10 @@ module bfa_regs
   localparam int unsigned NumEvents = NumErrSources + 1;
 
   // APB PHASES
-  // Decode, read data and the refusal check are taken in the setup phase, so the access
-  // phase completes with no wait state from registered values.
-  logic setup;
-  logic access_q;
-
-  assign setup = rst_ni && apb_req_i.psel && !apb_req_i.penable;
-
+  // The transfer is registered at the end of its setup phase and handled in the first
+  // access cycle. PRDATA, PSLVERR and PREADY are registered there and shown in the second.
+  // Only the register group is decoded ahead of the register, from compares with
+  // constants.
   typedef enum logic [2:0] {
     TargetNone,
     TargetControl,
@@ -61,73 +58,133 @@ module bfa_regs
     TargetBarrier
   } target_e;
 
-  target_e                      target;
-  logic    [  ApbAddrWidth-1:0] address;
-  logic    [               7:0] lock_index;
-  logic    [ PageWordWidth-1:0] page_word;
-  logic    [ ThreadIdWidth-1:0] thread_index;
-  logic    [BarrierIdWidth-1:0] barrier_index;
-  logic    [               4:0] barrier_field;
-  logic    [              31:0] write_data;
+  logic                       setup;
+  target_e                    setup_target;
+  logic                       handle_q;
+  logic                       write_q;
+  target_e                    target;
+  logic    [ApbAddrWidth-1:0] address_q;
+  logic    [            31:0] write_data_q;
+  logic                       full_strobe_q;
+  logic    [ NumBarriers-1:0] setup_barrier_select;
+  logic    [ NumBarriers-1:0] barrier_select_q;  // one-hot, for the barrier read mux
 
-  assign address = apb_req_i.paddr;
-  assign write_data = apb_req_i.pwdata;
-  assign lock_index = address[9:2];
-  assign page_word = address[2+:PageWordWidth];
-  assign thread_index = address[8:2];
-  assign barrier_index = address[10:5];
-  assign barrier_field = address[4:0];
+  assign setup = apb_req_i.psel && !apb_req_i.penable;
 
   always_comb begin
-    target = TargetNone;
-    if (address[1:0] == 2'b00) begin
-      if (address < 16'h0100) begin
-        target = TargetControl;
-      end else if (address >= RegPageBase && address < RegPageBase + 16'(4 * NumPageWords)) begin
-        target = TargetPage;
-      end else if (address >= RegLockModeBase && address < RegLockModeBase + 16'(4 * NumLocks)) begin
-        target = TargetLockMode;
-      end else if (address >= RegStatusBase && address < RegStatusBase + 16'(4 * NumThreads)) begin
-        target = TargetStatus;
-      end else if (address >= RegBarrierBase
-                   && address < RegBarrierBase + 16'(RegBarrierStride * NumBarriers)) begin
-        target = TargetBarrier;
+    logic [ApbAddrWidth-1:0] paddr;
+    paddr = apb_req_i.paddr;
+    setup_target = TargetNone;
+    if (paddr[1:0] == 2'b00) begin
+      if (paddr < 16'h0100) begin
+        setup_target = TargetControl;
+      end else if (paddr >= RegPageBase && paddr < RegPageBase + 16'(4 * NumPageWords)) begin
+        setup_target = TargetPage;
+      end else if (paddr >= RegLockModeBase && paddr < RegLockModeBase + 16'(4 * NumLocks)) begin
+        setup_target = TargetLockMode;
+      end else if (paddr >= RegStatusBase && paddr < RegStatusBase + 16'(4 * NumThreads)) begin
+        setup_target = TargetStatus;
+      end else if (paddr >= RegBarrierBase
+                   && paddr < RegBarrierBase + 16'(RegBarrierStride * NumBarriers)) begin
+        setup_target = TargetBarrier;
       end
     end
   end
 
-  assign status_read_thread_o = thread_index;
+  for (genvar index = 0; index < NumBarriers; index++) begin : g_barrier_select
+    assign setup_barrier_select[index] = apb_req_i.paddr[10:5] == BarrierIdWidth'(index);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handle_q         <= 1'b0;
+      barrier_select_q <= '0;
+      write_q          <= 1'b0;
+      target           <= TargetNone;
+      address_q        <= '0;
+      write_data_q     <= '0;
+      full_strobe_q    <= 1'b0;
+    end else begin
+      handle_q <= setup;
+      if (setup) begin
+        write_q          <= apb_req_i.pwrite;
+        target           <= setup_target;
+        address_q        <= apb_req_i.paddr;
+        write_data_q     <= apb_req_i.pwdata;
+        full_strobe_q    <= apb_req_i.pstrb == 4'hF;
+        barrier_select_q <= setup_barrier_select;
+      end
+    end
+  end
+
+  // The status word is selected from a register in the thread-status unit, so the thread
+  // number is passed on in the setup cycle.
+  assign status_read_thread_o = apb_req_i.paddr[2+:ThreadIdWidth];
+
+  // DECODE
+  logic [               7:0] lock_index;
+  logic [ PageWordWidth-1:0] page_word;
+  logic [BarrierIdWidth-1:0] barrier_index;
+  logic [               4:0] barrier_field;
+
+  assign lock_index = address_q[9:2];
+  assign page_word = address_q[2+:PageWordWidth];
+  assign barrier_index = address_q[10:5];
+  assign barrier_field = address_q[4:0];
 
   // STORAGE
-  bfa_lock_mode_e   [       NumLocks-1:0] lock_mode_q;
-  logic             [NumPageWords*32-1:0] page_q;
-  bfa_barrier_cfg_t [    NumBarriers-1:0] barrier_cfg_q;
-  logic             [               31:0] release_low_q;
+  bfa_lock_mode_e     [       NumLocks-1:0] lock_mode_q;
+  logic               [NumPageWords*32-1:0] page_q;
+  bfa_barrier_cfg_t   [    NumBarriers-1:0] barrier_cfg_q;
+  logic               [               31:0] release_low_q;
 
-  logic             [  NumErrClasses-1:0] sticky_q;
-  logic             [  NumErrClasses-1:0] enable_q;
-  logic             [               31:0] count_q;
-  logic                                   record_valid_q;
-  bfa_err_event_t                         record_q;
+  logic               [  NumErrClasses-1:0] sticky_q;
+  logic               [  NumErrClasses-1:0] enable_q;
+  logic               [               31:0] count_q;
+  logic                                     record_valid_q;
+  bfa_err_event_t                           record_q;
+
+  // BARRIER SELECT
+  // The barrier fields are merged by an AND-OR tree on the one-hot select, which keeps the
+  // wide read off the fanout of the index bits.
+  bfa_barrier_cfg_t                         selected_cfg;
+  bfa_barrier_state_t                       selected_state;
+  logic               [      TimeWidth-1:0] selected_release;
+  logic                                     selected_busy;
+
+  always_comb begin
+    selected_cfg     = '0;
+    selected_state   = '0;
+    selected_release = '0;
+    selected_busy    = 1'b0;
+    for (int index = 0; index < NumBarriers; index++) begin
+      if (barrier_select_q[index]) begin
+        selected_cfg     = selected_cfg | barrier_cfg_q[index];
+        selected_state   = selected_state | barrier_state_i[index];
+        selected_release = selected_release | release_time_i[index];
+        selected_busy    = selected_busy | barrier_busy_i[index];
+      end
+    end
+  end
 
   // READ AND CHECK
-  logic             [               31:0] read_data;
-  logic                                   mapped;
-  logic                                   read_only;
-  logic                                   busy;
-  logic                                   bad_value;
-  logic             [                3:0] refuse_code;
+  logic [31:0] read_data;
+  logic        mapped;
+  logic        read_only;
+  logic        busy;
+  logic        bad_value;
+  logic [ 3:0] refuse_code;
 
   always_comb begin
     read_data = '0;
     mapped    = 1'b1;
     read_only = 1'b0;
     busy      = 1'b0;
-    bad_value = apb_req_i.pstrb != 4'hF;
+    bad_value = !full_strobe_q;
 
     unique case (target)
       TargetControl: begin
-        unique case (address)
+        unique case (address_q)
           RegId: begin
             read_data = Cfg.id_value;
             read_only = 1'b1;
@@ -158,31 +215,34 @@ module bfa_regs
       TargetLockMode: begin
         read_data = 32'(lock_mode_q[lock_index]);
         busy      = lock_busy_i[lock_index];
-        bad_value = bad_value || write_data[1:0] == 2'd3;
+        bad_value = bad_value || write_data_q[1:0] == 2'd3;
       end
 
-      TargetStatus: read_only = 1'b1;
+      TargetStatus: begin
+        read_data = status_read_word_i;
+        read_only = 1'b1;
+      end
 
       TargetBarrier: begin
-        busy = barrier_busy_i[barrier_index];
+        busy = selected_busy;
         unique case (barrier_field)
           RegBarrierConfig: begin
-            read_data[31] = barrier_cfg_q[barrier_index].enable;
-            read_data[30] = barrier_cfg_q[barrier_index].timed;
-            read_data[7:0] = barrier_cfg_q[barrier_index].count;
-            bad_value = bad_value || (write_data[31]
-                && (write_data[7:0] == '0 || 32'(write_data[7:0]) > NumThreads));
+            read_data[31] = selected_cfg.enable;
+            read_data[30] = selected_cfg.timed;
+            read_data[7:0] = selected_cfg.count;
+            bad_value = bad_value || (write_data_q[31]
+                && (write_data_q[7:0] == '0 || 32'(write_data_q[7:0]) > NumThreads));
           end
           RegBarrierState: begin
-            read_data[0]    = barrier_state_i[barrier_index].sense;
-            read_data[1]    = barrier_state_i[barrier_index].release_pending;
-            read_data[15:8] = barrier_state_i[barrier_index].arrived;
+            read_data[0]    = selected_state.sense;
+            read_data[1]    = selected_state.release_pending;
+            read_data[15:8] = selected_state.arrived;
             read_only       = 1'b1;
           end
-          RegBarrierReleaseLow: read_data = release_time_i[barrier_index][31:0];
-          RegBarrierReleaseHigh: read_data = release_time_i[barrier_index][63:32];
-          RegBarrierPeriodLow: read_data = barrier_cfg_q[barrier_index].period[31:0];
-          RegBarrierPeriodHigh: read_data = barrier_cfg_q[barrier_index].period[63:32];
+          RegBarrierReleaseLow: read_data = selected_release[31:0];
+          RegBarrierReleaseHigh: read_data = selected_release[63:32];
+          RegBarrierPeriodLow: read_data = selected_cfg.period[31:0];
+          RegBarrierPeriodHigh: read_data = selected_cfg.period[63:32];
           default: mapped = 1'b0;
         endcase
       end
@@ -194,7 +254,7 @@ module bfa_regs
     if (!mapped) begin
       read_data   = '0;
       refuse_code = ConfigErrUnmapped;
-    end else if (apb_req_i.pwrite) begin
+    end else if (write_q) begin
       if (read_only) begin
         refuse_code = ConfigErrReadOnly;
       end else if (busy) begin
@@ -205,82 +265,37 @@ module bfa_regs
     end
   end
 
-  // SETUP REGISTERS
-  logic                           write_q;
-  logic        [             3:0] refuse_q;
-  logic        [            31:0] read_data_q;
-  target_e                        target_q;
-  logic        [ApbAddrWidth-1:0] address_q;
-  logic        [            31:0] write_data_q;
-  logic                           status_read_q;
-  bfa_status_t                    status_word_q;
+  // RESPONSE
+  logic        commit;
+  logic        pready_q;
+  logic [31:0] prdata_q;
+  logic        pslverr_q;
+  logic [ 3:0] refuse_code_q;
+
+  assign commit = handle_q && write_q && refuse_code == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      access_q      <= 1'b0;
-      write_q       <= 1'b0;
-      refuse_q      <= '0;
-      status_read_q <= 1'b0;
+      pready_q      <= 1'b0;
+      prdata_q      <= '0;
+      pslverr_q     <= 1'b0;
+      refuse_code_q <= '0;
     end else begin
-      access_q <= setup;
-      if (setup) begin
-        write_q       <= apb_req_i.pwrite;
-        refuse_q      <= refuse_code;
-        status_read_q <= target == TargetStatus;
-      end
+      pready_q      <= handle_q;
+      prdata_q      <= handle_q && !write_q ? read_data : '0;
+      pslverr_q     <= handle_q && refuse_code != '0;
+      refuse_code_q <= refuse_code;
     end
   end
-
-  // The status word bypasses the read mux and is taken every cycle, because it arrives
-  // late through the thread-status select. Only the one taken in a setup cycle is used.
-  always_ff @(posedge clk_i) begin
-    status_word_q <= status_read_word_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (setup) begin
-      read_data_q  <= read_data;
-      target_q     <= target;
-      address_q    <= address;
-      write_data_q <= write_data;
-    end
-  end
-
-  // BUSY AT ACCESS
-  // A command that first reaches the lock engine or the barrier unit in the access cycle
-  // would read the old configuration, so the busy check is made again there.
-  logic       busy_at_access;
-  logic [3:0] refuse_final;
-
-  assign busy_at_access = write_q
-      && (refuse_q == '0 || refuse_q == ConfigErrValue)
-      && ((target_q == TargetLockMode && lock_busy_i[address_q[9:2]])
-          || (target_q == TargetBarrier && barrier_busy_i[address_q[10:5]]));
-  assign refuse_final = busy_at_access ? ConfigErrBusy : refuse_q;
-
-  logic commit;
-  assign commit = access_q && write_q && refuse_final == '0;
 
   always_comb begin
-    apb_rsp_o        = '0;
-    apb_rsp_o.pready = access_q;
-    if (access_q && !write_q) begin
-      apb_rsp_o.prdata = status_read_q ? status_word_q : read_data_q;
-    end
-    apb_rsp_o.pslverr = access_q && refuse_final != '0;
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = pready_q;
+    apb_rsp_o.prdata  = prdata_q;
+    apb_rsp_o.pslverr = pslverr_q;
   end
 
   // CONFIGURATION WRITES
-  logic [               7:0] commit_lock;
-  logic [ PageWordWidth-1:0] commit_page_word;
-  logic [BarrierIdWidth-1:0] commit_barrier;
-  logic [               4:0] commit_field;
-
-  assign commit_lock = address_q[9:2];
-  assign commit_page_word = address_q[2+:PageWordWidth];
-  assign commit_barrier = address_q[10:5];
-  assign commit_field = address_q[4:0];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_mode_q   <= {NumLocks{LockFifo}};
@@ -288,19 +303,19 @@ module bfa_regs
       barrier_cfg_q <= '0;
       release_low_q <= '0;
     end else if (commit) begin
-      unique case (target_q)
-        TargetPage: page_q[32*commit_page_word+:32] <= write_data_q;
-        TargetLockMode: lock_mode_q[commit_lock] <= bfa_lock_mode_e'(write_data_q[1:0]);
+      unique case (target)
+        TargetPage: page_q[32*page_word+:32] <= write_data_q;
+        TargetLockMode: lock_mode_q[lock_index] <= bfa_lock_mode_e'(write_data_q[1:0]);
         TargetBarrier: begin
-          unique case (commit_field)
+          unique case (barrier_field)
             RegBarrierConfig: begin
-              barrier_cfg_q[commit_barrier].enable <= write_data_q[31];
-              barrier_cfg_q[commit_barrier].timed  <= write_data_q[30];
-              barrier_cfg_q[commit_barrier].count  <= write_data_q[7:0];
+              barrier_cfg_q[barrier_index].enable <= write_data_q[31];
+              barrier_cfg_q[barrier_index].timed  <= write_data_q[30];
+              barrier_cfg_q[barrier_index].count  <= write_data_q[7:0];
             end
             RegBarrierReleaseLow: release_low_q <= write_data_q;
-            RegBarrierPeriodLow: barrier_cfg_q[commit_barrier].period[31:0] <= write_data_q;
-            RegBarrierPeriodHigh: barrier_cfg_q[commit_barrier].period[63:32] <= write_data_q;
+            RegBarrierPeriodLow: barrier_cfg_q[barrier_index].period[31:0] <= write_data_q;
+            RegBarrierPeriodHigh: barrier_cfg_q[barrier_index].period[63:32] <= write_data_q;
             default: ;
           endcase
         end
@@ -310,9 +325,12 @@ module bfa_regs
   end
 
   // The high half commits the whole 64-bit release time
-  assign release_write_valid_o = commit && target_q == TargetBarrier
-      && commit_field == RegBarrierReleaseHigh;
-  assign release_write_index_o = commit_barrier;
+  // The release write leaves decoded from registers, and the barrier unit drops it while
+  // that barrier is busy. Busy is the only late term of its refusal, and the barrier unit
+  // has it at hand.
+  assign release_write_valid_o = handle_q && write_q && full_strobe_q
+      && target == TargetBarrier && barrier_field == RegBarrierReleaseHigh;
+  assign release_write_index_o = barrier_index;
   assign release_write_time_o = {write_data_q, release_low_q};
 
   assign lock_mode_o = lock_mode_q;
@@ -324,14 +342,16 @@ module bfa_regs
   bfa_err_event_t [NumEvents-1:0] event_info;
   bfa_err_event_t                 config_event;
 
+  // A refusal is captured in the cycle in which PSLVERR is shown, while the address is
+  // still held for the transfer.
   always_comb begin
     config_event           = '0;
     config_event.err_class = ErrClassConfig;
-    config_event.code      = refuse_final;
+    config_event.code      = refuse_code_q;
     config_event.addr      = AddrWidth'(address_q);
   end
 
-  assign event_valid = {access_q && refuse_final != '0, error_valid_i};
+  assign event_valid = {pslverr_q, error_valid_i};
   assign event_info  = {config_event, error_i};
 
   logic                               first_found;
@@ -358,34 +378,48 @@ module bfa_regs
 
   // An error in the cycle of a clearing write keeps its sticky bit and its count, but a
   // record clear wins over it.
-  logic control_write;
-  logic clear_record;
+  logic                     control_write;
+  logic                     clear_record;
+  logic [NumErrClasses-1:0] sticky_d;
+  logic [NumErrClasses-1:0] enable_d;
+  logic                     irq_q;
+  logic [             32:0] count_sum;  // carry out means saturation
 
-  assign control_write = commit && target_q == TargetControl;
-  assign clear_record  = control_write && address_q == RegErrInfo && write_data_q[31];
+  assign control_write = commit && target == TargetControl;
+  assign clear_record = control_write && address_q == RegErrInfo && write_data_q[31];
 
+  assign count_sum = {1'b0, count_q} + 33'(event_count);
+
+  always_comb begin
+    sticky_d = sticky_q | class_hits;
+    if (control_write && address_q == RegErrStatus) begin
+      sticky_d = (sticky_q & ~write_data_q[NumErrClasses-1:0]) | class_hits;
+    end
+    enable_d = enable_q;
+    if (control_write && address_q == RegErrEnable) begin
+      enable_d = write_data_q[NumErrClasses-1:0];
+    end
+  end
+
+  // The interrupt is registered from the next sticky and enable bits, so it stays exactly
+  // their AND in every cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sticky_q       <= '0;
       enable_q       <= '0;
+      irq_q          <= 1'b0;
       count_q        <= '0;
       record_valid_q <= 1'b0;
       record_q       <= '0;
     end else begin
-      if (control_write && address_q == RegErrStatus) begin
-        sticky_q <= (sticky_q & ~write_data_q[NumErrClasses-1:0]) | class_hits;
-      end else begin
-        sticky_q <= sticky_q | class_hits;
-      end
-
-      if (control_write && address_q == RegErrEnable) begin
-        enable_q <= write_data_q[NumErrClasses-1:0];
-      end
+      sticky_q <= sticky_d;
+      enable_q <= enable_d;
+      irq_q    <= |(sticky_d & enable_d);
 
       if (control_write && address_q == RegErrCount) begin
         count_q <= 32'(event_count);
-      end else if (count_q <= ~32'(event_count)) begin
-        count_q <= count_q + 32'(event_count);
+      end else if (!count_sum[32]) begin
+        count_q <= count_sum[31:0];
       end else begin
         count_q <= '1;
       end
@@ -399,7 +433,7 @@ module bfa_regs
     end
   end
 
-  assign irq_o = |(sticky_q & enable_q);
+  assign irq_o = irq_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -418,18 +452,53 @@ module bfa_regs
       apb_req_i.pwdata
   ));
 
-  a_access_has_setup :
+  a_access_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    apb_req_i.psel && apb_req_i.penable |-> access_q);
+    apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready
+      |=> apb_req_i.psel && apb_req_i.penable && $stable(
+      apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pwrite
+  ) && $stable(
+      apb_req_i.pwdata
+  ));
 
-  // The busy checks are made in the setup and access phases, two and one cycles before
-  // the new mode shows
+  a_one_wait_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_req_i.psel && apb_req_i.penable |-> handle_q != pready_q);
+
+  a_ready_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable);
+
+  a_barrier_select_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handle_q && target == TargetBarrier |-> barrier_select_q == NumBarriers'(1) << barrier_index);
+
+  a_release_write_commits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (release_write_valid_o && !barrier_busy_i[barrier_index]) == (commit && target == TargetBarrier
+      && barrier_field == RegBarrierReleaseHigh));
+
+  a_irq_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(sticky_q & enable_q));
+
+  // The busy check is made in the first access cycle, one cycle before the new mode shows
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_mode_check
     a_no_mode_change_when_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni) lock_mode_q[lock] != $past(
         lock_mode_q[lock]
     ) |-> !$past(
-        lock_busy_i[lock], 2
+        lock_busy_i[lock]
+    ));
+  end
+
+  for (genvar barrier = 0; barrier < NumBarriers; barrier++) begin : g_barrier_check
+    a_no_config_change_when_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) barrier_cfg_q[barrier] != $past(
+        barrier_cfg_q[barrier]
+    ) |-> !$past(
+        barrier_busy_i[barrier]
     ));
   end
 `endif
