@@ -17,9 +17,12 @@ Missed targets
     which needs a skid entry per port in the dispatcher;
   - the dispatcher's K hit through the issue select into R (-484 ps at the top), which needs
     the issue stage to work from the R registers with forwarding;
-  - the issue stage's snoop and acquire pick (-690 ps at its ports);
-  - the barrier's status write (-207 ps) and R + P add (-54 ps), and the thread-status read mux
-    (-135 ps).
+  - the issue stage's snoop and acquire pick (-690 ps at its ports).
+
+  The register block, the barrier unit and the thread-status unit now meet 1,667 ps in their
+  own runs with 0.40-period port delays (``make synth-unit``, worst slack +2 ps, +9 ps and
+  +7 ps). The register block's margin is on the error count's add from its inputs, which come
+  from flops in the full design.
 
   The lock engine meets 1,667 ps by its own high-effort run with 300 ps port delays, with 6 ps
   to spare; the default-effort run misses by 29 ps.
@@ -38,15 +41,17 @@ Checks not yet built
 - **Murphi counterexamples.** The three counterexamples of ``make model`` have no dedicated
   directed test yet (see the protocol models section of the specification). Their cases are
   reached only by random traffic.
-- **Busy at access.** No test yet reaches a LockMode or barrier write refused only by the
-  access-cycle busy check.
+- **Busy in the first access cycle.** No directed test yet accepts a command for the lock or
+  barrier in exactly the first access cycle of a LockMode or barrier write, the last cycle in
+  which it makes the write fail.
 - **Mutants.** Four rows of the mutant table survive their tests: m007 and m010 in the
   dispatcher, m012 in the execute stage and m028 in the response slots. Until each has a test
   that kills it or an equivalence proof, CI runs the mutant rows of every other unit and leaves
   out those of ``bfa_dispatch``, ``bfa_execute`` and ``bfa_resp_slots``. Rows m013 and m014 are
   waived with their reasons in the table.
 - **Place and route.** ``make pnr`` is not written. Only ``bfa_atomic_alu`` (met, +68 ps) and
-  ``bfa_thread_status`` (-157 ps on its read mux) were taken through the stock flow by hand.
+  ``bfa_thread_status`` (-157 ps on its read mux, before its read index was registered) were
+  taken through the stock flow by hand.
   The full block is about 716,000 cells, so it must go unit by unit or at reduced sizes.
 - **Equivalence and gate-level simulation.** Neither the routed-netlist equivalence check nor the
   gate-level top-level test and X-start reset check has been run.

@@ -62,7 +62,7 @@ module bfa_regs
   target_e                    setup_target;
   logic                       handle_q;
   logic                       write_q;
-  target_e                    target;
+  target_e                    target_q;
   logic    [ApbAddrWidth-1:0] address_q;
   logic    [            31:0] write_data_q;
   logic                       full_strobe_q;
@@ -100,7 +100,7 @@ module bfa_regs
       handle_q         <= 1'b0;
       barrier_select_q <= '0;
       write_q          <= 1'b0;
-      target           <= TargetNone;
+      target_q         <= TargetNone;
       address_q        <= '0;
       write_data_q     <= '0;
       full_strobe_q    <= 1'b0;
@@ -108,7 +108,7 @@ module bfa_regs
       handle_q <= setup;
       if (setup) begin
         write_q          <= apb_req_i.pwrite;
-        target           <= setup_target;
+        target_q         <= setup_target;
         address_q        <= apb_req_i.paddr;
         write_data_q     <= apb_req_i.pwdata;
         full_strobe_q    <= apb_req_i.pstrb == 4'hF;
@@ -182,7 +182,7 @@ module bfa_regs
     busy      = 1'b0;
     bad_value = !full_strobe_q;
 
-    unique case (target)
+    unique case (target_q)
       TargetControl: begin
         unique case (address_q)
           RegId: begin
@@ -303,7 +303,7 @@ module bfa_regs
       barrier_cfg_q <= '0;
       release_low_q <= '0;
     end else if (commit) begin
-      unique case (target)
+      unique case (target_q)
         TargetPage: page_q[32*page_word+:32] <= write_data_q;
         TargetLockMode: lock_mode_q[lock_index] <= bfa_lock_mode_e'(write_data_q[1:0]);
         TargetBarrier: begin
@@ -329,7 +329,7 @@ module bfa_regs
   // that barrier is busy. Busy is the only late term of its refusal, and the barrier unit
   // has it at hand.
   assign release_write_valid_o = handle_q && write_q && full_strobe_q
-      && target == TargetBarrier && barrier_field == RegBarrierReleaseHigh;
+      && target_q == TargetBarrier && barrier_field == RegBarrierReleaseHigh;
   assign release_write_index_o = barrier_index;
   assign release_write_time_o = {write_data_q, release_low_q};
 
@@ -385,7 +385,7 @@ module bfa_regs
   logic                     irq_q;
   logic [             32:0] count_sum;  // carry out means saturation
 
-  assign control_write = commit && target == TargetControl;
+  assign control_write = commit && target_q == TargetControl;
   assign clear_record = control_write && address_q == RegErrInfo && write_data_q[31];
 
   assign count_sum = {1'b0, count_q} + 33'(event_count);
@@ -473,11 +473,11 @@ module bfa_regs
 
   a_barrier_select_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    handle_q && target == TargetBarrier |-> barrier_select_q == NumBarriers'(1) << barrier_index);
+    handle_q && target_q == TargetBarrier |-> barrier_select_q == NumBarriers'(1) << barrier_index);
 
   a_release_write_commits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (release_write_valid_o && !barrier_busy_i[barrier_index]) == (commit && target == TargetBarrier
+    (release_write_valid_o && !barrier_busy_i[barrier_index]) == (commit && target_q == TargetBarrier
       && barrier_field == RegBarrierReleaseHigh));
 
   a_irq_matches :
