@@ -366,12 +366,20 @@ module bfa_barrier
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     close_valid_q |-> close_fire_time >= timebase_i + TimeWidth'(2));
 
+  // Counts the edges since reset, which can be shorter than one sampling edge
+  logic [1:0] warm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      warm_q <= '0;
+    end else begin
+      warm_q <= {warm_q[0], 1'b1};
+    end
+  end
+
   a_timebase_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) && $past(
-      rst_ni, 2
-  ) |-> timebase_ahead_q == timebase_i + TimeWidth'(2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    warm_q[1] |-> timebase_ahead_q == timebase_i + TimeWidth'(2));
 
   a_no_write_on_close :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -483,10 +483,22 @@ module bfa_regs
   a_irq_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(sticky_q & enable_q));
 
-  // The busy check is made in the first access cycle, one cycle before the new mode shows
+  // The busy check is made in the first access cycle, one cycle before the new value shows.
+  // settled_q keeps the checks off the edge after a reset, which can be too short for any
+  // sampling edge to see rst_ni low.
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_mode_check
     a_no_mode_change_when_busy :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lock_mode_q[lock] != $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q && lock_mode_q[lock] != $past(
         lock_mode_q[lock]
     ) |-> !$past(
         lock_busy_i[lock]
@@ -495,7 +507,8 @@ module bfa_regs
 
   for (genvar barrier = 0; barrier < NumBarriers; barrier++) begin : g_barrier_check
     a_no_config_change_when_busy :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) barrier_cfg_q[barrier] != $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      settled_q && barrier_cfg_q[barrier] != $past(
         barrier_cfg_q[barrier]
     ) |-> !$past(
         barrier_busy_i[barrier]
