@@ -22,7 +22,7 @@ Missed targets
   The register block, the barrier unit and the thread-status unit now meet 1,667 ps in their
   own runs with 0.40-period port delays (``make synth-unit``, worst slack +2 ps, +9 ps and
   +7 ps). The register block's margin is on the error count's add from its inputs, which come
-  from flops in the full design.
+  from flops in the full design. ``make synth`` on the full design has not been rerun since.
 
   The lock engine meets 1,667 ps by its own high-effort run with 300 ps port delays, with 6 ps
   to spare; the default-effort run misses by 29 ps.
