@@ -1165,8 +1165,9 @@ of `Holds before acceptance`_ is ``num_walkers`` (4) or more.
 Holds before acceptance
 -----------------------
 
-The lock engine holds a command at S0 in two cases. The barrier unit never holds. A held command
-stays on the sync lane and holds every command behind it.
+The lock engine holds a command at S0 in two cases. The barrier unit holds an ARRIVE only in the
+case given in `Barriers`_. A held command stays on the sync lane and holds every command behind
+it.
 
 - Walker guarantee. In each cycle we count the hand-offs that make a visit in that cycle, plus one
   when the command in S1 is a RELEASE. A RELEASE is held at S0 in every cycle in which that count
@@ -1228,6 +1229,13 @@ value we call a, and checks it there. When it is not rejected, the thread's stat
 WAITING and the arrival count rises by one. Every ARRIVE that is not rejected returns WAITING,
 the last one of an episode too.
 
+The barrier unit holds an ARRIVE for one cycle when the lock engine accepted an ACQUIRE or
+ACQUIRE_SHARED from the same thread in the cycle before, so that the acquire is in S1 while
+the ARRIVE waits. The ARRIVE is accepted in the next cycle (S1 + 1), when a queued acquire
+already makes its thread waiting, and it is then rejected with SyncErrThreadWaiting. This keeps
+a thread from waiting on a lock and a barrier at once. The sync lane hands on nothing else in
+the held cycle.
+
 The arrival that brings the count to the participant count closes the episode. The count returns
 to zero, the sense flips, and a release of the closed episode's sense is pending for time X,
 which is a + 3 for a counting barrier and max(R, a + 3) for a timed one. When a timed episode
@@ -1236,6 +1244,12 @@ from cycle a + 2 on.
 
 Every thread of the episode wakes together in the cycle in which ``timebase_i`` equals X, with
 status RELEASED and the barrier number. From that cycle on, that release is no longer pending.
+
+BarrierState shows the effect of an ARRIVE accepted in cycle a (new count, flipped sense and
+pending release) from cycle a + 1 on, and a rejected ARRIVE leaves it as it was. The pending
+bit clears in cycle X, when the last pending release wakes its threads. The comparison of R
+with a + 3 is unsigned and not modular, so it relies on ``timebase_i`` never wrapping while
+the unit is out of reset.
 
 Threads that arrive while a release is pending carry the new sense and count toward the next
 episode, which can close while the previous release still waits. Each episode then keeps its own
@@ -1739,7 +1753,9 @@ in that cycle, is not zero.
 An error becomes visible in ErrStatus, ErrCount, the record and ``irq_o`` no later than 4 cycles
 after the handshake that completes the failing request. That is the later of AW and the last W
 for a write, AR for a read, the acceptance for a sync command and the message handshake for a
-protocol error. A CONFIG error is visible from the cycle after its access phase.
+protocol error. A CONFIG error is captured in the second access cycle of its transfer, the
+cycle in which PSLVERR is high, and is visible from the cycle after it. A read whose first
+access cycle follows that cycle, as every later transfer's does, sees it.
 
 
 Performance targets
