@@ -22,9 +22,12 @@ module bfa_barrier
     output logic        [ThreadIdWidth-1:0] status_write_thread_o,
     output bfa_status_t                     status_write_o,
 
-    input  logic [Cfg.num_threads-1:0]                     thread_waiting_i,
-    output logic [Cfg.num_threads-1:0]                     wake_o,
-    output logic [Cfg.num_threads-1:0][BarrierIdWidth-1:0] wake_barrier_o,
+    input  logic           [Cfg.num_threads-1:0]                     thread_waiting_i,
+    input  logic                                                     lock_accept_i,
+    input  logic           [  ThreadIdWidth-1:0]                     lock_accept_thread_i,
+    input  bfa_sync_kind_e                                           lock_accept_kind_i,
+    output logic           [Cfg.num_threads-1:0]                     wake_o,
+    output logic           [Cfg.num_threads-1:0][BarrierIdWidth-1:0] wake_barrier_o,
 
     input  bfa_barrier_cfg_t   [Cfg.num_barriers-1:0]                barrier_cfg_i,
     output logic               [Cfg.num_barriers-1:0]                barrier_busy_o,
@@ -135,8 +138,25 @@ module bfa_barrier
 
   assign rejected = !thread_in_range || bad_index || thread_waiting || refused;
 
-  // The barrier unit never holds a command
-  assign cmd_ready_o = 1'b1;
+  // ACQUIRE IN S1
+  // An ARRIVE waits one cycle behind an acquire of its own thread that the lock engine
+  // accepted in the cycle before. The acquire's S1 result then shows in thread_waiting_i, so
+  // a queued acquire rejects the ARRIVE and the thread never waits on both.
+  logic                     lock_acquire_q;
+  logic [ThreadIdWidth-1:0] lock_acquire_thread_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_acquire_q        <= 1'b0;
+      lock_acquire_thread_q <= '0;
+    end else begin
+      lock_acquire_q <= lock_accept_i
+          && (lock_accept_kind_i == SyncAcquire || lock_accept_kind_i == SyncAcquireShared);
+      lock_acquire_thread_q <= lock_accept_thread_i;
+    end
+  end
+
+  assign cmd_ready_o = !(lock_acquire_q && lock_acquire_thread_q == thread);
   assign accept = cmd_valid_i && cmd_ready_o;
   assign accepted = accept && !rejected;
 
@@ -393,6 +413,13 @@ module bfa_barrier
   a_fresh_close_not_firing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     close_valid_q |-> !fire_q[close_barrier_q][close_sense_q]);
+
+  a_hold_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && !cmd_ready_o |=> !lock_acquire_q);
+
+  a_no_arrive_beside_acquire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_valid_i && lock_accept_i));
 
   a_wake_only_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wake_o & ~waiting_q) == '0);
