@@ -7,6 +7,8 @@ class bfa_env;
   bfa_home home;
   bfa_mem_model model;
   bfa_coverage coverage;
+  virtual sync_probe_if probe;
+  sync_env sync;  // sync side of the reference model, run in every test
 
   longint cycle;
   longint first_cycle;  // first cycle after the last reset
@@ -17,7 +19,8 @@ class bfa_env;
   int drain_limit = 100000;
 
   function new(virtual bfa_unit_bus unit_bus, virtual bfa_axi_bus ports[NumPorts],
-               virtual bfa_coh_bus coh, virtual bfa_apb_bus apb_bus);
+               virtual bfa_coh_bus coh, virtual bfa_apb_bus apb_bus,
+               virtual sync_probe_if sync_probe);
     unit = unit_bus;
     home = new(coh);
     model = new(home);
@@ -30,11 +33,16 @@ class bfa_env;
       axi[port].observers.push_back(model);
       axi[port].observers.push_back(coverage);
     end
+    probe = sync_probe;
+    sync  = new(this);
   endfunction
 
   // CYCLE LOOP
 
   task automatic run();
+    fork
+      sync.run();
+    join_none
     forever begin
       @(posedge unit.clk);
       cycle++;
@@ -70,10 +78,13 @@ class bfa_env;
 
   // RESET
 
-  // Asserts reset at a random point inside the cycle and drops everything in flight
+  // Asserts reset at a random point inside a cycle and drops everything in flight. The point is
+  // counted from a rising edge so that it never falls on one.
   task automatic assert_reset();
+    @(posedge unit.clk);
     repeat ($urandom_range(9, 1)) #1;
     unit.rst_n = 1'b0;
+    apb.resets++;
     held = 1;
     foreach (axi[port]) axi[port].flush();
     home.reset();
@@ -94,6 +105,49 @@ class bfa_env;
     assert_reset();
     release_reset(cycles);
   endtask
+
+  // Enables the interrupt of a random set of error classes, so irq_o is checked in every test
+  task automatic enable_errors();
+    bit error;
+    apb.write(RegErrEnable, 32'($urandom_range(31, 1)), error);
+    bfa_report::check(!error, "ErrEnable refused a write");
+  endtask
+
+  // Reads the error registers now and then while traffic runs, and sometimes clears them, so
+  // the capture windows meet clearing writes. Runs until `polling` drops.
+  bit polling;
+
+  task automatic poll_errors(int gap_max = 60);
+    bit [ApbAddrWidth-1:0] registers[6] = '{
+        RegErrStatus,
+        RegErrEnable,
+        RegErrCount,
+        RegErrInfo,
+        RegErrAddrLow,
+        RegErrAddrHigh
+    };
+    polling = 1;
+    while (polling) begin
+      bit [31:0] data;
+      bit error;
+      repeat ($urandom_range(gap_max, 1)) @(posedge unit.clk);
+      if (!unit.rst_n) continue;
+      case ($urandom_range(
+          9
+      ))
+        0: apb.write(RegErrInfo, 32'h8000_0000, error);
+        1: apb.write(RegErrStatus, 32'($urandom_range(31)), error);
+        2: apb.write(RegErrCount, 32'h0, error);
+        default: apb.read(registers[$urandom_range(5)], data, error);
+      endcase
+    end
+  endtask
+
+  // A transfer held through reset is taken in the first cycle after it, or in the second when
+  // the unit's READYs are registered
+  function bit taken_after_reset(longint handshake);
+    return handshake == first_cycle || handshake == first_cycle + 1;
+  endfunction
 
   // PAGE ATTRIBUTES
 
@@ -212,6 +266,7 @@ class bfa_env;
     if (check_memory_at_end && !held) check_memory();
     drain();
     model.check_write_cleans();
+    sync.final_checks();
     bfa_report::figure($sformatf(
                        "traffic: %0d operations, %0d reads and %0d atomics checked, %0d acquires, %0d snoops, %0d home changes, %0d resets",
                        model.operations,
