@@ -161,3 +161,49 @@ interface specification.
        lock held by readers and the new head is a reader, a hand-off starts as if it were a
        release, with its first visit in the next cycle.
      - sync_modes, lock_engine
+
+Review of the register and barrier timing
+-----------------------------------------
+
+The register block gained a wait state and the barrier unit a second cycle for its status. A
+review of the specification after that change found the cases below.
+
+.. list-table:: Register and barrier faults
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-35
+     - high
+     - Thread 5's ACQUIRE of a held lock is accepted in cycle 100 and queues at S1 in 101. Its
+       ARRIVE at a counting barrier of one is accepted in 101, before the thread counts as
+       waiting, so the barrier releases it at 104 while its node is still linked, and the lock's
+       next release wakes it a second time.
+     - The barrier unit holds an ARRIVE for one cycle when the lock engine accepted an ACQUIRE or
+       ACQUIRE_SHARED from the same thread in the cycle before. The ARRIVE is accepted at S1 + 1,
+       sees the queued acquire and is rejected as waiting.
+     - barrier (directed cases and random lock traffic). No top-level test yet.
+   * - DR-36
+     - medium
+     - The cycle from which BarrierState shows an ARRIVE's count, sense and pending release was
+       not given, so a read near an ARRIVE had no expected value.
+     - BarrierState shows the ARRIVE from a + 1, and the pending bit clears in cycle X.
+     - barrier (BarrierState checked in every cycle)
+   * - DR-37
+     - medium
+     - The capture of a CONFIG error was given relative to a single access cycle, which no
+       longer exists with the wait state.
+     - A CONFIG error is captured in the second access cycle and is visible from the cycle after
+       it.
+     - sync_regs
+   * - DR-38
+     - medium
+     - The timebase starts at 2^64 - 16 and a timed barrier closes near the wrap. max(R, a + 3)
+       then picks R over the wrapped a + 3, and the release comes about 2^64 cycles late.
+     - The compare stays unsigned. The specification requires that ``timebase_i`` never wraps
+       while the unit is out of reset, and the limit is listed in the known issues.
+     - None. It is a rule for the integrator, and the tests start the timebase far below 2^63.

@@ -41,6 +41,9 @@ Checks not yet built
 - **Murphi counterexamples.** The three counterexamples of ``make model`` have no dedicated
   directed test yet (see the protocol models section of the specification). Their cases are
   reached only by random traffic.
+- **ARRIVE behind an acquire.** The one-cycle hold of an ARRIVE behind its own thread's
+  acquire in S1 is checked by the barrier unit test only. No top-level test sends the two
+  back to back yet.
 - **Busy in the first access cycle.** No directed test yet accepts a command for the lock or
   barrier in exactly the first access cycle of a LockMode or barrier write, the last cycle in
   which it makes the write fail.
@@ -67,7 +70,8 @@ Weaknesses
 - An atomic's R beat is ordered only among atomics of its ID, not against plain reads of the same
   ID. AXI5 forbids a manager to reuse the ID of an outstanding transaction for an atomic, and the
   port relies on that rule.
-- A timebase that wraps past 2^64 is not handled.
+- A timebase that wraps past 2^64 is not handled. The deadline and release-time compares are
+  unsigned, so ``timebase_i`` must not wrap while the unit is out of reset.
 - Every top-level test predicts error capture and ``irq_o``, and reads the error registers back
   at its end. An error is only known to be visible within its window (up to 4 cycles after its
   handshake), so while windows overlap the testbench accepts every record, count and sticky bit
