@@ -1617,8 +1617,9 @@ When several apply, the code is the first that applies in this order.
   barrier register while the barrier is busy in that cycle. A lock is busy in a cycle when it is
   held, has any node linked, has a hand-off in progress, is named by the command in S1, or is
   named by a command presented at the lock engine's input (accepted or held). A barrier is busy
-  in a cycle when its arrival count is not zero, a release is pending, or an ARRIVE for it was
-  accepted in that cycle or the one before.
+  in a cycle when its arrival count is not zero, a release is pending, an ARRIVE for it is
+  presented at the barrier unit's input (accepted or held), or an ARRIVE for it was accepted in
+  the cycle before.
 - BadValue (4): a write whose PSTRB is not all ones, a LockMode write of the reserved value 3, or a
   BarrierConfig write that sets enable with a participant count of 0 or above ``num_threads``.
 
@@ -1626,7 +1627,8 @@ A command reads its lock's mode when it is accepted (S0), and the barrier unit r
 configuration when it checks an ARRIVE, so no command can see a mode or configuration change in
 the middle of its work. A command on the lock accepted in the first access cycle of a LockMode
 write makes that write fail with Busy, and one accepted in the second access cycle or later sees
-the new mode. The same holds for an ARRIVE and a barrier write.
+the new mode. The same holds for an ARRIVE and a barrier write, and an ARRIVE held in the first
+access cycle also makes the write fail.
 
 The 64-bit release time is written low half first. A BarrierReleaseLow write stores its value in
 one staging register shared by all barriers. A BarrierReleaseHigh write of barrier b then sets R

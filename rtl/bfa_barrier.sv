@@ -350,6 +350,7 @@ module bfa_barrier
   assign wake_barrier_o = thread_barrier_q;
 
   // REGISTER VIEW
+  // A held ARRIVE counts as busy, which keeps the hold off the busy path
   logic                      accepted_before_q;
   logic [BarrierIdWidth-1:0] barrier_before_q;
 
@@ -365,7 +366,7 @@ module bfa_barrier
 
   for (genvar index = 0; index < NumBarriers; index++) begin : g_view
     assign barrier_busy_o[index] = arrived_q[index] != '0 || pending_q[index] != '0
-        || (accept && index_in_range && barrier == BarrierIdWidth'(index))
+        || (cmd_valid_i && index_in_range && barrier == BarrierIdWidth'(index))
         || (accepted_before_q && barrier_before_q == BarrierIdWidth'(index));
     assign barrier_state_o[index].sense = sense_q[index];
     assign barrier_state_o[index].release_pending = pending_q[index] != '0;

@@ -1,5 +1,7 @@
 // Self-checking testbench of the barrier unit against its own model of the barrier rules.
 
+// Task arguments are plain integers, and only their low bits reach the DUT
+/* verilator lint_off UNUSEDSIGNAL */
 module tb_bfa_barrier;
   import bfa_pkg::*;
 
@@ -156,10 +158,13 @@ module tb_bfa_barrier;
   endfunction
 
   // Driven just after the edge, like every other input
-  always @(posedge clk) begin
-    #1;
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      thread_waiting[thread] = lock_waiting(thread, timebase);
+  initial begin
+    forever begin
+      @(posedge clk);
+      #1;
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        thread_waiting[thread] = lock_waiting(thread, timebase);
+      end
     end
   end
 
@@ -189,191 +194,200 @@ module tb_bfa_barrier;
   endtask
 
   // MONITOR
-  always @(negedge clk) begin
-    if (rst_n) begin
-      logic            [ NumThreads-1:0] wake_expected;
-      logic            [NumBarriers-1:0] busy_expected;
-      logic            [NumBarriers-1:0] accepted_now;
-      logic                              ready_expected;
-      longint unsigned                   now;
-      now = timebase;
+  initial
+    forever begin
+      @(negedge clk);
+      if (rst_n) begin
+        logic            [ NumThreads-1:0] wake_expected;
+        logic            [NumBarriers-1:0] busy_expected;
+        logic            [NumBarriers-1:0] accepted_now;
+        logic            [NumBarriers-1:0] presented_now;
+        logic                              ready_expected;
+        longint unsigned                   now;
+        now = timebase;
 
-      // Results of the previous acceptance
-      check(done_valid == expect_done, "done valid");
-      check(status_valid == expect_done, "status write valid");
-      check(error_valid == (expect_done && expect_error), "error valid");
-      if (expect_done) begin
-        check(done == expect_done_value, "done tag or error");
-        check(status_thread == expect_thread, "status thread");
-        check(status == expect_status, $sformatf("status %h, expected %h", status, expect_status));
-        if (expect_error) begin
-          check(
-              error.err_class == ErrClassSync && error.code == expect_code
-                && error.source == 8'(expect_thread),
-              "error event");
+        // Results of the previous acceptance
+        check(done_valid == expect_done, "done valid");
+        check(status_valid == expect_done, "status write valid");
+        check(error_valid == (expect_done && expect_error), "error valid");
+        if (expect_done) begin
+          check(done == expect_done_value, "done tag or error");
+          check(status_thread == expect_thread, "status thread");
+          check(status == expect_status, $sformatf("status %h, expected %h", status, expect_status
+                ));
+          if (expect_error) begin
+            check(
+                error.err_class == ErrClassSync && error.code == expect_code
+                && error.source == 8'(expect_thread)
+                && error.addr == AddrWidth'(expect_status.index),
+                "error event");
+          end
         end
-      end
-      expect_done   = 1'b0;
+        expect_done   = 1'b0;
 
-      // Wakes lead the wake lines by one cycle, because the thread-status unit registers them
-      wake_expected = '0;
-      for (int b = 0; b < NumBarriers; b++) begin
-        for (int s = 0; s < 2; s++) begin
-          if (model_pending[b][s] && model_fire_time[b][s] == now + 1) begin
-            wake_expected |= model_member[b][s];
-            for (int t = 0; t < NumThreads; t++) begin
-              if (model_member[b][s][t] && wake[t]) begin
-                check(wake_barrier[t] == BarrierIdWidth'(b), "barrier of a wake");
+        // Wakes lead the wake lines by one cycle, because the thread-status unit registers them
+        wake_expected = '0;
+        for (int b = 0; b < NumBarriers; b++) begin
+          for (int s = 0; s < 2; s++) begin
+            if (model_pending[b][s] && model_fire_time[b][s] == now + 1) begin
+              wake_expected |= model_member[b][s];
+              for (int t = 0; t < NumThreads; t++) begin
+                if (model_member[b][s][t] && wake[t]) begin
+                  check(wake_barrier[t] == BarrierIdWidth'(b), "barrier of a wake");
+                end
               end
             end
           end
         end
-      end
-      check(wake == wake_expected, $sformatf("wake %h, expected %h", wake, wake_expected));
-      for (int t = 0; t < NumThreads; t++) begin
-        if (wake[t]) begin
-          wakes_seen[t]++;
+        check(wake == wake_expected, $sformatf("wake %h, expected %h", wake, wake_expected));
+        for (int t = 0; t < NumThreads; t++) begin
+          if (wake[t]) begin
+            wakes_seen[t]++;
+          end
         end
-      end
 
-      // Register view
-      for (int b = 0; b < NumBarriers; b++) begin
-        checks += 2;
-        if (barrier_state[b].sense != model_sense[b]
+        // Register view
+        for (int b = 0; b < NumBarriers; b++) begin
+          checks += 2;
+          if (barrier_state[b].sense != model_sense[b]
             || barrier_state[b].release_pending != (model_pending[b] != '0)
             || 32'(barrier_state[b].arrived) != model_count[b]) begin
-          fail($sformatf("state of barrier %0d", b));
-        end
-        if (release_time[b] != release_shown[b][1]) begin
-          fail($sformatf("release time of barrier %0d", b));
-        end
-      end
-
-      // Acceptance
-      ready_expected = !(lock_acquire_before && lock_thread_before == cmd.thread);
-      accepted_now   = '0;
-      if (cmd_valid) begin
-        check(cmd_ready == ready_expected, "hold behind an acquire in S1");
-        if (!ready_expected) begin
-          held_cycles++;
-        end
-      end
-      if (cmd_valid && ready_expected) begin
-        int unsigned     b;
-        int unsigned     t;
-        bfa_sync_error_e code;
-        b    = int'(cmd.index);
-        t    = int'(cmd.thread);
-        code = SyncErrNone;
-        if (b >= NumBarriers) begin
-          code = SyncErrBadIndex;
-        end else if (barrier_waiting[t] || lock_waiting(t, now)) begin
-          code = SyncErrThreadWaiting;
-        end else if (!barrier_cfg[b].enable) begin
-          code = SyncErrBarrierDisabled;
-        end else if (cmd.sense != model_sense[b] || model_pending[b][cmd.sense]) begin
-          code = SyncErrBarrierSense;
-        end
-        if (b < NumBarriers) begin
-          accepted_now[b] = 1'b1;
+            fail($sformatf("state of barrier %0d", b));
+          end
+          if (release_time[b] != release_shown[b][1]) begin
+            fail($sformatf("release time of barrier %0d", b));
+          end
         end
 
-        expect_done             = 1'b1;
-        expect_done_value.tag   = cmd.tag;
-        expect_done_value.error = code != SyncErrNone;
-        expect_thread           = cmd.thread;
-        expect_error            = code != SyncErrNone;
-        expect_code             = code;
-        expect_status           = '0;
-        expect_status.state     = code != SyncErrNone ? StatusError : StatusWaiting;
-        expect_status.barrier   = 1'b1;
-        expect_status.index     = cmd.index;
-        expect_status.error     = code;
-        last_accept_time        = now;
-        last_code               = code;
-        code_seen[code]++;
+        // Acceptance
+        ready_expected = !(lock_acquire_before && lock_thread_before == cmd.thread);
+        accepted_now   = '0;
+        presented_now  = '0;
+        if (cmd_valid && 32'(cmd.index) < NumBarriers) begin
+          presented_now[BarrierIdWidth'(cmd.index)] = 1'b1;
+        end
+        if (cmd_valid) begin
+          check(cmd_ready == ready_expected, "hold behind an acquire in S1");
+          if (!ready_expected) begin
+            held_cycles++;
+          end
+        end
+        if (cmd_valid && ready_expected) begin
+          int unsigned     b;
+          int unsigned     t;
+          bfa_sync_error_e code;
+          b    = int'(cmd.index);
+          t    = int'(cmd.thread);
+          code = SyncErrNone;
+          if (b >= NumBarriers) begin
+            code = SyncErrBadIndex;
+          end else if (barrier_waiting[t] || lock_waiting(t, now)) begin
+            code = SyncErrThreadWaiting;
+          end else if (!barrier_cfg[b].enable) begin
+            code = SyncErrBarrierDisabled;
+          end else if (cmd.sense != model_sense[b] || model_pending[b][cmd.sense]) begin
+            code = SyncErrBarrierSense;
+          end
+          if (b < NumBarriers) begin
+            accepted_now[b] = 1'b1;
+          end
 
-        if (code == SyncErrNone) begin
-          barrier_waiting[t] = 1'b1;
-          model_member[b][cmd.sense][t] = 1'b1;
-          model_count[b]++;
-          if (model_count[b] >= 32'(barrier_cfg[b].count)) begin
-            logic [TimeWidth-1:0] fire;
-            fire = now + 3;
-            if (barrier_cfg[b].timed) begin
-              if (model_release[b] > fire) begin
-                fire = model_release[b];
+          expect_done             = 1'b1;
+          expect_done_value.tag   = cmd.tag;
+          expect_done_value.error = code != SyncErrNone;
+          expect_thread           = cmd.thread;
+          expect_error            = code != SyncErrNone;
+          expect_code             = code;
+          expect_status           = '0;
+          expect_status.state     = code != SyncErrNone ? StatusError : StatusWaiting;
+          expect_status.barrier   = 1'b1;
+          expect_status.index     = cmd.index;
+          expect_status.error     = code;
+          last_accept_time        = now;
+          last_code               = code;
+          code_seen[code]++;
+
+          if (code == SyncErrNone) begin
+            barrier_waiting[t] = 1'b1;
+            model_member[b][cmd.sense][t] = 1'b1;
+            model_count[b]++;
+            if (model_count[b] >= 32'(barrier_cfg[b].count)) begin
+              logic [TimeWidth-1:0] fire;
+              fire = now + 3;
+              if (barrier_cfg[b].timed) begin
+                if (model_release[b] > fire) begin
+                  fire = model_release[b];
+                end
+                model_release[b] += barrier_cfg[b].period;
               end
-              model_release[b] += barrier_cfg[b].period;
+              model_count[b] = 0;
+              model_sense[b] = !model_sense[b];
+              model_pending[b][cmd.sense] = 1'b1;
+              model_fire_time[b][cmd.sense] = fire;
+              closes_seen++;
             end
-            model_count[b] = 0;
-            model_sense[b] = !model_sense[b];
-            model_pending[b][cmd.sense] = 1'b1;
-            model_fire_time[b][cmd.sense] = fire;
-            closes_seen++;
           end
         end
-      end
 
-      // Busy: count, pending, or an ARRIVE accepted now or one cycle ago
-      for (int b = 0; b < NumBarriers; b++) begin
-        busy_expected[b] = model_count[b] != 0 || model_pending[b] != '0 || accepted_now[b]
+        // Busy: count, pending, an ARRIVE presented now or one accepted a cycle ago
+        for (int b = 0; b < NumBarriers; b++) begin
+          busy_expected[b] = model_count[b] != 0 || model_pending[b] != '0 || presented_now[b]
             || accepted_before[b];
-      end
-      checks++;
-      if (barrier_busy != busy_expected) begin
-        fail($sformatf("busy %h, expected %h", barrier_busy, busy_expected));
-      end
-      accepted_before = accepted_now;
+        end
+        checks++;
+        if (barrier_busy != busy_expected) begin
+          fail($sformatf("busy %h, expected %h", barrier_busy, busy_expected));
+        end
+        accepted_before = accepted_now;
 
-      // Releases of this cycle end the waits
-      for (int b = 0; b < NumBarriers; b++) begin
-        for (int s = 0; s < 2; s++) begin
-          if (model_pending[b][s] && model_fire_time[b][s] == now + 1) begin
-            barrier_waiting &= ~model_member[b][s];
-            model_member[b][s] = '0;
-          end
-          if (model_pending[b][s] && model_fire_time[b][s] == now) begin
-            fail("release passed without its wake");
+        // Releases of this cycle end the waits
+        for (int b = 0; b < NumBarriers; b++) begin
+          for (int s = 0; s < 2; s++) begin
+            if (model_pending[b][s] && model_fire_time[b][s] == now + 1) begin
+              barrier_waiting &= ~model_member[b][s];
+              model_member[b][s] = '0;
+            end
+            if (model_pending[b][s] && model_fire_time[b][s] == now) begin
+              fail("release passed without its wake");
+            end
           end
         end
-      end
 
-      // A pending release stops showing in the cycle of its wake lines
-      for (int b = 0; b < NumBarriers; b++) begin
-        for (int s = 0; s < 2; s++) begin
-          if (model_pending[b][s] && model_fire_time[b][s] == now + 1) begin
-            model_pending[b][s] = 1'b0;
+        // A pending release stops showing in the cycle of its wake lines
+        for (int b = 0; b < NumBarriers; b++) begin
+          for (int s = 0; s < 2; s++) begin
+            if (model_pending[b][s] && model_fire_time[b][s] == now + 1) begin
+              model_pending[b][s] = 1'b0;
+            end
           end
         end
-      end
 
-      // Release times show two cycles after the close, and writes in the next cycle
-      for (int b = 0; b < NumBarriers; b++) begin
-        release_shown[b][1] = release_shown[b][0];
-        release_shown[b][0] = model_release[b];
-      end
-      if (release_write_valid && !busy_expected[release_write_index]) begin
-        model_release[release_write_index]    = release_write_time;
-        release_shown[release_write_index][0] = release_write_time;
-        release_shown[release_write_index][1] = release_write_time;
-      end
+        // Release times show two cycles after the close, and writes in the next cycle
+        for (int b = 0; b < NumBarriers; b++) begin
+          release_shown[b][1] = release_shown[b][0];
+          release_shown[b][0] = model_release[b];
+        end
+        if (release_write_valid && !busy_expected[release_write_index]) begin
+          model_release[release_write_index]    = release_write_time;
+          release_shown[release_write_index][0] = release_write_time;
+          release_shown[release_write_index][1] = release_write_time;
+        end
 
-      // A queued acquire makes its thread waiting from S1 + 1
-      if (lock_acquire_before && lock_queues_before && !lock_waiting(
-              lock_thread_before, now
-          ) && !barrier_waiting[lock_thread_before]) begin
-        lock_wait_from[lock_thread_before]  = now + 1;
-        lock_wait_until[lock_thread_before] = now + 1 + lock_hold_cycles;
-      end
-      lock_acquire_before = lock_accept
+        // A queued acquire makes its thread waiting from S1 + 1
+        if (lock_acquire_before && lock_queues_before && !lock_waiting(
+                int'(lock_thread_before), now
+            ) && !barrier_waiting[lock_thread_before]) begin
+          lock_wait_from[lock_thread_before]  = now + 1;
+          lock_wait_until[lock_thread_before] = now + 1 + longint'(lock_hold_cycles);
+        end
+        lock_acquire_before = lock_accept
           && (lock_accept_kind == SyncAcquire || lock_accept_kind == SyncAcquireShared);
-      lock_thread_before = lock_accept_thread;
-      lock_queues_before = lock_queues;
-    end else begin
-      model_reset();
+        lock_thread_before = lock_accept_thread;
+        lock_queues_before = lock_queues;
+      end else begin
+        model_reset();
+      end
     end
-  end
 
   // DRIVERS
   task automatic next_cycle();
@@ -619,3 +633,4 @@ module tb_bfa_barrier;
   end
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
