@@ -40,7 +40,7 @@ package bfa_tb_pkg;
   `include "sync_env.svh"
   `include "bfa_tb_env.svh"
   `include "bfa_mem_tests.svh"
-  `include "bfa_coverage_tests.svh"
   `include "sync_tests.svh"
+  `include "bfa_coverage_tests.svh"
 
 endpackage

@@ -238,6 +238,7 @@ class sync_model;
   int walker_count;
   int s1_lock;
   bit s1_release;
+  int s1_acquirer;  // thread of an ACQUIRE or ACQUIRE_SHARED in S1, or -1
 
   // STATISTICS AND RACES
   int unsigned races[string];
@@ -382,6 +383,7 @@ class sync_model;
     end
     apb_phase = ApbIdle;
     s1_lock = -1;
+    s1_acquirer = -1;
   endfunction
 
   // STATUS WORDS
@@ -966,9 +968,10 @@ class sync_model;
     // Holds
     if (presented != null) begin
       string reason = "";
-      // The barrier unit never holds
-      hold = to_lock ? lock_hold(presented) : 0;
-      reason = choose(presented.kind == SyncRelease, "walkers", "own node");
+      // The barrier unit holds an ARRIVE only while an acquire of its thread is in S1
+      hold = to_lock ? lock_hold(presented) : int'(presented.thread == s1_acquirer);
+      if (!to_lock) reason = "own acquire in S1";
+      else reason = choose(presented.kind == SyncRelease, "walkers", "own node");
       if (to_lock && hold != 0 && presented.kind != SyncRelease) preferred = presented.thread;
       if (hold == 1 && ready) begin
         bfa_report::fail($sformatf("%s accepted at %0d, but it must be held (%s)", presented.describe(), now, reason));
@@ -1488,6 +1491,7 @@ class sync_model;
     first_cycle = now == reset_end;
     s1_lock = -1;
     s1_release = 0;
+    s1_acquirer = -1;
     foreach (linked[thread]) linked_at_start[thread] = linked[thread];
 
     settle_statuses();
@@ -1511,6 +1515,7 @@ class sync_model;
       s1_cmd = null;
       s1_lock = command.index;
       s1_release = command.kind == SyncRelease;
+      if (command.kind inside {SyncAcquire, SyncAcquireShared}) s1_acquirer = command.thread;
       run_s1(command);
     end
     walker_count = visits_now + int'(s1_release);

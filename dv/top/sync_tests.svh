@@ -1149,6 +1149,42 @@ class sync_random extends sync_test;
   endtask
 endclass
 
+// An ARRIVE sent right behind an acquire of the same thread waits one cycle at the barrier unit
+class sync_arrive_behind_acquire extends sync_test;
+  function new();
+    min_checks = 100;
+    required_races = '{"held at S0 (own acquire in S1)"};
+  endfunction
+
+  // ACQUIRE and ARRIVE of one thread on its port without waiting for the first B
+  task automatic back_to_back(int thread, int lock, int barrier);
+    bfa_axi_txn acquire = sync.post(thread, SyncAcquire, lock);
+    bfa_axi_txn arrive = sync.post(thread, SyncArrive, barrier);
+    sync.env.axi[acquire.port].wait_done(acquire);
+    sync.env.axi[arrive.port].wait_done(arrive);
+  endtask
+
+  virtual task body(bfa_env env);
+    exact_ports();
+    sync.set_barrier(0, 1, 0, 1);
+
+    // The acquire queues, so the ARRIVE finds its thread waiting and is rejected, and the
+    // thread's one wake is the grant
+    acquire_check(1, 2, StatusGranted);
+    back_to_back(5, 2, 0);
+    sync.wait_cycles(10);
+    release_thread(1);
+    sync.wait_settled();
+    sync.raw_command(5, SyncRelease, 2);
+
+    // The acquire is granted at once, and the ARRIVE releases the barrier of one
+    back_to_back(6, 3, 0);
+    sync.wait_settled();
+    sync.raw_command(6, SyncRelease, 3);
+    sync.wait_settled();
+  endtask
+endclass
+
 class sync_tests;
   static function bfa_test create(string name);
     case (name)
@@ -1182,6 +1218,10 @@ class sync_tests;
       end
       "sync_random": begin
         sync_random test = new();
+        return test;
+      end
+      "sync_arrive_behind_acquire": begin
+        sync_arrive_behind_acquire test = new();
         return test;
       end
       default: return null;

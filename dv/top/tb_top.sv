@@ -164,8 +164,8 @@ module tb_top;
     env.home.idle();
 
     test = bfa_mem_tests::create(name);
-    if (test == null) test = bfa_coverage_tests::create(name);
     if (test == null) test = sync_tests::create(name);
+    if (test == null) test = bfa_coverage_tests::create(name);
     if (test == null) begin
       $error("no test named %s", name);
       $finish;
