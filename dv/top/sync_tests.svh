@@ -1156,10 +1156,14 @@ class sync_arrive_behind_acquire extends sync_test;
     required_races = '{"held at S0 (own acquire in S1)"};
   endfunction
 
-  // ACQUIRE and ARRIVE of one thread on its port without waiting for the first B
+  // ACQUIRE and ARRIVE of one thread posted in one cycle on ports 0 and 1, so the lane takes
+  // them one behind the other
   task automatic back_to_back(int thread, int lock, int barrier);
-    bfa_axi_txn acquire = sync.post(thread, SyncAcquire, lock);
-    bfa_axi_txn arrive = sync.post(thread, SyncArrive, barrier);
+    bfa_axi_txn acquire;
+    bfa_axi_txn arrive;
+    @(negedge sync.probe.clk);
+    acquire = sync.post(thread, SyncAcquire, lock, NoDeadline, 0, 0, 0);
+    arrive  = sync.post(thread, SyncArrive, barrier, NoDeadline, 0, 0, 1);
     sync.env.axi[acquire.port].wait_done(acquire);
     sync.env.axi[arrive.port].wait_done(arrive);
   endtask
