@@ -1229,13 +1229,6 @@ value we call a, and checks it there. When it is not rejected, the thread's stat
 WAITING and the arrival count rises by one. Every ARRIVE that is not rejected returns WAITING,
 the last one of an episode too.
 
-The barrier unit holds an ARRIVE for one cycle when the lock engine accepted an ACQUIRE or
-ACQUIRE_SHARED from the same thread in the cycle before, so that the acquire is in S1 while
-the ARRIVE waits. The ARRIVE is accepted in the next cycle (S1 + 1), when a queued acquire
-already makes its thread waiting, and it is then rejected with SyncErrThreadWaiting. This keeps
-a thread from waiting on a lock and a barrier at once. The sync lane hands on nothing else in
-the held cycle.
-
 The arrival that brings the count to the participant count closes the episode. The count returns
 to zero, the sense flips, and a release of the closed episode's sense is pending for time X,
 which is a + 3 for a counting barrier and max(R, a + 3) for a timed one. When a timed episode
@@ -1247,7 +1240,7 @@ status RELEASED and the barrier number. From that cycle on, that release is no l
 
 BarrierState shows the effect of an ARRIVE accepted in cycle a (new count, flipped sense and
 pending release) from cycle a + 1 on, and a rejected ARRIVE leaves it as it was. The pending
-bit clears in cycle X, when the last pending release wakes its threads. The comparison of R
+bit reads zero from cycle X of the last release that was pending. The comparison of R
 with a + 3 is unsigned and not modular, so it relies on ``timebase_i`` never wrapping while
 the unit is out of reset.
 
@@ -1260,6 +1253,13 @@ SyncErrBarrierSense when its sense differs from the barrier's sense or when a re
 is still pending. The second case arises only when two episodes have closed and the older one's
 release has not yet come. Threads keep their own sense and flip it after each episode,
 starting from zero after reset.
+
+The barrier unit holds an ARRIVE for one cycle when the lock engine accepted an ACQUIRE or
+ACQUIRE_SHARED from the same thread in the cycle before, so that the acquire is in S1 while the
+ARRIVE waits. The ARRIVE is accepted in the next cycle (S1 + 1). If the acquire queued, the
+thread is waiting from that cycle on, so the ARRIVE is rejected with SyncErrThreadWaiting. This
+keeps a thread from waiting on a lock and a barrier at once. The sync lane hands on nothing else
+in the held cycle.
 
 .. list-table:: Example, counting barrier of two
    :header-rows: 1
