@@ -186,7 +186,7 @@ review of the specification after that change found the cases below.
      - The barrier unit holds an ARRIVE for one cycle when the lock engine accepted an ACQUIRE or
        ACQUIRE_SHARED from the same thread in the cycle before. The ARRIVE is accepted at S1 + 1,
        sees the queued acquire and is rejected as waiting.
-     - barrier (directed cases and random lock traffic). No top-level test yet.
+     - barrier (directed cases and random lock traffic), sync_arrive_behind_acquire
    * - DR-36
      - medium
      - The cycle from which BarrierState shows an ARRIVE's count, sense and pending release was

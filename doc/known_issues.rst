@@ -41,9 +41,6 @@ Checks not yet built
 - **Murphi counterexamples.** The three counterexamples of ``make model`` have no dedicated
   directed test yet (see the protocol models section of the specification). Their cases are
   reached only by random traffic.
-- **ARRIVE behind an acquire.** The one-cycle hold of an ARRIVE behind its own thread's
-  acquire in S1 is checked by the barrier unit test only. No top-level test sends the two
-  back to back yet.
 - **Busy in the first access cycle.** No directed test yet accepts a command for the lock or
   barrier in exactly the first access cycle of a LockMode or barrier write, the last cycle in
   which it makes the write fail.
