@@ -162,11 +162,11 @@ interface specification.
        release, with its first visit in the next cycle.
      - sync_modes, lock_engine
 
-Review of the register and barrier timing
------------------------------------------
+Third round, registers and barriers
+-----------------------------------
 
-The register block gained a wait state and the barrier unit a second cycle for its status. A
-review of the specification after that change found the cases below.
+The register block gained a wait state and the barrier unit a second cycle for its status. The
+same review of the specification found the cases below in those parts.
 
 .. list-table:: Register and barrier faults
    :header-rows: 1

@@ -1242,7 +1242,7 @@ BarrierState shows the effect of an ARRIVE accepted in cycle a (new count, flipp
 pending release) from cycle a + 1 on, and a rejected ARRIVE leaves it as it was. The pending
 bit reads zero from cycle X of the last release that was pending. The comparison of R
 with a + 3 is unsigned and not modular, so it relies on ``timebase_i`` never wrapping while
-the unit is out of reset.
+the unit is out of reset (see `Ports and reset`_).
 
 Threads that arrive while a release is pending carry the new sense and count toward the next
 episode, which can close while the previous release still waits. Each episode then keeps its own

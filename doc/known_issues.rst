@@ -20,7 +20,7 @@ Missed targets
   - the issue stage's snoop and acquire pick (-690 ps at its ports).
 
   The register block, the barrier unit and the thread-status unit now meet 1,667 ps in their
-  own runs with 0.40-period port delays (``make synth-unit``, worst slack +2 ps, +9 ps and
+  own runs with 0.40-period port delays (``make synth-unit``, worst slack +2 ps, +17 ps and
   +7 ps). The register block's margin is on the error count's add from its inputs, which come
   from flops in the full design. ``make synth`` on the full design has not been rerun since.
 
@@ -67,8 +67,8 @@ Weaknesses
 - An atomic's R beat is ordered only among atomics of its ID, not against plain reads of the same
   ID. AXI5 forbids a manager to reuse the ID of an outstanding transaction for an atomic, and the
   port relies on that rule.
-- A timebase that wraps past 2^64 is not handled. The deadline and release-time compares are
-  unsigned, so ``timebase_i`` must not wrap while the unit is out of reset.
+- A timebase that wraps past 2^64 is not handled. The specification forbids the wrap while the
+  unit is out of reset, because deadlines and release times are compared as unsigned numbers.
 - Every top-level test predicts error capture and ``irq_o``, and reads the error registers back
   at its end. An error is only known to be visible within its window (up to 4 cycles after its
   handshake), so while windows overlap the testbench accepts every record, count and sticky bit
