@@ -11,6 +11,8 @@ SLANG ?= slang
 FORMAT ?= verible-verilog-format
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
+# A coverage build of the top-level bench takes several minutes of compiler time on a loaded machine
+BUILD_TIMEOUT ?= 1800
 # Units whose mutant rows run in CI. Dispatch, execute and the response slots stay out while
 # their survivors (m007, m010, m012, m028) have neither a test that kills them nor a proof.
 MUTANT_UNITS ?= atomic_alu axi_write_path barrier issue line_tracker lock_engine lock_table ram_1r1w resp_order thread_status
@@ -51,7 +53,7 @@ UNIT ?=
 SLANG_WAIVERS := $(wildcard rtl/lint_waivers.slang)
 SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-export SIM VERILATOR JOBS TEST_TIMEOUT
+export SIM VERILATOR JOBS TEST_TIMEOUT BUILD_TIMEOUT
 
 .PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit model formal mutants format format-check check-tools clean
 

@@ -28,6 +28,7 @@ esac
 : "${SIM:=$root/tools/simulate.sh}"
 : "${VERILATOR:=verilator}"
 : "${TEST_TIMEOUT:=600}"
+: "${BUILD_TIMEOUT:=1800}"
 
 # REGISTRY ENTRY
 read -r _ top list seed flags < <(awk -v name="$name" '!/^#/ && $1 == name' "${REGISTRY:-$root/dv/tests.txt}")
@@ -108,7 +109,7 @@ mkdir -p "$shared"
   flock 9
   if [ ! -f "$shared/built" ]; then
     rm -rf "$shared/obj"
-    timeout "$TEST_TIMEOUT" "$VERILATOR" "${build[@]}" --Mdir "$shared/obj" \
+    timeout "$BUILD_TIMEOUT" "$VERILATOR" "${build[@]}" --Mdir "$shared/obj" \
       --top-module "$top" -f "$list" > "$shared/build.log" 2>&1
     status=$?
     echo $status > "$shared/built"
