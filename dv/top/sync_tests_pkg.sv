@@ -22,5 +22,6 @@ package sync_tests_pkg;
   `include "sync_thread.svh"
   `include "sync_env.svh"
   `include "sync_tests.svh"
+  `include "bfa_directed_tests.svh"
 
 endpackage

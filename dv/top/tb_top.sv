@@ -150,6 +150,7 @@ module tb_top;
     test = bfa_mem_tests::create(name);
 `ifdef BFA_SYNC_TESTS
     if (test == null) test = sync_tests_pkg::sync_tests::create(name);
+    if (test == null) test = sync_tests_pkg::bfa_directed_tests::create(name);
 `endif
     if (test == null) begin
       $error("no test named %s", name);
