@@ -55,7 +55,8 @@ last column names the tests in ``dv/tests.txt`` and the runs that cover it.
        and the line ended with two valid slots, one of them stale.
      - A miss to a line that still has a valid slot keeps that slot. An assertion checks one
        valid slot per line.
-     - top_snoop_shared_write, mem_pipe, one-slot assertion in every test
+     - top_snoop_shared_write, top_shared_read_before_fill, mem_pipe, one-slot assertion in every
+       test
    * - DR-07
      - high
      - With a snoop parked on a busy line, joins kept arriving, the snoop read waited for them,
@@ -147,7 +148,7 @@ interface specification.
        pass each other on their way to req.
      - Both share one in-order queue in the coherence agent, so req messages leave in the order
        they were created.
-     - coh_agent, mem_random, message model
+     - coh_agent, top_write_clean_victim, mem_random, message model
    * - 5
      - A wake can arrive before the B of the command that made the thread wait.
      - Each thread keeps a sticky wake-pending bit, cleared before ACQUIRE, ACQUIRE_SHARED or

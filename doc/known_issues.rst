@@ -35,11 +35,6 @@ Checks not yet built
   closes unbounded, because induction needs invariants on the units' internal state. The proofs
   are not run by CI yet. Their monitors also run as the simulation tests ``formal_lock`` and
   ``formal_mem``.
-- **Murphi counterexamples.** The three counterexamples of ``make model`` have no dedicated
-  directed test yet (see the protocol models section of the specification). Their cases are
-  reached only by random traffic.
-- **Busy at access.** No test yet reaches a LockMode or barrier write refused only by the
-  access-cycle busy check.
 - **Mutants.** Four rows of the mutant table survive their tests: m007 and m010 in the
   dispatcher, m012 in the execute stage and m028 in the response slots. Until each has a test
   that kills it or an equivalence proof, CI runs the mutant rows of every other unit and leaves
@@ -63,6 +58,16 @@ Weaknesses
   ID. AXI5 forbids a manager to reuse the ID of an outstanding transaction for an atomic, and the
   port relies on that rule.
 - A timebase that wraps past 2^64 is not handled.
+- ``top_write_clean_victim`` needs its miss to evict the line it has just written, and the
+  specification leaves the choice of victim free. The test writes the held line whose
+  ACQUIRE_UNIQUE is oldest, which the present victim order evicts in every round. A new order
+  would leave the case unreached, and the test would then fail.
+- The fill-after-hit counterexample of the pipeline model cannot occur in the RTL, because a hit
+  waiting at issue holds K. ``top_shared_read_before_fill`` drives its stimulus and checks that
+  the older read returns the old line, but no test can show the overtaking itself.
+- ``mem_snoop_race`` queues 2 to 8 operations behind each miss, and its snoop after COMP_ACK
+  arrives only after all of them have executed, so it never lands between two secondary
+  operations. ``top_snoop_between_secondaries`` queues 10 to 16 and reaches that case.
 - Error capture is checked by ``sync_regs`` only. The other tests do not check the error record
   or ErrCount.
 - Area is above the plan's budget in a few places: the reader sets of the reader-writer locks

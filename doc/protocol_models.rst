@@ -297,31 +297,42 @@ Directed tests
 
 Each counterexample and each of DR-04, DR-05 and DR-07 needs a directed top-level
 test. The table gives the stimulus of each. DR-04, DR-05 and DR-07 have theirs as
-``top_victim_race``, ``top_release_join_race`` and ``top_snoop_hammer``. The three
-counterexamples have no dedicated test yet. Their cases are reached by random
-traffic: ``coh_agent`` checks the req order of WRITE_CLEAN against a later
-ACQUIRE_UNIQUE, ``mem_random`` runs write-through pages under req backpressure, and
-fills with several queued operations on different words occur in every memory test.
+``top_victim_race``, ``top_release_join_race`` and ``top_snoop_hammer``, and the
+three counterexamples as ``top_write_clean_victim``, ``top_fill_replay_next_word``
+and ``top_shared_read_before_fill``. These three count the rounds that reach their
+case, as seen at the coherence port and the dispatcher's observation point, and
+fail when none does. The reference model checks every result, every req message and
+the home's memory.
+
 In the RTL the fill hold is the issue stage's interlock, which treats a fill in R as
 writing every word of its line, and the fill-after-hit rule holds because a hit
 waits in K, so no later operation of its line can miss and fill before it issues.
+The third test therefore cannot make the fill overtake the read. Its case is the
+stimulus that would allow it: the read of the shared line accepted ahead of the
+write, held longer than an unloaded hit, and the write sending ACQUIRE_UNIQUE.
+
+The specification leaves the choice of victim free. ``top_write_clean_victim``
+writes the held line whose ACQUIRE_UNIQUE is oldest and counts a round only when
+the miss that follows really evicts that line.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Stimulus
-   * - ``coh_write_clean_victim``
-     - With L unique clean on a write-through page and req held not ready, write L
-       and then miss on a line whose victim is L, release req and compare the home's
-       copy of L after every req message.
-   * - ``pipe_fill_replay_next_word``
-     - Queue AtomicStore ADD to words 0 and 1 of one missing line from two ports in
-       consecutive cycles, return DATA_UNIQUE and check both results and the line.
-   * - ``pipe_shared_read_before_fill``
+   * - ``top_write_clean_victim``
+     - Fill the store with lines that are unique clean on a write-through page. With
+       req held not ready, write L, then read a new line, so that its miss picks L
+       as clean victim. Release req, and check that the WRITE_CLEAN of L leaves
+       before the eviction and that the home's copy of L holds the write.
+   * - ``top_fill_replay_next_word``
+     - Queue AtomicLoad ADD to two to four words of one missing line from different
+       ports in consecutive cycles, return DATA_UNIQUE and check every result and
+       the line.
+   * - ``top_shared_read_before_fill``
      - Make L shared with SNP_SHARED, keep the issue stage busy with fills and
-       replays of another line, read L and then write L, and answer the acquire at
-       once. The read must return the old value.
+       replays of other lines, read L and then write L, and answer the acquire at
+       once. A read accepted ahead of the write must return the old value.
    * - ``pipe_victim_race``
      - With the store full so that the next victim is line V (shared, and in a
        second run dirty), miss on X and write V in the next cycle. Check that the
