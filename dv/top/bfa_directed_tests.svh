@@ -1,4 +1,5 @@
-// Handshakes on the coherence port and at the dispatcher, stamped with the timebase
+// Handshakes on the coherence port and at the dispatcher, stamped with the timebase of their
+// cycle
 typedef struct {
   sync_time_t   cycle;
   bfa_coh_req_t message;
@@ -11,11 +12,6 @@ typedef struct {
 
 typedef struct {
   sync_time_t   cycle;
-  bfa_coh_snp_t message;
-} bfa_snp_seen_t;
-
-typedef struct {
-  sync_time_t   cycle;
   bfa_coh_ack_t message;
 } bfa_ack_seen_t;
 
@@ -25,9 +21,9 @@ typedef struct {
   bfa_mem_req_t request;
 } bfa_accept_seen_t;
 
+// Commands taken by the lock engine or the barrier unit
 typedef struct {
   sync_time_t    cycle;
-  bit            barrier;  // taken by the barrier unit, else by the lock engine
   bfa_sync_cmd_t command;
 } bfa_sync_seen_t;
 
@@ -41,7 +37,6 @@ class bfa_directed_test extends sync_test;
 
   bfa_req_seen_t req_seen[$];
   bfa_rsp_seen_t rsp_seen[$];
-  bfa_snp_seen_t snp_seen[$];
   bfa_ack_seen_t ack_seen[$];
   bfa_accept_seen_t accept_seen[$];
   bfa_sync_seen_t sync_seen[$];
@@ -52,8 +47,8 @@ class bfa_directed_test extends sync_test;
     foreach (reached[name]) text = {text, $sformatf(" %s=%0d,", name, reached[name])};
     bfa_report::figure($sformatf("directed cases:%s", text));
     foreach (required_cases[index])
-      bfa_report::check(reached.exists(required_cases[index]),
-                        $sformatf("case not reached: %s", required_cases[index]));
+      bfa_report::check(reached.exists(required_cases[index]), $sformatf(
+                        "case not reached: %s", required_cases[index]));
   endtask
 
   virtual task body(bfa_env env);
@@ -75,24 +70,27 @@ class bfa_directed_test extends sync_test;
   // MONITOR
 
   task automatic watch();
-    virtual bfa_coh_bus coh = bench.home.vif;
+    virtual bfa_coh_bus  coh = bench.home.vif;
     virtual bfa_unit_bus unit = bench.unit;
     forever begin
       sync_time_t cycle;
       @(posedge unit.clk);
       if (!unit.rst_n) continue;
       cycle = unit.timebase;
-      if (coh.req_valid && coh.req_ready) req_seen.push_back(bfa_req_seen_t'{cycle: cycle, message: coh.req});
-      if (coh.rsp_valid && coh.rsp_ready) rsp_seen.push_back(bfa_rsp_seen_t'{cycle: cycle, message: coh.rsp});
-      if (coh.snp_valid && coh.snp_ready) snp_seen.push_back(bfa_snp_seen_t'{cycle: cycle, message: coh.snp});
-      if (coh.ack_valid && coh.ack_ready) ack_seen.push_back(bfa_ack_seen_t'{cycle: cycle, message: coh.ack});
+      if (coh.req_valid && coh.req_ready)
+        req_seen.push_back(bfa_req_seen_t'{cycle: cycle, message: coh.req});
+      if (coh.rsp_valid && coh.rsp_ready)
+        rsp_seen.push_back(bfa_rsp_seen_t'{cycle: cycle, message: coh.rsp});
+      if (coh.ack_valid && coh.ack_ready)
+        ack_seen.push_back(bfa_ack_seen_t'{cycle: cycle, message: coh.ack});
       for (int port = 0; port < 4; port++)
       if (unit.accept[port])
-        accept_seen.push_back(bfa_accept_seen_t'{cycle: cycle, port: port, request: unit.accept_req[port]});
+        accept_seen.push_back(bfa_accept_seen_t
+'{cycle: cycle, port: port, request: unit.accept_req[port]});
       if (sync.probe.lock_valid && sync.probe.lock_ready)
-        sync_seen.push_back(bfa_sync_seen_t'{cycle: cycle, barrier: 0, command: sync.probe.lock_cmd});
+        sync_seen.push_back(bfa_sync_seen_t'{cycle: cycle, command: sync.probe.lock_cmd});
       if (sync.probe.barrier_valid && sync.probe.barrier_ready)
-        sync_seen.push_back(bfa_sync_seen_t'{cycle: cycle, barrier: 1, command: sync.probe.barrier_cmd});
+        sync_seen.push_back(bfa_sync_seen_t'{cycle: cycle, command: sync.probe.barrier_cmd});
     end
   endtask
 
@@ -155,7 +153,9 @@ class bfa_directed_test extends sync_test;
 
   task automatic wait_snoop(bfa_home_snoop snoop);
     int waited = 0;
-    while (!bench.home.snoop_done(snoop) && waited < 5000) begin
+    while (!bench.home.snoop_done(
+        snoop
+    ) && waited < 5000) begin
       @(posedge bench.unit.clk);
       waited++;
     end
@@ -236,7 +236,9 @@ class bfa_write_clean_victim extends bfa_directed_test;
     read = env.axi[(number+1)%4].make_read(fresh_addr, 1);
     env.axi[(number+1)%4].send(read);
     waited = 0;
-    while (find_accept(accept_mark, MemRead, fresh) < 0 && waited < 200) begin
+    while (find_accept(
+        accept_mark, MemRead, fresh
+    ) < 0 && waited < 200) begin
       @(posedge env.unit.clk);
       waited++;
     end
@@ -249,28 +251,39 @@ class bfa_write_clean_victim extends bfa_directed_test;
     env.axi[read.port].wait_done(read);
     sync.wait_cycles(4);
 
-    clean = find_req(mark, CohWriteClean, victim);
+    clean   = find_req(mark, CohWriteClean, victim);
     acquire = find_req(mark, CohAcquireUnique, fresh);
-    bfa_report::check(clean >= 0, $sformatf("round %0d: no WRITE_CLEAN for line %010h", number, victim));
-    if (!bfa_report::holds(acquire >= 0, $sformatf("round %0d: no ACQUIRE_UNIQUE for line %010h", number, fresh)))
+    bfa_report::check(clean >= 0, $sformatf(
+                      "round %0d: no WRITE_CLEAN for line %010h", number, victim));
+    if (!bfa_report::holds(
+            acquire >= 0, $sformatf("round %0d: no ACQUIRE_UNIQUE for line %010h", number, fresh)
+        ))
       return;
     if (req_seen[acquire].message.evict_valid && req_seen[acquire].message.evict_line == victim) begin
-      bfa_report::check(!req_seen[acquire].message.evict_dirty, $sformatf(
-                        "round %0d: line %010h evicted dirty from a write-through page", number, victim));
-      bfa_report::check(clean >= 0 && clean < acquire, $sformatf(
-                        "round %0d: the eviction of line %010h left before its WRITE_CLEAN", number, victim));
+      bfa_report::check(
+          !req_seen[acquire].message.evict_dirty, $sformatf(
+          "round %0d: line %010h evicted dirty from a write-through page", number, victim));
+      bfa_report::check(
+          clean >= 0 && clean < acquire, $sformatf(
+          "round %0d: the eviction of line %010h left before its WRITE_CLEAN", number, victim));
       if (queued_together && clean >= 0)
         reach("write clean queued ahead of the clean eviction of its line");
     end else if (req_seen[acquire].message.evict_valid) begin
-      bfa_report::note($sformatf("round %0d: victim %010h, not %010h", number,
-                                 req_seen[acquire].message.evict_line, victim));
+      bfa_report::note(
+          $sformatf(
+          "round %0d: victim %010h, not %010h", number, req_seen[acquire].message.evict_line, victim
+          ));
     end
     bfa_report::check(env.home.peek(victim) == model_line(victim), $sformatf(
                       "round %0d: home holds line %010h as %0128h, model %0128h",
                       number,
                       victim,
-                      env.home.peek(victim),
-                      model_line(victim)
+                      env.home.peek(
+                          victim
+                      ),
+                      model_line(
+                          victim
+                      )
                       ));
     absorb();
   endtask
@@ -350,10 +363,13 @@ class bfa_fill_replay_next_word extends bfa_directed_test;
       env.axi[(number+2)%4].run(check);
 
       acquire = find_req(mark, CohAcquireUnique, line);
-      if (!bfa_report::holds(acquire >= 0, $sformatf("round %0d: line %010h never acquired", number, line)))
+      if (!bfa_report::holds(
+              acquire >= 0, $sformatf("round %0d: line %010h never acquired", number, line)
+          ))
         continue;
       fill = find_fill(0, acquire);
-      if (!bfa_report::holds(fill >= 0, $sformatf("round %0d: no DATA_UNIQUE seen", number))) continue;
+      if (!bfa_report::holds(fill >= 0, $sformatf("round %0d: no DATA_UNIQUE seen", number)))
+        continue;
       for (int index = accept_mark; index < accept_seen.size(); index++) begin
         if (accept_seen[index].request.op.line != line ||
             accept_seen[index].request.op.kind != MemAtomicLoad)
@@ -363,7 +379,11 @@ class bfa_fill_replay_next_word extends bfa_directed_test;
           words[accept_seen[index].request.op.word] = 1'b1;
         end
       end
-      if (before_fill == count && $countones(words) >= 2 && find_req(acquire + 1, CohAcquireUnique, line) < 0)
+      if (before_fill == count && $countones(
+              words
+          ) >= 2 && find_req(
+              acquire + 1, CohAcquireUnique, line
+          ) < 0)
         reach("replay of another word behind a fill");
     end
   endtask
@@ -417,8 +437,9 @@ class bfa_shared_read_before_fill extends bfa_directed_test;
       env.axi[0].run(read);
       snoop = env.home.request_snoop(line, SnpShared);
       wait_snoop(snoop);
-      bfa_report::check(snoop.answer == AckRspSData, $sformatf(
-                        "round %0d: SNP_SHARED of an owned line answered %s", number, snoop.answer.name()));
+      bfa_report::check(
+          snoop.answer == AckRspSData, $sformatf(
+          "round %0d: SNP_SHARED of an owned line answered %s", number, snoop.answer.name()));
       sync.wait_cycles(4);
 
       // Fills and replays of other lines keep the issue stage busy
@@ -431,7 +452,11 @@ class bfa_shared_read_before_fill extends bfa_directed_test;
         for (int word = 0; word < 3; word++) begin
           int port = (busy + word) % 2;
           bfa_axi_txn txn = env.axi[port].make_atomic(
-              {AtopStore, 1'b0, AtomicAdd}, busy_addr + AddrWidth'(16 * word), 3'd3,
+              {
+                AtopStore, 1'b0, AtomicAdd
+              },
+              busy_addr + AddrWidth'(16 * word),
+              3'd3,
               '{bfa_traffic::random_beat()}
           );
           txn.addr_delay = 0;
@@ -457,8 +482,11 @@ class bfa_shared_read_before_fill extends bfa_directed_test;
 
       read_index = find_accept(accept_mark, MemRead, line);
       write_index = find_accept(accept_mark, MemWrite, line);
-      if (!bfa_report::holds(read_index >= 0 && write_index >= 0, $sformatf(
-                             "round %0d: read or write of line %010h not seen at the dispatcher", number, line)))
+      if (!bfa_report::holds(
+              read_index >= 0 && write_index >= 0,
+              $sformatf(
+                  "round %0d: read or write of line %010h not seen at the dispatcher", number, line)
+          ))
         continue;
       if (read_index < write_index) begin
         bfa_report::check(read.rdata[0] == old_word, $sformatf(
@@ -467,9 +495,10 @@ class bfa_shared_read_before_fill extends bfa_directed_test;
                           read.rdata[0],
                           old_word
                           ));
-        if (find_req(mark, CohAcquireUnique, line) >= 0 &&
-            accept_seen[write_index].cycle - accept_seen[read_index].cycle <= 2 &&
-            read.r_cycle[0] - read.addr_cycle > unloaded_latency)
+        if (find_req(
+                mark, CohAcquireUnique, line
+            ) >= 0 && accept_seen[write_index].cycle - accept_seen[read_index].cycle <= 2 &&
+                read.r_cycle[0] - read.addr_cycle > unloaded_latency)
           reach("shared read delayed with a write miss of its line behind it");
       end
     end
@@ -545,14 +574,15 @@ class bfa_barrier_busy_at_access extends bfa_directed_test;
             bit lost;
             if (offset < 0) repeat (-offset) @(negedge env.unit.clk);
             sync.threads[thread].arrive(barrier, value, lost);
-            bfa_report::check(!lost && value.state == StatusReleased, $sformatf(
-                              "thread %0d at barrier %0d: %s", thread, barrier, sync_model::status_text(value)));
+            bfa_report::check(
+                !lost && value.state == StatusReleased, $sformatf(
+                "thread %0d at barrier %0d: %s", thread, barrier, sync_model::status_text(value)));
           end
           begin
             if (offset > 0) repeat (offset) @(negedge env.unit.clk);
             setup = now();
-            sync.apb_write(sync.barrier_reg(barrier, RegBarrierConfig), sync_env::barrier_config(1, timed, 1),
-                           error);
+            sync.apb_write(sync.barrier_reg(barrier, RegBarrierConfig), sync_env::barrier_config(
+                           1, timed, 1), error);
           end
         join
         if (error && sync_accepted(thread, SyncArrive, barrier) == setup + 1)
@@ -573,9 +603,16 @@ class bfa_reset_everywhere extends bfa_directed_test;
 
   function new();
     min_checks = 1500;
-    required_cases = '{"reset with every AXI port busy", "reset with an acquire open at the home",
-                       "reset with a snoop open", "reset in an APB transfer", "reset with threads asleep",
-                       "first-cycle access on every port", "first-cycle snoop", "first-cycle APB transfer"};
+    required_cases = '{
+        "reset with every AXI port busy",
+        "reset with an acquire open at the home",
+        "reset with a snoop open",
+        "reset in an APB transfer",
+        "reset with threads asleep",
+        "first-cycle access on every port",
+        "first-cycle snoop",
+        "first-cycle APB transfer"
+    };
   endfunction
 
   // Back-to-back register reads
@@ -586,7 +623,9 @@ class bfa_reset_everywhere extends bfa_directed_test;
         while (!apb_stop) begin
           bit [31:0] data;
           bit error;
-          case ($urandom_range(2))
+          case ($urandom_range(
+              2
+          ))
             0: env.apb.read(RegId, data, error);
             1: env.apb.read(16'(RegStatusBase + 4 * $urandom_range(127)), data, error);
             default: env.apb.read(16'(RegPageBase + 4 * $urandom_range(7)), data, error);
@@ -598,8 +637,8 @@ class bfa_reset_everywhere extends bfa_directed_test;
   endtask
 
   // A read whose setup phase is the first cycle after reset, following PREADY from there
-  task automatic apb_first_read(bfa_env env, bit [15:0] addr, output bit [31:0] data, output bit error,
-                                output bit in_first_cycle);
+  task automatic apb_first_read(bfa_env env, bit [15:0] addr, output bit [31:0] data,
+                                output bit error, output bit in_first_cycle);
     bfa_apb_req_t req = '0;
     int waited = 0;
     while (env.apb.busy) @(posedge env.unit.clk);
@@ -624,8 +663,7 @@ class bfa_reset_everywhere extends bfa_directed_test;
   endtask
 
   function bit snoop_open(bfa_env env);
-    foreach (env.home.snoop_by_number[number])
-    if (env.home.snoop_by_number[number].sent) return 1;
+    foreach (env.home.snoop_by_number[number]) if (env.home.snoop_by_number[number].sent) return 1;
     return 0;
   endfunction
 
@@ -685,14 +723,15 @@ class bfa_reset_everywhere extends bfa_directed_test;
       snoop_in_flight = snoop_open(env);
       apb_mid = env.apb.vif.req.psel && !env.apb.vif.req.penable;
       asleep = threads_waiting();
-    end while (!(busy_ports && acquire_open && snoop_in_flight && apb_mid && asleep >= 40) && waited < 20000);
+    end while (!(busy_ports && acquire_open && snoop_in_flight && apb_mid && asleep >= 40) &&
+               waited < 20000);
     if (busy_ports) reach("reset with every AXI port busy");
     if (acquire_open) reach("reset with an acquire open at the home");
     if (snoop_in_flight) reach("reset with a snoop open");
     if (apb_mid) reach("reset in an APB transfer");
     if (asleep >= 40) reach("reset with threads asleep");
     foreach (wakes_before[thread]) begin
-      wakes_before[thread]  = sync.threads[thread].wakes;
+      wakes_before[thread]   = sync.threads[thread].wakes;
       waiting_before[thread] = sync.model.waiting[thread];
     end
 
@@ -752,9 +791,9 @@ class bfa_reset_everywhere extends bfa_directed_test;
     // Every sleeper wakes with the reset
     wait_running();
     foreach (waiting_before[thread])
-    if (waiting_before[thread])
-      bfa_report::check(sync.threads[thread].wakes > wakes_before[thread], $sformatf(
-                        "thread %0d slept through the reset", thread));
+      if (waiting_before[thread])
+        bfa_report::check(sync.threads[thread].wakes > wakes_before[thread], $sformatf(
+                          "thread %0d slept through the reset", thread));
     while (traffic_running != 0 || apb_running != 0) @(posedge env.unit.clk);
     traffic_stop = 0;
     apb_stop = 0;
@@ -780,7 +819,10 @@ class bfa_snoop_between_secondaries extends bfa_directed_test;
 
   function new();
     min_checks = 300;
-    required_cases = '{"snoop between secondaries, SNP_INVALIDATE", "snoop between secondaries, SNP_SHARED"};
+    required_cases = '{
+        "snoop between secondaries, SNP_INVALIDATE",
+        "snoop between secondaries, SNP_SHARED"
+    };
   endfunction
 
   function bfa_axi_txn changing_op(bfa_env env, int port, bit [AddrWidth-1:0] line_addr, int index);
@@ -830,7 +872,9 @@ class bfa_snoop_between_secondaries extends bfa_directed_test;
       wait_snoop(snoop);
 
       acquire = find_req(mark, CohAcquireUnique, line);
-      if (!bfa_report::holds(acquire >= 0, $sformatf("round %0d: line %010h never acquired", number, line)))
+      if (!bfa_report::holds(
+              acquire >= 0, $sformatf("round %0d: line %010h never acquired", number, line)
+          ))
         continue;
       fill = find_fill(0, acquire);
       reacquire = find_req(acquire + 1, CohAcquireUnique, line);
@@ -838,8 +882,11 @@ class bfa_snoop_between_secondaries extends bfa_directed_test;
       if (ack_seen[index].message.kind inside {AckRspIData, AckRspSData} &&
           ack_seen[index].message.snoop == snoop.number)
         answer = index;
-      if (!bfa_report::holds(answer >= 0, $sformatf(
-                             "round %0d: snoop after COMP_ACK answered %s", number, snoop.answer.name())))
+      if (!bfa_report::holds(
+              answer >= 0,
+              $sformatf(
+                  "round %0d: snoop after COMP_ACK answered %s", number, snoop.answer.name())
+          ))
         continue;
       for (int index = accept_mark; index < accept_seen.size(); index++)
       if (accept_seen[index].request.op.line == line && fill >= 0 &&
@@ -849,21 +896,29 @@ class bfa_snoop_between_secondaries extends bfa_directed_test;
       // How many of the operations the snoop response holds
       record = env.model.lines[line];
       for (int length = record.ops.size(); length >= 0; length--)
-      if (record.universes[0].state(length, 0, record.base) == ack_seen[answer].message.data) prefix = length;
-      bfa_report::check(prefix >= 1, $sformatf(
-                        "round %0d: the snoop was answered before any operation of the ownership", number));
+      if (record.universes[0].state(length, 0, record.base) == ack_seen[answer].message.data)
+        prefix = length;
+      bfa_report::check(
+          prefix >= 1, $sformatf(
+          "round %0d: the snoop was answered before any operation of the ownership", number));
       if (prefix >= 1 && prefix < count) begin
-        if (bfa_report::holds(reacquire >= 0 && reacquire > acquire, $sformatf(
-                              "round %0d: %0d operations left after the snoop and no new ACQUIRE_UNIQUE",
-                              number,
-                              count - prefix
-                              ))) begin
-          bfa_report::check(!req_seen[reacquire].message.evict_valid &&
+        if (bfa_report::holds(
+                reacquire >= 0 && reacquire > acquire,
+                $sformatf(
+                    "round %0d: %0d operations left after the snoop and no new ACQUIRE_UNIQUE",
+                    number,
+                    count - prefix)
+            )) begin
+          bfa_report::check(
+              !req_seen[reacquire].message.evict_valid &&
                                 req_seen[reacquire].message.tracker == req_seen[acquire].message.tracker,
-                            $sformatf("round %0d: the re-acquire changed tracker or carried an eviction",
-                                      number));
+              $sformatf("round %0d: the re-acquire changed tracker or carried an eviction", number
+              ));
           if (queued == count && prefix >= 2)
-            reach({"snoop between secondaries, ", choose(kind == SnpShared, "SNP_SHARED", "SNP_INVALIDATE")});
+            reach({
+                  "snoop between secondaries, ",
+                  choose(kind == SnpShared, "SNP_SHARED", "SNP_INVALIDATE")
+                  });
         end
       end
     end
@@ -879,9 +934,11 @@ class bfa_compare_meets_write extends bfa_directed_test;
 
   function new();
     min_checks = 300;
-    required_cases = '{"two-beat compare INCR met a write to its word",
-                       "two-beat compare WRAP met a write to its word",
-                       "two-beat compare with AWATOP[3] set met a write to its word"};
+    required_cases = '{
+        "two-beat compare INCR met a write to its word",
+        "two-beat compare WRAP met a write to its word",
+        "two-beat compare with AWATOP[3] set met a write to its word"
+    };
   endfunction
 
   virtual task scenario(bfa_env env);
@@ -895,8 +952,11 @@ class bfa_compare_meets_write extends bfa_directed_test;
         for (int same_word = 0; same_word < 2; same_word++) begin
           // Every other pair goes to a line not yet held, so both queue behind one miss
           bit fresh = (number / 2) % 2 == 1;
-          bit [AddrWidth-1:0] line_addr = fresh ? atomic_address('hC_8000 + 64 * number) :
-              atomic_address('hC_0000 + 64 * (number % 3));
+          bit [AddrWidth-1:0] line_addr = fresh ? atomic_address(
+              'hC_8000 + 64 * number
+          ) : atomic_address(
+              'hC_0000 + 64 * (number % 3)
+          );
           int container = 32 * ((number / 4) % 2);
           int half = variant == 0 ? 0 : 16;
           int other = (container + 32) % 64;
@@ -917,10 +977,14 @@ class bfa_compare_meets_write extends bfa_directed_test;
           if (write_port == compare_port) write_port = (write_port + 1) % 4;
           compare_value = match ? model_word(compare_addr) : bfa_traffic::random_beat();
           compare = env.axi[compare_port].make_atomic(
-              atop, compare_addr, 3'd4, '{compare_value, bfa_traffic::random_beat()},
+              atop,
+              compare_addr,
+              3'd4,
+              '{compare_value, bfa_traffic::random_beat()},
               variant == 0 ? BurstIncr : BurstWrap
           );
-          write = env.axi[write_port].make_write(write_addr, '{bfa_traffic::random_beat()}, '{16'hFFFF});
+          write = env.axi[write_port].make_write(write_addr, '{bfa_traffic::random_beat()},
+                                                 '{16'hFFFF});
           compare.addr_delay = 0;
           write.addr_delay = 0;
           compare.data_delay = '{0, skew > 0 ? skew : 0};
@@ -934,16 +998,18 @@ class bfa_compare_meets_write extends bfa_directed_test;
           env.axi[(write_port+1)%4].run(check);
 
           compare_done = data_complete(compare);
-          write_done = data_complete(write);
+          write_done   = data_complete(write);
           if (variant == 2) begin
             bfa_report::check(compare.bresp == RespSlverr, $sformatf(
                               "AtomicCompare with AWATOP %06b answered %0d", atop, compare.bresp));
           end
           if (same_word == 1 && compare_done - write_done <= 1 && write_done - compare_done <= 1) begin
             // A refused compare never reaches the dispatcher, a well-formed one meets the write there
-            if (variant == 2 ||
-                find_accept(accept_mark, MemAtomicCompare, line_of(line_addr)) >= 0 &&
-                find_accept(accept_mark, MemWrite, line_of(line_addr)) >= 0)
+            if (variant == 2 || find_accept(
+                    accept_mark, MemAtomicCompare, line_of(line_addr)
+                ) >= 0 && find_accept(
+                    accept_mark, MemWrite, line_of(line_addr)
+                ) >= 0)
               reach($sformatf("two-beat compare %s met a write to its word", names[variant]));
           end
           number++;
