@@ -58,6 +58,11 @@ Weaknesses
   ID. AXI5 forbids a manager to reuse the ID of an outstanding transaction for an atomic, and the
   port relies on that rule.
 - A timebase that wraps past 2^64 is not handled.
+- Error capture is checked by ``sync_regs`` only. The other tests do not check the error record
+  or ErrCount.
+- Area is above the plan's budget in a few places: the reader sets of the reader-writer locks
+  (256 x 128 flops), the per-ID tail tables of the ports (about 3,600 flops per port), the fill
+  buffer (eight 64x64 macros, half their rows unused) and the barrier release times.
 - ``top_write_clean_victim`` needs its miss to evict the line it has just written, and the
   specification leaves the choice of victim free. The test writes the held line whose
   ACQUIRE_UNIQUE is oldest, which the present victim order evicts in every round. A new order
@@ -68,8 +73,3 @@ Weaknesses
 - ``mem_snoop_race`` queues 2 to 8 operations behind each miss, and its snoop after COMP_ACK
   arrives only after all of them have executed, so it never lands between two secondary
   operations. ``top_snoop_between_secondaries`` queues 10 to 16 and reaches that case.
-- Error capture is checked by ``sync_regs`` only. The other tests do not check the error record
-  or ErrCount.
-- Area is above the plan's budget in a few places: the reader sets of the reader-writer locks
-  (256 x 128 flops), the per-ID tail tables of the ports (about 3,600 flops per port), the fill
-  buffer (eight 64x64 macros, half their rows unused) and the barrier release times.
