@@ -42,5 +42,6 @@ package bfa_tb_pkg;
   `include "bfa_mem_tests.svh"
   `include "sync_tests.svh"
   `include "bfa_coverage_tests.svh"
+  `include "bfa_directed_tests.svh"
 
 endpackage
