@@ -39,25 +39,30 @@ module bfa_deadline_sched
   typedef logic [NumNodes-1:0] node_set_t;
 
   // LOOK-AHEAD TIMEBASE
-  // Holds timebase_i + 1 of the current cycle, so an equal compare registered this cycle
-  // marks a node expired in the cycle in which the timebase reaches its deadline.
+  // The timebase is registered on entry. time_q lags it by one cycle, so time_q + 3 is the
+  // timebase of the next cycle plus one and stands for the S1 check made at acceptance. Its
+  // registered copy leads the timebase by one, so an equal compare registered this cycle marks a
+  // node expired in the cycle in which the timebase reaches its deadline.
+  logic [TimeWidth-1:0] time_q;
+  logic [TimeWidth-1:0] reference;
   logic [TimeWidth-1:0] ahead_q;
-  logic [TimeWidth-1:0] ahead_d;
 
-  assign ahead_d = timebase_i + TimeWidth'(2);
+  assign reference = time_q + TimeWidth'(3);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      time_q  <= '0;
       ahead_q <= '0;
     end else begin
-      ahead_q <= ahead_d;
+      time_q  <= timebase_i;
+      ahead_q <= reference;
     end
   end
 
   // S1 CHECK
   // Compared at acceptance against the timebase of S1, reached means the deadline is not after
   // it. A deadline one cycle after S1 would miss its comparator, so such a node is written
-  // expired. The compare uses the timebase itself, so it holds in the first cycle after reset.
+  // expired.
   logic timed;
   logic reached_q;
   logic close_q;
@@ -68,8 +73,8 @@ module bfa_deadline_sched
       reached_q <= 1'b0;
       close_q   <= 1'b0;
     end else if (advance_i) begin
-      reached_q <= next_deadline_i != NoDeadline && next_deadline_i < ahead_d;
-      close_q   <= next_deadline_i != NoDeadline && next_deadline_i == ahead_d;
+      reached_q <= next_deadline_i != NoDeadline && next_deadline_i < reference;
+      close_q   <= next_deadline_i != NoDeadline && next_deadline_i == reference;
     end
   end
 
@@ -185,6 +190,12 @@ module bfa_deadline_sched
 
   a_ahead_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(ahead_q));
+
+  // The look-ahead copies hold only while the timebase counts by one
+  a_timebase_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> timebase_i == time_q + TimeWidth'(1));
 `endif
 
 endmodule
