@@ -23,6 +23,7 @@ rtl/bfa_coh_agent.sv
 rtl/bfa_waiter_pool.sv
 rtl/bfa_deadline_sched.sv
 rtl/bfa_lock_walker.sv
+rtl/bfa_lock_visitors.sv
 rtl/bfa_lock_table.sv
 rtl/bfa_lock_engine.sv
 rtl/bfa_barrier.sv

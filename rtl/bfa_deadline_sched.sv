@@ -29,7 +29,10 @@ module bfa_deadline_sched
     input  logic                       pause_i,
     input  logic                       first_valid_i,
     input  logic [  ThreadIdWidth-1:0] first_node_i,
+    input  logic [Cfg.num_threads-1:0] first_hit_i,
     output logic                       unlink_valid_o,
+    output logic                       unlink_first_o,
+    output logic [Cfg.num_threads-1:0] unlink_lowest_o,
     output logic [  ThreadIdWidth-1:0] unlink_node_o,
     output logic [Cfg.num_threads-1:0] unlink_hit_o
 );
@@ -134,41 +137,32 @@ module bfa_deadline_sched
   assign timeout_wake_o = wake_q;
 
   // UNLINKER
-  node_set_t eligible;
-  node_set_t lowest;
-  logic      first_hit;
+  // The lowest candidate comes from flops alone. The node of an acquire held at S0 is chosen
+  // late, so its one-hot select arrives from the lock engine already decoded.
+  node_set_t                     eligible;
+  node_set_t                     lowest;
+  logic      [ThreadIdWidth-1:0] lowest_node;
+  logic                          first_hit;
 
   always_comb begin
     logic seen;
     seen = 1'b0;
+    lowest_node = '0;
     for (int unsigned n = 0; n < NumNodes; n++) begin
       eligible[n] = linked_i[n] && expired_q[n] && !busy_nodes_i[n];
       lowest[n] = eligible[n] && !seen;
       seen = seen || eligible[n];
-    end
-    first_hit = 1'b0;
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      if (first_valid_i && first_node_i == ThreadIdWidth'(n) && eligible[n]) first_hit = 1'b1;
+      if (lowest[n]) lowest_node |= ThreadIdWidth'(n);
     end
   end
 
-  always_comb begin
-    unlink_node_o = first_node_i;
-    if (!first_hit) begin
-      unlink_node_o = '0;
-      for (int unsigned n = 0; n < NumNodes; n++) begin
-        if (lowest[n]) unlink_node_o |= ThreadIdWidth'(n);
-      end
-    end
-  end
+  assign first_hit = first_valid_i && |(first_hit_i & eligible);
 
   assign unlink_valid_o = !pause_i && |eligible;
-
-  always_comb begin
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      unlink_hit_o[n] = first_hit ? first_node_i == ThreadIdWidth'(n) : lowest[n];
-    end
-  end
+  assign unlink_first_o = first_hit;
+  assign unlink_lowest_o = lowest;
+  assign unlink_node_o = first_hit ? first_node_i : lowest_node;
+  assign unlink_hit_o = first_hit ? first_hit_i : lowest;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -183,6 +177,10 @@ module bfa_deadline_sched
 
   a_wake_after_expiry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wake_q & ~expired_q) == '0);
+
+  a_first_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !first_valid_i || first_hit_i == node_set_t'(1) << first_node_i);
 
   a_unlink_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -76,19 +76,12 @@ module bfa_lock_engine
   logic [NumLocks-1:0] readers_held;
 
   // VISITORS
-  logic [NumVisitors-1:0] load_visitor;
-  bfa_walk_t [NumVisitors-1:0] load_walk;
   bfa_walk_t [NumVisitors-1:0] walks;
   logic [NumVisitors-1:0] continues;
-  // Only S2's next position is read here, as walkers keep their own, and only a few fields of
-  // the unlinked node
-  /* verilator lint_off UNUSEDSIGNAL */
-  bfa_walk_t [NumVisitors-1:0] next_walks;
-  bfa_waiter_node_t gone;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumVisitors-1:0] writer_grant;
   logic [NumVisitors-1:0] reader_grant;
   logic [NumVisitors-1:0][NumNodes-1:0] granted;
+  node_set_t granted_all;
   bfa_queue_cut_t [NumVisitors-1:0] cuts;
   logic [NumVisitors-1:0][NumNodes-1:0] cut_nodes;
   logic insert_valid;
@@ -97,74 +90,38 @@ module bfa_lock_engine
   node_set_t walk_next_hit;
   bfa_waiter_node_t walk_fresh;
   logic fresh_expired;
-
-  logic [NumWalkers-1:0] walker_free;
-  logic [NumWalkers-1:0] pass_pick;
-  logic [NumWalkers-1:0] start_pick;
   logic unlink_start;
   logic [NumVisitors-1:0] visiting;  // visitors on the lock being accepted
   logic [NumVisitors-1:0] readers_leave;  // S1 frees the visitor's lock of readers
-
-  for (genvar v = 0; v < NumVisitors; v++) begin : g_visitor
-    bfa_lock_walker #(
-        .Cfg (Cfg),
-        .Keep(v != 0)
-    ) u_walker (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .load_i           (load_visitor[v]),
-        .load_walk_i      (load_walk[v]),
-        .walk_o           (walks[v]),
-        .nodes_i          (nodes),
-        .expired_i        (expired),
-        .expiring_i       (expiring),
-        .readers_leave_i  (readers_leave[v]),
-        .insert_valid_i   (insert_valid),
-        .insert_i         (lookup),
-        .insert_prev_hit_i(walk_prev_hit),
-        .insert_next_hit_i(walk_next_hit),
-        .fresh_i          (walk_fresh),
-        .fresh_expired_i  (fresh_expired),
-        .continues_o      (continues[v]),
-        .next_walk_o      (next_walks[v]),
-        .writer_grant_o   (writer_grant[v]),
-        .reader_grant_o   (reader_grant[v]),
-        .granted_o        (granted[v]),
-        .cut_o            (cuts[v]),
-        .cut_nodes_o      (cut_nodes[v])
-    );
-  end
-
-  node_set_t granted_all;
-
-  always_comb begin
-    granted_all = '0;
-    for (int unsigned v = 0; v < NumVisitors; v++) granted_all |= granted[v];
-  end
+  // Only a few fields of the unlinked node are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  bfa_waiter_node_t gone;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // S1 STATE
-  logic                               s1_valid_q;
-  bfa_sync_cmd_t                      s1_cmd_q;
-  node_set_t                          s1_thread_q;  // thread, one-hot
-  bfa_lock_mode_e                     s1_mode_q;
-  logic                               s1_held_q;
-  logic           [ThreadIdWidth-1:0] s1_holder_q;
-  logic                               s1_readers_q;
-  node_set_t                          s1_row_q;  // readers of the lock
-  logic           [  NumVisitors-1:0] s1_visited_q;  // visitors on the lock in S1
+  logic s1_valid_q;
+  bfa_sync_cmd_t s1_cmd_q;
+  node_set_t s1_thread_q;  // thread, one-hot
+  bfa_lock_mode_e s1_mode_q;
+  logic s1_held_q;
+  logic s1_holder_q;  // the thread holds the lock
+  logic s1_readers_q;
+  logic s1_reader_q;  // the thread reads the lock
+  logic s1_others_q;  // other threads read it
+  logic [NumVisitors-1:0] s1_visited_q;  // visitors on the lock in S1
 
-  logic           [  LockIdWidth-1:0] lock;
-  logic           [ThreadIdWidth-1:0] thread;
-  logic                               acquire;
-  logic                               shared;
-  logic                               release_command;
-  logic                               bad_thread;
-  logic                               bad_index;
-  logic                               s1_changes;
-  logic                               grant_now;
-  logic                               release_writer;
-  logic                               release_reader;
-  logic                               others_read;
+  logic [LockIdWidth-1:0] lock;
+  logic [ThreadIdWidth-1:0] thread;
+  logic acquire;
+  logic shared;
+  logic release_command;
+  logic bad_thread;
+  logic bad_index;
+  logic s1_changes;
+  logic grant_now;
+  logic release_writer;
+  logic release_reader;
+  logic others_read;
 
   assign lock = s1_cmd_q.index;
   assign thread = s1_cmd_q.thread;
@@ -214,12 +171,13 @@ module bfa_lock_engine
   assign accept = cmd_valid_i && cmd_ready_o;
 
   // S0 DESCRIPTOR READ
-  bfa_lock_mode_e                                      read_mode;
-  logic                                                read_held;
-  logic           [ThreadIdWidth-1:0]                  read_holder;
-  logic                                                read_readers;
-  node_set_t                                           read_row;
-  logic           [     NumNodes-1:0][LockIdWidth-1:0] node_lock;
+  bfa_lock_mode_e                                 read_mode;
+  logic                                           read_held;
+  logic                                           read_holder;
+  logic                                           read_readers;
+  logic                                           read_reader;
+  logic                                           read_others;
+  logic           [NumNodes-1:0][LockIdWidth-1:0] node_lock;
 
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) node_lock[n] = nodes[n].lock;
@@ -229,31 +187,34 @@ module bfa_lock_engine
       .Cfg        (Cfg),
       .NumVisitors(NumVisitors)
   ) u_lock_table (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .read_lock_i     (cmd_i.index),
-      .lock_mode_i     (lock_mode_i),
-      .read_mode_o     (read_mode),
-      .read_held_o     (read_held),
-      .read_holder_o   (read_holder),
-      .read_readers_o  (read_readers),
-      .read_row_o      (read_row),
-      .s1_write_i      (s1_changes),
-      .s1_lock_i       (lock),
-      .s1_thread_i     (thread),
-      .s1_thread_hit_i (s1_thread_q),
-      .grant_writer_i  (grant_now && !shared),
-      .grant_reader_i  (grant_now && shared),
-      .release_writer_i(release_writer),
-      .release_reader_i(release_reader),
-      .readers_left_i  (others_read),
-      .walks_i         (walks),
-      .writer_grant_i  (writer_grant),
-      .reader_grant_i  (reader_grant),
-      .granted_i       (granted),
-      .node_lock_i     (node_lock),
-      .held_o          (held),
-      .readers_o       (readers_held)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .read_lock_i         (cmd_i.index),
+      .read_thread_i       (cmd_i.thread),
+      .read_thread_hit_i   (arriving),
+      .lock_mode_i         (lock_mode_i),
+      .read_mode_o         (read_mode),
+      .read_held_o         (read_held),
+      .read_holder_o       (read_holder),
+      .read_readers_o      (read_readers),
+      .read_reader_o       (read_reader),
+      .read_other_readers_o(read_others),
+      .s1_write_i          (s1_changes),
+      .s1_lock_i           (lock),
+      .s1_thread_i         (thread),
+      .s1_thread_hit_i     (s1_thread_q),
+      .grant_writer_i      (grant_now && !shared),
+      .grant_reader_i      (grant_now && shared),
+      .release_writer_i    (release_writer),
+      .release_reader_i    (release_reader),
+      .readers_left_i      (others_read),
+      .walks_i             (walks),
+      .writer_grant_i      (writer_grant),
+      .reader_grant_i      (reader_grant),
+      .granted_i           (granted),
+      .node_lock_i         (node_lock),
+      .held_o              (held),
+      .readers_o           (readers_held)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -263,9 +224,10 @@ module bfa_lock_engine
       s1_thread_q  <= '0;
       s1_mode_q    <= LockFifo;
       s1_held_q    <= 1'b0;
-      s1_holder_q  <= '0;
+      s1_holder_q  <= 1'b0;
       s1_readers_q <= 1'b0;
-      s1_row_q     <= '0;
+      s1_reader_q  <= 1'b0;
+      s1_others_q  <= 1'b0;
       s1_visited_q <= '0;
     end else begin
       s1_valid_q <= accept;
@@ -276,7 +238,8 @@ module bfa_lock_engine
         s1_held_q    <= read_held;
         s1_holder_q  <= read_holder;
         s1_readers_q <= read_readers;
-        s1_row_q     <= read_row;
+        s1_reader_q  <= read_reader;
+        s1_others_q  <= read_others;
         s1_visited_q <= visiting;
       end
     end
@@ -296,8 +259,8 @@ module bfa_lock_engine
   always_comb begin
     held_now = s1_held_q;
     readers_now = s1_readers_q;
-    is_reader = |(s1_row_q & s1_thread_q);
-    others_read = |(s1_row_q & ~s1_thread_q);
+    is_reader = s1_reader_q;
+    others_read = s1_others_q;
     walking_now = 1'b0;
     for (int unsigned v = 0; v < NumVisitors; v++) begin
       if (s1_visited_q[v]) begin
@@ -337,7 +300,7 @@ module bfa_lock_engine
     own_node_expired = |(s1_thread_q & expired);
     thread_waiting = |(s1_thread_q & (thread_waiting_i | grant_wake_o | timeout_wake_o)) ||
         (own_node_linked && (!own_node_expired || acquire));
-    is_holder = s1_held_q && s1_holder_q == thread;
+    is_holder = s1_holder_q;
 
     if (bad_thread) begin
       error_code = SyncErrBadThread;
@@ -420,6 +383,8 @@ module bfa_lock_engine
 
   // WAITER POOL
   logic                                 unlink_valid;
+  logic                                 unlink_first;
+  node_set_t                            unlink_lowest;
   logic             [ThreadIdWidth-1:0] unlink_node;
   node_set_t                            unlink_hit;
   node_set_t                            s1_match;
@@ -430,34 +395,39 @@ module bfa_lock_engine
       .Cfg    (Cfg),
       .NumCuts(NumVisitors)
   ) u_waiter_pool (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .nodes_o        (nodes),
-      .queued_o       (queued),
-      .expired_i      (expired),
-      .next_lock_i    (cmd_i.index),
-      .advance_i      (accept),
-      .lookup_i       (lookup),
-      .lookup_match_o (s1_match),
-      .insert_valid_i (insert_valid),
-      .head_valid_o   (pool_head_valid),
-      .head_hit_o     (pool_head_hit),
-      .head_o         (pool_head),
-      .head_node_o    (pool_head_node),
-      .linked_o       (pool_linked),
-      .live_o         (pool_live),
-      .walk_prev_hit_o(walk_prev_hit),
-      .walk_next_hit_o(walk_next_hit),
-      .walk_fresh_o   (walk_fresh),
-      .cut_i          (cuts),
-      .cut_nodes_i    (cut_nodes),
-      .cut_on_lookup_i(s1_visited_q & {NumVisitors{s1_valid_q}}),
-      .cut_run_i      (reader_grant),
-      .unlink_valid_i (unlink_valid),
-      .unlink_node_i  (unlink_node),
-      .unlink_hit_i   (unlink_hit),
-      .successor_hit_o(successor_hit),
-      .successor_o    (successor)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .nodes_o            (nodes),
+      .queued_o           (queued),
+      .expired_i          (expired),
+      .next_lock_i        (cmd_i.index),
+      .advance_i          (accept),
+      .lookup_i           (lookup),
+      .lookup_match_o     (s1_match),
+      .insert_valid_i     (insert_valid),
+      .head_valid_o       (pool_head_valid),
+      .head_hit_o         (pool_head_hit),
+      .head_o             (pool_head),
+      .head_node_o        (pool_head_node),
+      .linked_o           (pool_linked),
+      .live_o             (pool_live),
+      .walk_prev_hit_o    (walk_prev_hit),
+      .walk_next_hit_o    (walk_next_hit),
+      .walk_fresh_o       (walk_fresh),
+      .cut_i              (cuts),
+      .cut_nodes_i        (cut_nodes),
+      .cut_on_lookup_i    (s1_visited_q & {NumVisitors{s1_valid_q}}),
+      .cut_run_i          (reader_grant),
+      .unlink_valid_i     (unlink_valid),
+      .unlink_first_i     (unlink_first),
+      .unlink_first_node_i(cmd_i.thread),
+      .unlink_first_hit_i (arriving),
+      .unlink_lowest_i    (unlink_lowest),
+      .unlink_node_i      (unlink_node),
+      .unlink_hit_i       (unlink_hit),
+      .gone_o             (gone),
+      .successor_hit_o    (successor_hit),
+      .successor_o        (successor)
   );
 
   // DEADLINES AND UNLINKER
@@ -488,9 +458,12 @@ module bfa_lock_engine
       .timeout_wake_o  (timeout_wake_o),
       .busy_nodes_i    (node_walked_q | (s1_match & {NumNodes{s1_valid_q}})),
       .pause_i         (pause_unlink),
-      .first_valid_i   (cmd_valid_i && hold_own),
+      .first_valid_i   (cmd_valid_i && is_acquire(cmd_i.kind)),
       .first_node_i    (cmd_i.thread),
+      .first_hit_i     (arriving),
       .unlink_valid_o  (unlink_valid),
+      .unlink_first_o  (unlink_first),
+      .unlink_lowest_o (unlink_lowest),
       .unlink_node_o   (unlink_node),
       .unlink_hit_o    (unlink_hit)
   );
@@ -533,13 +506,12 @@ module bfa_lock_engine
   bfa_walk_t release_walk;
 
   always_comb begin
-    gone = '0;
     for (int unsigned n = 0; n < NumNodes; n++) begin
       starts_walk[n] = !nodes[n].prev_valid && nodes[n].next_valid && nodes[n].next_reader &&
           node_readers_q[n];
-      if (unlink_hit[n]) gone |= nodes[n];
     end
-    unlink_start = unlink_valid && |(unlink_hit & starts_walk);
+    unlink_start = unlink_valid &&
+        (unlink_first ? |(arriving & starts_walk) : |(unlink_lowest & starts_walk));
 
     unlink_walk = '0;
     unlink_walk.valid = 1'b1;
@@ -557,43 +529,38 @@ module bfa_lock_engine
     release_walk.expired = |(pool_head_hit & (expired | expiring));
   end
 
-  // WALKER ALLOCATION
-  // A walk leaving S2 takes the lowest free walker, an unlink start the highest.
-  always_comb begin
-    logic seen_low;
-    logic seen_high;
-    for (int unsigned w = 0; w < NumWalkers; w++) walker_free[w] = !walks[w+1].valid;
-    seen_low  = 1'b0;
-    seen_high = 1'b0;
-    for (int unsigned w = 0; w < NumWalkers; w++) begin
-      pass_pick[w] = walker_free[w] && !seen_low;
-      seen_low = seen_low || walker_free[w];
-      start_pick[NumWalkers-1-w] = walker_free[NumWalkers-1-w] && !seen_high;
-      seen_high = seen_high || walker_free[NumWalkers-1-w];
-    end
-
-    load_visitor[0] = s1_valid_q && start_handoff;
-    load_walk[0] = release_walk;
-    for (int unsigned w = 0; w < NumWalkers; w++) begin
-      load_visitor[w+1] = (continues[0] && pass_pick[w]) || (unlink_start && start_pick[w]);
-      load_walk[w+1] = (continues[0] && pass_pick[w]) ? next_walks[0] : unlink_walk;
-    end
-  end
-
-  // Which visitors will walk this lock in the next cycle. The lock compares come first and the
-  // late choices of S1 and the allocation last, which keeps them out of S1.
-  always_comb begin
-    visiting[0] = load_visitor[0] && lock == cmd_i.index;
-    for (int unsigned w = 0; w < NumWalkers; w++) begin
-      if (continues[0] && pass_pick[w]) begin
-        visiting[w+1] = walks[0].lock == cmd_i.index;
-      end else if (unlink_start && start_pick[w]) begin
-        visiting[w+1] = gone.lock == cmd_i.index;
-      end else begin
-        visiting[w+1] = continues[w+1] && walks[w+1].lock == cmd_i.index;
-      end
-    end
-  end
+  bfa_lock_visitors #(
+      .Cfg        (Cfg),
+      .NumVisitors(NumVisitors)
+  ) u_visitors (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .release_start_i  (s1_valid_q && start_handoff),
+      .release_walk_i   (release_walk),
+      .unlink_start_i   (unlink_start),
+      .unlink_walk_i    (unlink_walk),
+      .s1_lock_i        (lock),
+      .next_lock_i      (cmd_i.index),
+      .nodes_i          (nodes),
+      .expired_i        (expired),
+      .expiring_i       (expiring),
+      .readers_leave_i  (readers_leave),
+      .insert_valid_i   (insert_valid),
+      .insert_i         (lookup),
+      .insert_prev_hit_i(walk_prev_hit),
+      .insert_next_hit_i(walk_next_hit),
+      .fresh_i          (walk_fresh),
+      .fresh_expired_i  (fresh_expired),
+      .walks_o          (walks),
+      .continues_o      (continues),
+      .writer_grant_o   (writer_grant),
+      .reader_grant_o   (reader_grant),
+      .granted_o        (granted),
+      .granted_all_o    (granted_all),
+      .cuts_o           (cuts),
+      .cut_nodes_o      (cut_nodes),
+      .visiting_o       (visiting)
+  );
 
   // WALKED LOCKS, PER NODE
   // Which nodes' locks the visitors will walk in the next cycle, so the unlinker compares no
@@ -659,7 +626,6 @@ module bfa_lock_engine
   logic [NumVisitors-1:0] readers_copy_sound;
   logic [   NumNodes-1:0] node_readers_sound;
   logic [   NumNodes-1:0] node_walked_sound;
-  logic                   visitors_apart;
   logic [   NumNodes-1:0] owed_q;
   logic [   NumNodes-1:0] wakes;
 
@@ -688,15 +654,6 @@ module bfa_lock_engine
         end
       end
     end
-    visitors_apart = 1'b1;
-    for (int unsigned first = 0; first < NumVisitors; first++) begin
-      for (int unsigned second = first + 1; second < NumVisitors; second++) begin
-        if (walks[first].valid && walks[second].valid && walks[first].lock == walks[second].lock)
-        begin
-          visitors_apart = 1'b0;
-        end
-      end
-    end
   end
 
   // Every node linked by S1 is owed exactly one wake
@@ -719,20 +676,8 @@ module bfa_lock_engine
   a_node_readers_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &node_readers_sound);
 
-  a_one_visitor_per_lock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) visitors_apart);
-
   a_walkers_in_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni) committed <= CountWidth'(NumWalkers));
-
-  a_walker_for_s2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !continues[0] || |walker_free);
-
-  a_walker_for_unlink :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !unlink_start || (continues[0] ? $countones(
-      walker_free
-  ) >= 2 : |walker_free));
 
   // The pool's counts leave out writer grants, which never meet S1 where these counts matter
   a_start_meets_no_grant :

@@ -11,12 +11,15 @@ module bfa_lock_table
 
     // Read at acceptance, with the writes of this cycle applied
     input  logic           [    LockIdWidth-1:0] read_lock_i,
+    input  logic           [  ThreadIdWidth-1:0] read_thread_i,
+    input  logic           [Cfg.num_threads-1:0] read_thread_hit_i,
     input  bfa_lock_mode_e [  Cfg.num_locks-1:0] lock_mode_i,
     output bfa_lock_mode_e                       read_mode_o,
     output logic                                 read_held_o,
-    output logic           [  ThreadIdWidth-1:0] read_holder_o,
+    output logic                                 read_holder_o,        // the thread holds it
     output logic                                 read_readers_o,
-    output logic           [Cfg.num_threads-1:0] read_row_o,
+    output logic                                 read_reader_o,        // the thread reads it
+    output logic                                 read_other_readers_o,
 
     // Writes of S1
     input logic                       s1_write_i,
@@ -42,6 +45,8 @@ module bfa_lock_table
 
   localparam int unsigned NumNodes = Cfg.num_threads;
   localparam int unsigned NumLocks = Cfg.num_locks;
+  localparam int unsigned LowBits = LockIdWidth / 2;
+  localparam int unsigned HighBits = LockIdWidth - LowBits;
 
   typedef logic [NumNodes-1:0] node_set_t;
 
@@ -64,65 +69,97 @@ module bfa_lock_table
   end
 
   // READ AT ACCEPTANCE
-  // The row is read before S1 and brought up to date with this cycle's writes, so S1 needs no
-  // 256-way selection.
+  // Only what S1 checks leaves here: whether the thread holds or reads the lock and whether
+  // anyone else reads it. The S1 write of this cycle comes last, because it settles late.
+  node_set_t                     row;
+  node_set_t                     visitor_readers;
+  logic                          base_held;
+  logic      [ThreadIdWidth-1:0] base_holder;
+  logic                          base_readers;
+  logic                          visitor_writer;
+  logic      [ThreadIdWidth-1:0] visitor_holder;
+  logic                          row_reader;
+  logic                          row_others;
+  logic                          row_others_left;  // without the thread of S1
+  logic                          s1_here;
+  logic                          s1_same_thread;
+
   always_comb begin
     read_mode_o = LockFifo;
-    read_held_o = 1'b0;
-    read_holder_o = '0;
-    read_readers_o = 1'b0;
-    read_row_o = '0;
+    base_held = 1'b0;
+    base_holder = '0;
+    base_readers = 1'b0;
+    row = '0;
     for (int unsigned index = 0; index < NumLocks; index++) begin
       if (read_lock_i == LockIdWidth'(index)) begin
         read_mode_o = lock_mode_i[index];
-        read_held_o = held_q[index];
-        read_holder_o = holder_q[index];
-        read_readers_o = readers_any_q[index];
-        read_row_o = readers_q[index];
+        base_held = held_q[index];
+        base_holder = holder_q[index];
+        base_readers = readers_any_q[index];
+        row = readers_q[index];
       end
     end
 
+    visitor_writer  = 1'b0;
+    visitor_holder  = '0;
+    visitor_readers = '0;
     for (int unsigned v = 0; v < NumVisitors; v++) begin
       if (walks_i[v].valid && walks_i[v].lock == read_lock_i) begin
         if (writer_grant_i[v]) begin
-          read_held_o   = 1'b1;
-          read_holder_o = walks_i[v].node;
+          visitor_writer = 1'b1;
+          visitor_holder = walks_i[v].node;
         end
-        if (reader_grant_i[v]) begin
-          read_readers_o = 1'b1;
-          read_row_o |= granted_i[v];
-        end
+        if (reader_grant_i[v]) visitor_readers |= granted_i[v];
       end
     end
 
-    if (s1_write_i && s1_lock_i == read_lock_i) begin
+    row = row | visitor_readers;
+    row_reader = |(row & read_thread_hit_i);
+    row_others = |(row & ~read_thread_hit_i);
+    row_others_left = |(row & ~read_thread_hit_i & ~s1_thread_hit_i);
+
+    // Visitor grants
+    read_held_o = base_held || visitor_writer;
+    read_holder_o = visitor_writer ? visitor_holder == read_thread_i :
+        base_held && base_holder == read_thread_i;
+    read_readers_o = base_readers || |visitor_readers;
+    read_reader_o = row_reader;
+    read_other_readers_o = row_others;
+
+    // S1 write
+    s1_here = s1_write_i && s1_lock_i == read_lock_i;
+    s1_same_thread = s1_thread_i == read_thread_i;
+    if (s1_here) begin
       if (grant_writer_i) begin
         read_held_o   = 1'b1;
-        read_holder_o = s1_thread_i;
+        read_holder_o = s1_same_thread;
       end
       if (grant_reader_i) begin
         read_readers_o = 1'b1;
-        read_row_o |= s1_thread_hit_i;
+        if (s1_same_thread) read_reader_o = 1'b1;
+        else read_other_readers_o = 1'b1;
       end
-      if (release_writer_i) read_held_o = 1'b0;
+      if (release_writer_i) begin
+        read_held_o   = 1'b0;
+        read_holder_o = 1'b0;
+      end
       if (release_reader_i) begin
         read_readers_o = readers_left_i;
-        read_row_o &= ~s1_thread_hit_i;
+        if (s1_same_thread) read_reader_o = 1'b0;
+        else read_other_readers_o = row_others_left;
       end
     end
   end
 
-  // UPDATE
-  logic      [NumLocks-1:0]                    held_d;
-  logic      [NumLocks-1:0][ThreadIdWidth-1:0] holder_d;
-  logic      [NumLocks-1:0]                    readers_any_d;
-  node_set_t                                   readers_d     [NumLocks];
+  // DESCRIPTOR UPDATE
+  logic [NumLocks-1:0]                    held_d;
+  logic [NumLocks-1:0][ThreadIdWidth-1:0] holder_d;
+  logic [NumLocks-1:0]                    readers_any_d;
 
   always_comb begin
     held_d = held_q;
     holder_d = holder_q;
     readers_any_d = readers_any_q;
-    for (int unsigned index = 0; index < NumLocks; index++) readers_d[index] = readers_q[index];
 
     for (int unsigned index = 0; index < NumLocks; index++) begin
       for (int unsigned v = 0; v < NumVisitors; v++) begin
@@ -134,9 +171,6 @@ module bfa_lock_table
           if (reader_grant_i[v]) readers_any_d[index] = 1'b1;
         end
       end
-      for (int unsigned n = 0; n < NumNodes; n++) begin
-        if (reader_granted[n] && node_lock_i[n] == LockIdWidth'(index)) readers_d[index][n] = 1'b1;
-      end
 
       if (s1_write_i && s1_lock_i == LockIdWidth'(index)) begin
         if (grant_writer_i) begin
@@ -144,14 +178,38 @@ module bfa_lock_table
           holder_d[index] = s1_thread_i;
         end
         if (grant_reader_i) begin
-          readers_d[index] |= s1_thread_hit_i;
           readers_any_d[index] = 1'b1;
         end
         if (release_writer_i) held_d[index] = 1'b0;
-        if (release_reader_i) begin
-          readers_d[index] &= ~s1_thread_hit_i;
-          readers_any_d[index] = readers_left_i;
-        end
+        if (release_reader_i) readers_any_d[index] = readers_left_i;
+      end
+    end
+  end
+
+  // READER SET UPDATE
+  // Each thread's column has at most one write per cycle, from its own grant or from S1, since
+  // S1 changes nothing for a thread whose node is still linked. The column's row is decoded
+  // once, in two halves, and each bit takes one AND of the halves.
+  logic                                        s1_column;
+  node_set_t                                   column_write;
+  node_set_t                                   column_value;
+  logic      [NumNodes-1:0][  LockIdWidth-1:0] column_lock;
+  logic      [NumNodes-1:0][(1<<HighBits)-1:0] column_high;
+  logic      [NumNodes-1:0][ (1<<LowBits)-1:0] column_low;
+
+  assign s1_column = s1_write_i && (grant_reader_i || release_reader_i);
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      column_write[n] = reader_granted[n] || (s1_column && s1_thread_hit_i[n]);
+      column_value[n] = !(s1_column && s1_thread_hit_i[n]) || grant_reader_i;
+      column_lock[n]  = (s1_column && s1_thread_hit_i[n]) ? s1_lock_i : node_lock_i[n];
+      for (int unsigned high = 0; high < (1 << HighBits); high++) begin
+        column_high[n][high] = column_write[n] && column_lock[n][LockIdWidth-1:LowBits] ==
+            HighBits'(high);
+      end
+      for (int unsigned low = 0; low < (1 << LowBits); low++) begin
+        column_low[n][low] = column_lock[n][LowBits-1:0] == LowBits'(low);
       end
     end
   end
@@ -166,7 +224,13 @@ module bfa_lock_table
       held_q        <= held_d;
       holder_q      <= holder_d;
       readers_any_q <= readers_any_d;
-      for (int unsigned index = 0; index < NumLocks; index++) readers_q[index] <= readers_d[index];
+      for (int unsigned index = 0; index < NumLocks; index++) begin
+        for (int unsigned n = 0; n < NumNodes; n++) begin
+          if (column_high[n][index>>LowBits] && column_low[n][index%(1<<LowBits)]) begin
+            readers_q[index][n] <= column_value[n];
+          end
+        end
+      end
     end
   end
 
@@ -202,6 +266,13 @@ module bfa_lock_table
   assert property (@(posedge clk_i) disable iff (!rst_ni) !s1_write_i || $onehot0(
       {grant_writer_i, grant_reader_i, release_writer_i, release_reader_i}
   ));
+
+  a_one_column_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !s1_column || (reader_granted & s1_thread_hit_i) == '0);
+
+  a_granted_on_own_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reader_granted & ~column_write) == '0);
 `endif
 
 endmodule

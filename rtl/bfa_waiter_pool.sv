@@ -37,10 +37,15 @@ module bfa_waiter_pool
     input logic           [NumCuts-1:0]                      cut_on_lookup_i,
     input logic           [NumCuts-1:0]                      cut_run_i,
 
-    // Unlinker
+    // Unlinker: the node of an acquire held at S0, or the lowest candidate
     input  logic                                   unlink_valid_i,
+    input  logic                                   unlink_first_i,
+    input  logic             [  ThreadIdWidth-1:0] unlink_first_node_i,
+    input  logic             [Cfg.num_threads-1:0] unlink_first_hit_i,
+    input  logic             [Cfg.num_threads-1:0] unlink_lowest_i,
     input  logic             [  ThreadIdWidth-1:0] unlink_node_i,
     input  logic             [Cfg.num_threads-1:0] unlink_hit_i,
+    output bfa_waiter_node_t                       gone_o,
     output logic             [Cfg.num_threads-1:0] successor_hit_o,
     output bfa_waiter_node_t                       successor_o
 );
@@ -238,18 +243,35 @@ module bfa_waiter_pool
   end
 
   // UNLINKED NODE
-  node_set_t                     unlink_hit;
-  node_set_t                     before_gone;
-  node_set_t                     after_gone;
-  logic                          leader_moves;
-  logic                          runs_merge;
-  logic                          retag;
-  logic      [ThreadIdWidth-1:0] retag_from;
-  logic      [ThreadIdWidth-1:0] retag_to;
+  node_set_t                            unlink_hit;
+  node_set_t                            before_gone;
+  node_set_t                            after_gone;
+  logic                                 leader_moves;
+  logic                                 runs_merge;
+  logic                                 retag;
+  logic             [ThreadIdWidth-1:0] retag_from;
+  logic             [ThreadIdWidth-1:0] retag_to;
+
+  // Both candidates and their successors are picked in parallel, so the late choice of the
+  // held acquire's node only selects between them. A linked node's successor is the node that
+  // names it as prev.
+  bfa_waiter_node_t                     gone_first;
+  bfa_waiter_node_t                     gone_lowest;
+  node_set_t                            after_first;
+  node_set_t                            after_lowest;
+
+  always_comb begin
+    gone_first  = pick(node_q, unlink_first_hit_i);
+    gone_lowest = pick(node_q, unlink_lowest_i);
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      after_first[n] = linked[n] && node_q[n].prev_valid && node_q[n].prev == unlink_first_node_i;
+    end
+    after_lowest = decode(gone_lowest.next) & {NumNodes{gone_lowest.next_valid}};
+  end
 
   always_comb begin
     unlink_hit = unlink_hit_i & {NumNodes{unlink_valid_i}};
-    gone = pick(node_q, unlink_hit);
+    gone = unlink_valid_i ? (unlink_first_i ? gone_first : gone_lowest) : '0;
     before_gone = decode(gone.prev) & {NumNodes{unlink_valid_i && gone.prev_valid}};
     after_gone = decode(gone.next) & {NumNodes{unlink_valid_i && gone.next_valid}};
     gone_prev = pick(node_q, before_gone);
@@ -264,12 +286,14 @@ module bfa_waiter_pool
 
     // The node behind an unlinked first node, as it will be in the next cycle: first itself,
     // and so the number of its run
-    successor_hit_o = after_gone;
-    successor_o = pick(node_q, successor_hit_o);
+    successor_hit_o = unlink_first_i ? after_first : after_lowest;
+    successor_o = unlink_first_i ? pick(node_q, after_first) : pick(node_q, after_lowest);
     successor_o.prev_valid = 1'b0;
     successor_o.prev = '0;
     successor_o.run = gone.next;
   end
+
+  assign gone_o = gone;
 
   // NODE UPDATE
   // Changes from grants and the unlinker never meet on one lock. An insertion can meet a grant
@@ -443,6 +467,14 @@ module bfa_waiter_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni) !insert_valid_i || !(|(decode(
       lookup_i.node
   ) & linked)));
+
+  a_unlink_choice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !unlink_valid_i || unlink_hit_i == (unlink_first_i ? unlink_first_hit_i : unlink_lowest_i));
+
+  a_successor_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !unlink_valid_i || successor_hit_o == after_gone);
 
   a_unlink_linked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

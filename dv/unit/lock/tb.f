@@ -4,6 +4,7 @@ rtl/bfa_lock_pkg.sv
 rtl/bfa_waiter_pool.sv
 rtl/bfa_deadline_sched.sv
 rtl/bfa_lock_walker.sv
+rtl/bfa_lock_visitors.sv
 rtl/bfa_lock_table.sv
 rtl/bfa_lock_engine.sv
 dv/unit/lock/tb_lock_engine_core.sv
