@@ -33,7 +33,7 @@ module bfa_deadline_sched
     output logic                       unlink_valid_o,
     output logic                       unlink_first_o,
     output logic [Cfg.num_threads-1:0] unlink_lowest_o,
-    output logic [  ThreadIdWidth-1:0] unlink_node_o,
+    output logic [  ThreadIdWidth-1:0] unlink_lowest_node_o,
     output logic [Cfg.num_threads-1:0] unlink_hit_o
 );
 
@@ -143,6 +143,7 @@ module bfa_deadline_sched
   node_set_t                     lowest;
   logic      [ThreadIdWidth-1:0] lowest_node;
   logic                          first_hit;
+  logic      [ThreadIdWidth-1:0] unlink_node;
 
   always_comb begin
     logic seen;
@@ -161,7 +162,8 @@ module bfa_deadline_sched
   assign unlink_valid_o = !pause_i && |eligible;
   assign unlink_first_o = first_hit;
   assign unlink_lowest_o = lowest;
-  assign unlink_node_o = first_hit ? first_node_i : lowest_node;
+  assign unlink_lowest_node_o = lowest_node;
+  assign unlink_node = first_hit ? first_node_i : lowest_node;
   assign unlink_hit_o = first_hit ? first_hit_i : lowest;
 
   // ASSERTIONS
@@ -184,7 +186,7 @@ module bfa_deadline_sched
 
   a_unlink_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !unlink_valid_o || |(eligible & (node_set_t'(1) << unlink_node_o)));
+    !unlink_valid_o || |(eligible & (node_set_t'(1) << unlink_node)));
 
   a_ahead_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(ahead_q));

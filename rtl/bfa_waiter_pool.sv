@@ -43,7 +43,7 @@ module bfa_waiter_pool
     input  logic             [  ThreadIdWidth-1:0] unlink_first_node_i,
     input  logic             [Cfg.num_threads-1:0] unlink_first_hit_i,
     input  logic             [Cfg.num_threads-1:0] unlink_lowest_i,
-    input  logic             [  ThreadIdWidth-1:0] unlink_node_i,
+    input  logic             [  ThreadIdWidth-1:0] unlink_lowest_node_i,
     input  logic             [Cfg.num_threads-1:0] unlink_hit_i,
     output bfa_waiter_node_t                       gone_o,
     output logic             [Cfg.num_threads-1:0] successor_hit_o,
@@ -129,7 +129,8 @@ module bfa_waiter_pool
   logic             follow_removed;
   bfa_queue_cut_t   lookup_cut;
 
-  // Node lock fields change only by insertion, so the match taken at acceptance holds in S1
+  // Node lock fields change only by insertion, so the match taken at acceptance holds in S1. It
+  // is empty while S1 is, which keeps S1's valid bit out of the unlinker's candidates.
   node_set_t        match_q;
   node_set_t        match_d;
 
@@ -146,8 +147,8 @@ module bfa_waiter_pool
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       match_q <= '0;
-    end else if (advance_i) begin
-      match_q <= match_d;
+    end else begin
+      match_q <= advance_i ? match_d : '0;
     end
   end
 
@@ -243,51 +244,72 @@ module bfa_waiter_pool
   end
 
   // UNLINKED NODE
-  node_set_t                            unlink_hit;
-  node_set_t                            before_gone;
-  node_set_t                            after_gone;
-  logic                                 leader_moves;
-  logic                                 runs_merge;
-  logic                                 retag;
-  logic             [ThreadIdWidth-1:0] retag_from;
-  logic             [ThreadIdWidth-1:0] retag_to;
+  // Both candidates, the held acquire's node and the lowest one, are worked out in parallel, so
+  // the late choice between them only selects. Neighbours are found by matching their pointers
+  // against the candidate's number, not by decoding the candidate's own pointers.
+  localparam int unsigned First = 0;
+  localparam int unsigned Lowest = 1;
 
-  // Both candidates and their successors are picked in parallel, so the late choice of the
-  // held acquire's node only selects between them. A linked node's successor is the node that
-  // names it as prev.
-  bfa_waiter_node_t                     gone_first;
-  bfa_waiter_node_t                     gone_lowest;
-  node_set_t                            after_first;
-  node_set_t                            after_lowest;
+  node_set_t                                               unlink_hit;
+  node_set_t                                               before_gone;
+  node_set_t                                               after_gone;
+  node_set_t                                               retag_hit;
+  logic             [ThreadIdWidth-1:0]                    retag_to;
+
+  logic             [              1:0][ThreadIdWidth-1:0] candidate;
+  bfa_waiter_node_t [              1:0]                    candidate_node;
+  bfa_waiter_node_t [              1:0]                    candidate_prev;
+  node_set_t        [              1:0]                    candidate_before;
+  node_set_t        [              1:0]                    candidate_after;
+  node_set_t        [              1:0]                    candidate_retag;
+  logic             [              1:0][ThreadIdWidth-1:0] candidate_retag_to;
+  logic             [              1:0]                    leader_moves;
+  logic             [              1:0]                    runs_merge;
+  logic                                                    chosen;
 
   always_comb begin
-    gone_first  = pick(node_q, unlink_first_hit_i);
-    gone_lowest = pick(node_q, unlink_lowest_i);
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      after_first[n] = linked[n] && node_q[n].prev_valid && node_q[n].prev == unlink_first_node_i;
+    candidate[First] = unlink_first_node_i;
+    candidate[Lowest] = unlink_lowest_node_i;
+    candidate_node[First] = pick(node_q, unlink_first_hit_i);
+    candidate_node[Lowest] = pick(node_q, unlink_lowest_i);
+
+    for (int unsigned c = 0; c < 2; c++) begin
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        candidate_before[c][n] = linked[n] && node_q[n].next_valid &&
+            node_q[n].next == candidate[c];
+        candidate_after[c][n] = linked[n] && node_q[n].prev_valid && node_q[n].prev == candidate[c];
+      end
+      candidate_prev[c] = pick(node_q, candidate_before[c]);
+
+      // A run keeps the number of its first node: pass it on, or merge a later run into the
+      // earlier one
+      leader_moves[c] = candidate_node[c].reader && candidate_node[c].run == candidate[c] &&
+          candidate_node[c].next_same_run;
+      runs_merge[c] = !candidate_node[c].reader && candidate_node[c].prev_valid &&
+          candidate_node[c].next_valid && candidate_node[c].next_reader && candidate_prev[c].reader;
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        candidate_retag[c][n] = node_q[n].reader &&
+            (leader_moves[c] ? node_q[n].run == candidate[c] :
+                               runs_merge[c] && node_q[n].run == candidate_node[c].next);
+      end
+      candidate_retag_to[c] = leader_moves[c] ? candidate_node[c].next : candidate_prev[c].run;
     end
-    after_lowest = decode(gone_lowest.next) & {NumNodes{gone_lowest.next_valid}};
   end
 
   always_comb begin
+    chosen = unlink_first_i ? First[0] : Lowest[0];
     unlink_hit = unlink_hit_i & {NumNodes{unlink_valid_i}};
-    gone = unlink_valid_i ? (unlink_first_i ? gone_first : gone_lowest) : '0;
-    before_gone = decode(gone.prev) & {NumNodes{unlink_valid_i && gone.prev_valid}};
-    after_gone = decode(gone.next) & {NumNodes{unlink_valid_i && gone.next_valid}};
-    gone_prev = pick(node_q, before_gone);
-
-    // A run keeps the number of its first node: pass it on, or merge a later run into the earlier
-    leader_moves = gone.reader && gone.run == unlink_node_i && gone.next_same_run;
-    runs_merge = !gone.reader && gone.prev_valid && gone.next_valid && gone.next_reader &&
-        gone_prev.reader;
-    retag = unlink_valid_i && (leader_moves || runs_merge);
-    retag_from = leader_moves ? unlink_node_i : gone.next;
-    retag_to = leader_moves ? gone.next : gone_prev.run;
+    gone = unlink_valid_i ? candidate_node[chosen] : '0;
+    gone_prev = candidate_prev[chosen];
+    before_gone = candidate_before[chosen] & {NumNodes{unlink_valid_i}};
+    after_gone = candidate_after[chosen] & {NumNodes{unlink_valid_i}};
+    retag_hit = candidate_retag[chosen] & {NumNodes{unlink_valid_i}};
+    retag_to = candidate_retag_to[chosen];
 
     // The node behind an unlinked first node, as it will be in the next cycle: first itself,
     // and so the number of its run
-    successor_hit_o = unlink_first_i ? after_first : after_lowest;
-    successor_o = unlink_first_i ? pick(node_q, after_first) : pick(node_q, after_lowest);
+    successor_hit_o = candidate_after[chosen];
+    successor_o = pick(node_q, candidate_after[chosen]);
     successor_o.prev_valid = 1'b0;
     successor_o.prev = '0;
     successor_o.run = gone.next;
@@ -325,14 +347,14 @@ module bfa_waiter_pool
         node_d[n].next_level = gone.next_level;
         node_d[n].next_reader = gone.next_reader;
         node_d[n].next_same_run = gone.reader ? node_q[n].next_same_run && gone.next_same_run
-                                              : runs_merge;
+                                              : runs_merge[chosen];
       end
       if (after_gone[n]) begin
         node_d[n].prev_valid = gone.prev_valid;
         node_d[n].prev = gone.prev;
       end
 
-      if (retag && node_q[n].reader && node_q[n].run == retag_from) node_d[n].run = retag_to;
+      if (retag_hit[n]) node_d[n].run = retag_to;
 
       if (insert_valid_i && prev_hit[n]) begin
         node_d[n].next_valid = 1'b1;
@@ -472,9 +494,12 @@ module bfa_waiter_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !unlink_valid_i || unlink_hit_i == (unlink_first_i ? unlink_first_hit_i : unlink_lowest_i));
 
-  a_successor_found :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !unlink_valid_i || successor_hit_o == after_gone);
+  a_neighbours_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !unlink_valid_i || (after_gone == (decode(
+      gone.next
+  ) & {NumNodes{gone.next_valid}}) && before_gone == (decode(
+      gone.prev
+  ) & {NumNodes{gone.prev_valid}})));
 
   a_unlink_linked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

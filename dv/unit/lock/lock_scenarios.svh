@@ -394,6 +394,55 @@ task automatic unlink_between_runs();
   release_everything();
 endtask
 
+// HELD ACQUIRE'S NODE UNLINKED AHEAD OF LOWER ONES
+// Twenty lower-numbered nodes expire in the same cycle, so the unlinker reaches the held
+// acquire's node only through its priority: a writer between two reader runs, then the first
+// reader of a run.
+task automatic held_acquire_unlinks();
+  int id;
+  int retry;
+  int deadline_cycle;
+  set_mode(76, LockReaderWriter);
+  set_mode(77, LockReaderWriter);
+  set_mode(78, LockFifo);
+
+  // The runs on both sides of the writer merge, and one visit grants both
+  acquire_now(78, 21);
+  acquire_now(76, 20);
+  deadline_cycle = cycle + 40;
+  for (int thread = 40; thread < 60; thread++) begin
+    void'(send(SyncAcquire, 78, thread, time_of(deadline_cycle)));
+  end
+  void'(send(SyncAcquireShared, 76, 22));
+  void'(send(SyncAcquire, 76, 120, time_of(deadline_cycle)));
+  void'(send(SyncAcquireShared, 76, 23));
+  until_cycle(deadline_cycle + 1);
+  retry = send(SyncAcquire, 79, 120);
+  expect_state(retry, StatusGranted, "acquire held for its own node");
+  id = send(SyncRelease, 76, 20);
+  expect_handoff(22, id, 0, "runs merged by the held acquire's unlink");
+  expect_handoff(23, id, 0, "runs merged by the held acquire's unlink");
+  release_everything();
+
+  // The run keeps its members when its first reader leaves
+  acquire_now(78, 21);
+  acquire_now(77, 24);
+  deadline_cycle = cycle + 40;
+  for (int thread = 40; thread < 60; thread++) begin
+    void'(send(SyncAcquire, 78, thread, time_of(deadline_cycle)));
+  end
+  void'(send(SyncAcquireShared, 77, 121, time_of(deadline_cycle)));
+  void'(send(SyncAcquireShared, 77, 25));
+  void'(send(SyncAcquireShared, 77, 26));
+  until_cycle(deadline_cycle + 1);
+  retry = send(SyncAcquire, 79, 121);
+  expect_state(retry, StatusGranted, "acquire held for its own node");
+  id = send(SyncRelease, 77, 24);
+  expect_handoff(25, id, 0, "run after its first reader was unlinked");
+  expect_handoff(26, id, 0, "run after its first reader was unlinked");
+  release_everything();
+endtask
+
 // 128 DEADLINES AT ONCE
 task automatic mass_expiry();
   int deadline_cycle;

@@ -413,6 +413,8 @@ module tb_lock_engine_core
       reader_writer_errors();
       note("writer unlinked between runs");
       unlink_between_runs();
+      note("held acquire's node unlinked first");
+      held_acquire_unlinks();
       note("mass expiry");
       mass_expiry();
       note("reset while queued");
