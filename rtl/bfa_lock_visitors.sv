@@ -44,42 +44,65 @@ module bfa_lock_visitors
 
   localparam int unsigned NumWalkers = NumVisitors - 1;
 
-  logic      [NumVisitors-1:0] load_visitor;
-  bfa_walk_t [NumVisitors-1:0] load_walk;
-  bfa_walk_t [NumVisitors-1:0] walks;
-  logic      [NumVisitors-1:0] continues;
+  logic              [NumVisitors-1:0] load_visitor;
+  bfa_walk_t         [NumVisitors-1:0] load_walk;
+  bfa_walk_t         [NumVisitors-1:0] walks;
+  logic              [NumVisitors-1:0] continues;
   // Only S2's next position is read here, as walkers keep their own
   /* verilator lint_off UNUSEDSIGNAL */
-  bfa_walk_t [NumVisitors-1:0] next_walks;
+  bfa_walk_t         [NumVisitors-1:0] next_walks;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // LAST CYCLE'S INSERTION
+  // The walkers apply S1's insertion a cycle late, from these flops, so S1's decision reaches
+  // none of the walk registers.
+  logic                                inserted_q;
+  bfa_queue_insert_t                   inserted_insert_q;
+  bfa_waiter_node_t                    inserted_fresh_q;
+  logic                                inserted_fresh_expired_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inserted_q <= 1'b0;
+    end else begin
+      inserted_q <= insert_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    inserted_insert_q        <= insert_i;
+    inserted_fresh_q         <= fresh_i;
+    inserted_fresh_expired_q <= fresh_expired_i;
+  end
 
   for (genvar v = 0; v < NumVisitors; v++) begin : g_visitor
     bfa_lock_walker #(
         .Cfg (Cfg),
         .Keep(v != 0)
     ) u_walker (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .load_i           (load_visitor[v]),
-        .load_walk_i      (load_walk[v]),
-        .walk_o           (walks[v]),
-        .nodes_i          (nodes_i),
-        .expired_i        (expired_i),
-        .expiring_i       (expiring_i),
-        .readers_leave_i  (readers_leave_i[v]),
-        .insert_valid_i   (insert_valid_i),
-        .insert_i         (insert_i),
-        .insert_prev_hit_i(insert_prev_hit_i),
-        .insert_next_hit_i(insert_next_hit_i),
-        .fresh_i          (fresh_i),
-        .fresh_expired_i  (fresh_expired_i),
-        .continues_o      (continues[v]),
-        .next_walk_o      (next_walks[v]),
-        .writer_grant_o   (writer_grant_o[v]),
-        .reader_grant_o   (reader_grant_o[v]),
-        .granted_o        (granted_o[v]),
-        .cut_o            (cuts_o[v]),
-        .cut_nodes_o      (cut_nodes_o[v])
+        .clk_i                   (clk_i),
+        .rst_ni                  (rst_ni),
+        .load_i                  (load_visitor[v]),
+        .load_walk_i             (load_walk[v]),
+        .walk_o                  (walks[v]),
+        .nodes_i                 (nodes_i),
+        .expired_i               (expired_i),
+        .expiring_i              (expiring_i),
+        .readers_leave_i         (readers_leave_i[v]),
+        .insert_i                (insert_i),
+        .insert_prev_hit_i       (insert_prev_hit_i),
+        .insert_next_hit_i       (insert_next_hit_i),
+        .inserted_i              (inserted_q),
+        .inserted_insert_i       (inserted_insert_q),
+        .inserted_fresh_i        (inserted_fresh_q),
+        .inserted_fresh_expired_i(inserted_fresh_expired_q),
+        .continues_o             (continues[v]),
+        .next_walk_o             (next_walks[v]),
+        .writer_grant_o          (writer_grant_o[v]),
+        .reader_grant_o          (reader_grant_o[v]),
+        .granted_o               (granted_o[v]),
+        .cut_o                   (cuts_o[v]),
+        .cut_nodes_o             (cut_nodes_o[v])
     );
   end
 

@@ -18,13 +18,18 @@ module bfa_lock_walker
     input logic             [Cfg.num_threads-1:0] expiring_i,
     input logic                                   readers_leave_i, // S1 frees the lock now
 
-    // S1 insertion in this cycle
-    input logic                                    insert_valid_i,
+    // Where an S1 insertion of this cycle would go, whether or not it happens, and the insertion
+    // of the previous cycle. Each side reads only the fields it needs.
+    /* verilator lint_off UNUSEDSIGNAL */
     input bfa_queue_insert_t                       insert_i,
     input logic              [Cfg.num_threads-1:0] insert_prev_hit_i,
     input logic              [Cfg.num_threads-1:0] insert_next_hit_i,
-    input bfa_waiter_node_t                        fresh_i,
-    input logic                                    fresh_expired_i,
+
+    input logic              inserted_i,
+    input bfa_queue_insert_t inserted_insert_i,
+    input bfa_waiter_node_t  inserted_fresh_i,
+    input logic              inserted_fresh_expired_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Result of this cycle's visit
     output logic                                 continues_o,
@@ -56,10 +61,40 @@ module bfa_lock_walker
   endfunction
 
   bfa_walk_t walk_q;
+  bfa_walk_t walk;
   bfa_waiter_node_t visited;
 
-  assign walk_o  = walk_q;
-  assign visited = walk_q.state;
+  // LAST CYCLE'S INSERTION
+  // The copy in walk_q was taken without the insertion S1 made in that cycle, because S1
+  // decides late. The insertion is applied here, from flops.
+  always_comb begin
+    walk = walk_q;
+    if (inserted_i && walk_q.insert_first) begin
+      walk.node = inserted_insert_i.node;
+      walk.state = inserted_fresh_i;
+      walk.expired = inserted_fresh_expired_i;
+      walk.resume_valid = 1'b1;
+    end else begin
+      if (inserted_i && walk_q.insert_behind) begin
+        walk.state.next_valid = 1'b1;
+        walk.state.next = inserted_insert_i.node;
+        walk.state.next_level = inserted_insert_i.level;
+        walk.state.next_reader = inserted_insert_i.reader;
+        walk.state.next_same_run = inserted_insert_i.reader &&
+            inserted_insert_i.mode == LockReaderWriter && walk_q.state.reader;
+      end
+      if (inserted_i && walk_q.insert_ahead) begin
+        walk.state.prev_valid = 1'b1;
+        walk.state.prev = inserted_insert_i.node;
+      end
+    end
+    walk.insert_first  = 1'b0;
+    walk.insert_behind = 1'b0;
+    walk.insert_ahead  = 1'b0;
+  end
+
+  assign walk_o  = walk;
+  assign visited = walk.state;
 
   // Whole nodes are selected below and only some of their fields are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -72,7 +107,7 @@ module bfa_lock_walker
   // when S1 takes the release of the last one, and from then on writers may be granted.
   logic readers_hold;
 
-  assign readers_hold = walk_q.readers;
+  assign readers_hold = walk.readers;
 
   // RUN OF A LIVE READER
   // Expired members leave with the run, and the rest wake together.
@@ -96,58 +131,38 @@ module bfa_lock_walker
   logic [   LevelWidth-1:0] continue_level;
 
   always_comb begin
-    live = walk_q.valid && !walk_q.expired;
+    live = walk.valid && !walk.expired;
     reader_grant_o = live && visited.reader;
     writer_grant_o = live && !visited.reader && !readers_hold;
 
-    continue_valid = walk_q.resume_valid || visited.next_valid;
-    continue_node = walk_q.resume_valid ? walk_q.resume : visited.next;
-    continue_level = walk_q.resume_valid ? walk_q.resume_level : visited.next_level;
-    continues_o = walk_q.valid && walk_q.expired && continue_valid;
+    continue_valid = walk.resume_valid || visited.next_valid;
+    continue_node = walk.resume_valid ? walk.resume : visited.next;
+    continue_level = walk.resume_valid ? walk.resume_level : visited.next_level;
+    continues_o = walk.valid && walk.expired && continue_valid;
   end
 
   // NEXT VISIT
-  // The next node's copy takes this cycle's insertion into account. A node linked ahead of the
-  // next one in a sorted queue is visited first, and the walk then resumes.
-  node_set_t        continue_hit;
-  bfa_waiter_node_t continue_state;
-  logic             ahead;
+  // The next node's copy leaves out this cycle's insertion and records where it would go. A
+  // node linked ahead of the next one in a sorted queue is visited first, and the walk then
+  // resumes.
+  node_set_t continue_hit;
 
   always_comb begin
-    continue_hit   = decode(continue_node);
-    continue_state = pick(nodes_i, continue_hit);
-    if (insert_valid_i && |(insert_prev_hit_i & continue_hit)) begin
-      continue_state.next_valid = 1'b1;
-      continue_state.next = insert_i.node;
-      continue_state.next_level = insert_i.level;
-      continue_state.next_reader = insert_i.reader;
-      continue_state.next_same_run = insert_i.reader && insert_i.mode == LockReaderWriter &&
-          continue_state.reader;
-    end
-    if (insert_valid_i && |(insert_next_hit_i & continue_hit)) begin
-      continue_state.prev_valid = 1'b1;
-      continue_state.prev = insert_i.node;
-    end
-
-    ahead = insert_valid_i && insert_i.lock == walk_q.lock && insert_i.mode == LockPriority &&
-        insert_i.level > continue_level;
+    continue_hit = decode(continue_node);
 
     next_walk_o = '0;
     next_walk_o.valid = 1'b1;
-    next_walk_o.lock = walk_q.lock;
-    next_walk_o.readers = walk_q.readers && !readers_leave_i;
+    next_walk_o.lock = walk.lock;
+    next_walk_o.readers = walk.readers && !readers_leave_i;
+    next_walk_o.node = continue_node;
+    next_walk_o.state = pick(nodes_i, continue_hit);
+    next_walk_o.expired = |(continue_hit & (expired_i | expiring_i));
     next_walk_o.resume = continue_node;
     next_walk_o.resume_level = continue_level;
-    if (ahead) begin
-      next_walk_o.node = insert_i.node;
-      next_walk_o.state = fresh_i;
-      next_walk_o.expired = fresh_expired_i;
-      next_walk_o.resume_valid = 1'b1;
-    end else begin
-      next_walk_o.node = continue_node;
-      next_walk_o.state = continue_state;
-      next_walk_o.expired = |(continue_hit & (expired_i | expiring_i));
-    end
+    next_walk_o.insert_first = insert_i.lock == walk.lock && insert_i.mode == LockPriority &&
+        insert_i.level > continue_level;
+    next_walk_o.insert_behind = |(insert_prev_hit_i & continue_hit);
+    next_walk_o.insert_ahead = |(insert_next_hit_i & continue_hit);
   end
 
   // GRANT AND CUT
@@ -155,7 +170,7 @@ module bfa_lock_walker
     granted_o = '0;
     cut_nodes_o = '0;
     cut_o = '0;
-    cut_o.lock = walk_q.lock;
+    cut_o.lock = walk.lock;
     if (reader_grant_o) begin
       granted_o = members & ~expired_i;
       cut_nodes_o = members;
@@ -167,7 +182,7 @@ module bfa_lock_walker
       cut_o.following_level = closer.next_level;
       cut_o.following_reader = closer.next_reader;
     end else if (writer_grant_o) begin
-      granted_o = decode(walk_q.node);
+      granted_o = decode(walk.node);
       cut_nodes_o = granted_o;
       cut_o.valid = 1'b1;
       cut_o.prior_valid = visited.prev_valid;
@@ -205,9 +220,9 @@ module bfa_lock_walker
   node_set_t visit_hit;
 
   always_comb begin
-    visit_hit = decode(walk_q.node);
+    visit_hit = decode(walk.node);
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      foreign[n] = members[n] && nodes_i[n].lock != walk_q.lock;
+      foreign[n] = members[n] && nodes_i[n].lock != walk.lock;
     end
   end
 
@@ -215,14 +230,14 @@ module bfa_lock_walker
   a_copy_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_q.valid || (visited == pick(
       nodes_i, visit_hit
-  ) && walk_q.expired == |(visit_hit & expired_i)));
+  ) && walk.expired == |(visit_hit & expired_i)));
 
   a_visit_linked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_q.valid || visited.linked);
 
   a_visit_own_lock :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !walk_q.valid || visited.lock == walk_q.lock);
+    !walk_q.valid || visited.lock == walk.lock);
 
   a_load_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !load_i || !walk_q.valid || !Keep);
