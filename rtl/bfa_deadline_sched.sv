@@ -145,14 +145,30 @@ module bfa_deadline_sched
   logic                          first_hit;
   logic      [ThreadIdWidth-1:0] unlink_node;
 
+  // The lowest candidate is found through a prefix OR of log depth, because a ripple through
+  // 128 nodes does not fit the cycle ahead of the pointer updates that depend on it.
+  localparam int unsigned PrefixSteps = $clog2(NumNodes);
+
+  node_set_t below;  // a lower node is a candidate
+  node_set_t prefix[PrefixSteps+1];
+
   always_comb begin
-    logic seen;
-    seen = 1'b0;
-    lowest_node = '0;
     for (int unsigned n = 0; n < NumNodes; n++) begin
       eligible[n] = linked_i[n] && expired_q[n] && !busy_nodes_i[n];
-      lowest[n] = eligible[n] && !seen;
-      seen = seen || eligible[n];
+    end
+
+    prefix[0] = eligible;
+    for (int unsigned step = 0; step < PrefixSteps; step++) begin
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        prefix[step+1][n] = prefix[step][n];
+        if (n >= (1 << step)) prefix[step+1][n] = prefix[step][n] || prefix[step][n-(1<<step)];
+      end
+    end
+    below = prefix[PrefixSteps] << 1;
+    lowest = eligible & ~below;
+
+    lowest_node = '0;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
       if (lowest[n]) lowest_node |= ThreadIdWidth'(n);
     end
   end
@@ -184,6 +200,11 @@ module bfa_deadline_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !first_valid_i || first_hit_i == node_set_t'(1) << first_node_i);
 
+  a_lowest_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      lowest
+  ) && (lowest != '0) == (eligible != '0) && ((lowest - 1'b1) & eligible) == '0);
+
   a_unlink_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !unlink_valid_o || |(eligible & (node_set_t'(1) << unlink_node)));
@@ -191,11 +212,19 @@ module bfa_deadline_sched
   a_ahead_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(ahead_q));
 
-  // The look-ahead copies hold only while the timebase counts by one
+  // The look-ahead copies hold only while the timebase counts by one. The check starts once
+  // time_q has been loaded, because a reset pulse that falls between two edges clears time_q
+  // without being sampled.
+  logic time_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) time_loaded_q <= 1'b0;
+    else time_loaded_q <= 1'b1;
+  end
+
   a_timebase_counts :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) |-> timebase_i == time_q + TimeWidth'(1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    time_loaded_q |-> timebase_i == time_q + TimeWidth'(1));
 `endif
 
 endmodule
