@@ -74,6 +74,7 @@ module bfa_lock_engine
   // DESCRIPTORS
   logic [NumLocks-1:0] held;
   logic [NumLocks-1:0] readers_held;
+  logic [NumLocks-1:0] walked_locks;
 
   // VISITORS
   bfa_walk_t [NumVisitors-1:0] walks;
@@ -214,7 +215,8 @@ module bfa_lock_engine
       .granted_i           (granted),
       .node_lock_i         (node_lock),
       .held_o              (held),
-      .readers_o           (readers_held)
+      .readers_o           (readers_held),
+      .walked_o            (walked_locks)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -614,10 +616,7 @@ module bfa_lock_engine
     for (int unsigned index = 0; index < NumLocks; index++) begin
       lock_busy_o[index] = held[index] || readers_held[index] || queued[index] ||
           (cmd_valid_i && cmd_i.index == LockIdWidth'(index)) ||
-          (s1_valid_q && lock == LockIdWidth'(index));
-      for (int unsigned v = 0; v < NumVisitors; v++) begin
-        if (walks[v].valid && walks[v].lock == LockIdWidth'(index)) lock_busy_o[index] = 1'b1;
-      end
+          (s1_valid_q && lock == LockIdWidth'(index)) || walked_locks[index];
     end
   end
 

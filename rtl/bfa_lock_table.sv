@@ -40,7 +40,8 @@ module bfa_lock_table
     input logic      [Cfg.num_threads-1:0][    LockIdWidth-1:0] node_lock_i,
 
     output logic [Cfg.num_locks-1:0] held_o,
-    output logic [Cfg.num_locks-1:0] readers_o
+    output logic [Cfg.num_locks-1:0] readers_o,
+    output logic [Cfg.num_locks-1:0] walked_o    // a visitor is on the lock
 );
 
   localparam int unsigned NumNodes = Cfg.num_threads;
@@ -57,6 +58,30 @@ module bfa_lock_table
 
   assign held_o    = held_q;
   assign readers_o = readers_any_q;
+
+  // VISITOR LOCKS
+  // One decoder per visitor feeds every per-lock update, so a visitor's lock bits drive a few
+  // predecode gates rather than 256 comparators.
+  logic [NumVisitors-1:0][NumLocks-1:0] visitor_hit;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      logic [(1<<HighBits)-1:0] high;
+      logic [ (1<<LowBits)-1:0] low;
+      for (int unsigned value = 0; value < (1 << HighBits); value++) begin
+        high[value] = walks_i[v].valid && walks_i[v].lock[LockIdWidth-1:LowBits] ==
+            HighBits'(value);
+      end
+      for (int unsigned value = 0; value < (1 << LowBits); value++) begin
+        low[value] = walks_i[v].lock[LowBits-1:0] == LowBits'(value);
+      end
+      for (int unsigned index = 0; index < NumLocks; index++) begin
+        visitor_hit[v][index] = high[index>>LowBits] && low[index%(1<<LowBits)];
+      end
+    end
+    walked_o = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) walked_o |= visitor_hit[v];
+  end
 
   // Readers granted by the visitors in this cycle
   node_set_t reader_granted;
@@ -163,7 +188,7 @@ module bfa_lock_table
 
     for (int unsigned index = 0; index < NumLocks; index++) begin
       for (int unsigned v = 0; v < NumVisitors; v++) begin
-        if (walks_i[v].valid && walks_i[v].lock == LockIdWidth'(index)) begin
+        if (visitor_hit[v][index]) begin
           if (writer_grant_i[v]) begin
             held_d[index]   = 1'b1;
             holder_d[index] = walks_i[v].node;
