@@ -67,4 +67,9 @@ Weaknesses
   or ErrCount.
 - Area is above the plan's budget in a few places: the reader sets of the reader-writer locks
   (256 x 128 flops), the per-ID tail tables of the ports (about 3,600 flops per port), the fill
-  buffer (eight 64x64 macros, half their rows unused) and the barrier release times.
+  buffer (eight 64x64 macros, half their rows unused) and the barrier release times. Setting
+  reader bits through one lock decoder per thread's column and reading only the holder, reader
+  and other-reader bits at acceptance took ``bfa_lock_table`` from 184,298 to 165,398 cells
+  (area 28,873 to 26,163, ``make synth-unit UNIT=bfa_lock_table``). About half of the area left
+  is the 32,768 reader-set flops, and about a sixth of the gates the 256-way row read at
+  acceptance.

@@ -152,21 +152,19 @@ module bfa_lock_engine
 
   // S0
   node_set_t arriving;
-  logic      own_linked;
-  logic      own_expired;
+  logic      own_stale;  // the thread's node is linked and expired
   logic      hold_own;
   logic      hold_walker;
   logic      accept;
 
   always_comb begin
-    arriving = decode(cmd_i.thread);
-    own_linked = |(arriving & linked);
-    own_expired = |(arriving & expired);
+    arriving  = decode(cmd_i.thread);
+    own_stale = |(arriving & linked & expired);
   end
 
   // An acquire waits while its thread's own timed-out node is still queued, and the unlinker
   // takes that node first.
-  assign hold_own = is_acquire(cmd_i.kind) && own_linked && own_expired;
+  assign hold_own = is_acquire(cmd_i.kind) && own_stale;
   assign hold_walker = cmd_i.kind == SyncRelease && committed >= CountWidth'(NumWalkers - 1);
   assign cmd_ready_o = rst_ni && !(cmd_valid_i && (hold_own || hold_walker));
   assign accept = cmd_valid_i && cmd_ready_o;
@@ -278,8 +276,6 @@ module bfa_lock_engine
 
   // S1 DECISION
   logic                                 thread_waiting;
-  logic                                 own_node_linked;
-  logic                                 own_node_expired;
   logic                                 is_holder;
   bfa_sync_error_e                      error_code;
   logic                                 rejected;
@@ -298,10 +294,8 @@ module bfa_lock_engine
   always_comb begin
     // A rejected command overwrites the status word of a waiting thread, so the thread counts
     // as waiting from its own queued node until its wake leaves
-    own_node_linked = |(s1_thread_q & linked);
-    own_node_expired = |(s1_thread_q & expired);
-    thread_waiting = |(s1_thread_q & (thread_waiting_i | grant_wake_o | timeout_wake_o)) ||
-        (own_node_linked && (!own_node_expired || acquire));
+    thread_waiting = |(s1_thread_q & (thread_waiting_i | grant_wake_o | timeout_wake_o |
+        (linked & (~expired | {NumNodes{acquire}}))));
     is_holder = s1_holder_q;
 
     if (bad_thread) begin
