@@ -161,3 +161,48 @@ interface specification.
        lock held by readers and the new head is a reader, a hand-off starts as if it were a
        release, with its first visit in the next cycle.
      - sync_modes, lock_engine
+
+Third round
+-----------
+
+The sync specification was reviewed again after the lock pipeline was retimed (timebase
+registered on entry, walk copies corrected for S1's insertion one cycle late, holder and reader
+bits read at acceptance). The lock engine's findings are below. The barrier and register
+findings of the same round start at DR-35.
+
+.. list-table:: Faults and fixes of the third round
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-30
+     - medium
+     - A reader-writer lock is held by reader 1. The unlinker removes the expired writer at the
+       head and starts a walk, which skips an expired reader and makes its last visit at a live
+       writer, left queued because reader 1 still holds. Reader 1's RELEASE is in S1 in that
+       cycle. Read literally, a hand-off is still in progress, so none starts and the writer is
+       never woken.
+     - S1 sees a walk as ended in the cycle of its last visit, with that visit's result, and the
+       unlinker still counts that cycle as part of the hand-off. The RTL already worked this way,
+       and the case is listed under commands that meet on one lock.
+     - lock_engine (release in the last visit of a walk)
+   * - DR-31
+     - low
+     - The requirement counts k as expired nodes linked ahead of the waiter, the specification as
+       visits. On a priority lock with expired A and B queued, a RELEASE at t, and C queued at the
+       head while the walk runs, C wakes at t + 5 though no expired node was ever ahead of it.
+     - The Hand-off section and the hand-off target say that k counts the visits before the
+       granting one, with this case as the example.
+     - lock_engine (priority insertion ahead of a walk, walks met by new waiters)
+   * - DR-32
+     - medium
+     - Deadlines are compared as unsigned numbers. With the timebase started at 2^64 - 16 and
+       D = 2^64 - 2, a node expires and then counts as live again after the wrap, so it can be
+       granted after its deadline.
+     - The specification requires that ``timebase_i`` never wraps while ``rst_ni`` is high (about
+       975 years from zero at 600 MHz), and the deadline scheduler asserts it.
+     - ``a_timebase_counts`` in every test that runs the lock engine

@@ -103,8 +103,10 @@ struct of the same name in ``bfa_pkg``, and the testbench uses those structs as 
    * - ``timebase_i``
      - in
      - 64
-     - Cluster timebase. It must advance by exactly one in every cycle, during and after reset.
-       Every timing rule below relies on that.
+     - Cluster timebase. It must advance by exactly one in every cycle, during and after reset,
+       and it must not wrap while ``rst_ni`` is high, because deadlines and release times are
+       compared with it as unsigned numbers. A timebase that starts at zero wraps after about 975
+       years at 600 MHz. Every timing rule below relies on both.
    * - ``wake_o``
      - out
      - 128
@@ -1077,7 +1079,10 @@ S1 queues in cycle s can be visited from s + 1.
 
 A lock is held when it has a holder (exclusive modes), a writer, or at least one reader. A
 hand-off is in progress on a lock from the cycle that starts it through the cycle of its last
-visit.
+visit. S1 is the exception. In the cycle of a walk's last visit, S1 sees the walk as ended, with
+that visit's result applied, so a RELEASE there by the last reader starts a new hand-off, and an
+acquire of a lock that the walk leaves free is granted at once. The unlinker counts that cycle as
+part of the hand-off.
 
 ACQUIRE at S1, after the checks:
 
@@ -1122,6 +1127,13 @@ A walk also ends at a visit that leaves no node in the queue that it has not vis
 then free (or still held by its readers). Because of the first rule, a node that S1 queues ahead
 of the node that the walk would visit next is visited next, in the cycle after that S1, and the
 walk then goes on where it was. A lock has at most one hand-off in progress.
+
+Note that k counts visits, not only the expired nodes that were ahead of the waiter when the
+release was accepted. On a priority lock, a waiter that S1 queues ahead of a running walk is
+granted at t + 4 + k, where k includes the expired nodes visited before it was queued, although
+none of them was ever ahead of it. For example, with expired nodes A and B queued and a RELEASE
+accepted at t = 200, the first visit skips A at 202, S1 queues C at level 3 at the head in 202,
+the visit at 203 grants C, and C wakes at 205 (k = 1).
 
 In reader-writer mode, readers that queue one behind another form a run. A reader queued directly
 behind a reader (live or expired) joins that reader's run, and a reader queued behind a writer or
@@ -1169,8 +1181,9 @@ of `Holds before acceptance`_ is ``num_walkers`` (4) or more.
 Holds before acceptance
 -----------------------
 
-The lock engine holds a command at S0 in two cases. The barrier unit never holds. A held command
-stays on the sync lane and holds every command behind it.
+The lock engine holds a command at S0 in two cases. The barrier unit holds an ARRIVE only in the
+case given in `Barriers`_. A held command stays on the sync lane and holds every command behind
+it.
 
 - Walker guarantee. In each cycle we count the hand-offs that make a visit in that cycle, plus one
   when the command in S1 is a RELEASE. A RELEASE is held at S0 in every cycle in which that count
@@ -1198,6 +1211,11 @@ above. The outcomes follow from the rules, as these examples show.
   in S1 in s + 1.
 - On a priority lock, a node queued by S1 ahead of the node that a running walk would visit next
   is visited in the next cycle, and the walk then resumes.
+- On a reader-writer lock held by one reader, a walk that the unlinker started skips an expired
+  reader and makes its last visit at a live writer, which it leaves queued because the reader
+  still holds the lock. When S1 takes that reader's RELEASE in the same cycle, a new hand-off
+  starts there. Its first visit skips the expired reader again, its second grants the writer, and
+  the writer wakes at t + 4 + 1.
 
 Settled corner cases
 --------------------
@@ -1767,7 +1785,7 @@ and a miss is a failure.
      - ACQUIRE_UNIQUE handshakes on req
    * - Hand-off
      - Random traffic on all four ports and the sync lane
-     - wake at t + 4 + k for every release of the run
+     - wake at t + 4 + k for every release of the run, k as in `Hand-off`_
      - Lock engine acceptance and ``wake_o``
    * - Timeout
      - Includes all 128 nodes expiring together

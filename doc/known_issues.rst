@@ -62,7 +62,8 @@ Weaknesses
 - An atomic's R beat is ordered only among atomics of its ID, not against plain reads of the same
   ID. AXI5 forbids a manager to reuse the ID of an outstanding transaction for an atomic, and the
   port relies on that rule.
-- A timebase that wraps past 2^64 is not handled.
+- A timebase that wraps past 2^64 is not handled. The specification forbids the wrap while the
+  unit is out of reset, because deadlines and release times are compared as unsigned numbers.
 - Error capture is checked by ``sync_regs`` only. The other tests do not check the error record
   or ErrCount.
 - Area is above the plan's budget in a few places: the reader sets of the reader-writer locks
