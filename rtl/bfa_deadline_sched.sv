@@ -212,9 +212,9 @@ module bfa_deadline_sched
   a_ahead_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(ahead_q));
 
-  // The look-ahead copies hold only while the timebase counts by one. The check starts once
-  // time_q has been loaded, because a reset pulse that falls between two edges clears time_q
-  // without being sampled.
+  // The look-ahead copies hold only while the timebase counts by one and does not wrap, since
+  // the compares are unsigned. The check starts once time_q has been loaded, because a reset
+  // pulse that falls between two edges clears time_q without being sampled.
   logic time_loaded_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,7 +224,7 @@ module bfa_deadline_sched
 
   a_timebase_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    time_loaded_q |-> timebase_i == time_q + TimeWidth'(1));
+    time_loaded_q |-> timebase_i == time_q + TimeWidth'(1) && timebase_i != '0);
 `endif
 
 endmodule

@@ -394,6 +394,31 @@ task automatic unlink_between_runs();
   release_everything();
 endtask
 
+// RELEASE IN THE LAST VISIT OF A WALK
+// The unlinker removes the expired writer at the head of a lock that reader 30 holds, and the
+// walk it starts skips expired reader 32 and ends at live writer 33. Reader 30's RELEASE is in S1
+// in that last visit, so S1 sees no hand-off and starts a new one, which grants 33 after
+// skipping 32 again.
+task automatic release_at_last_visit();
+  int id;
+  int deadline_cycle;
+  set_mode(73, LockReaderWriter);
+  acquire_now(73, 30, SyncAcquireShared);
+  deadline_cycle = cycle + 20;
+  void'(send(SyncAcquire, 73, 31, time_of(deadline_cycle)));
+  void'(send(SyncAcquireShared, 73, 32, time_of(deadline_cycle + 1)));
+  void'(send(SyncAcquire, 73, 33));
+  until_cycle(deadline_cycle);
+  id = send(SyncRelease, 73, 30);
+  await(id);
+  checks++;
+  if (accepted_at[id] != deadline_cycle + 1) begin
+    fail($sformatf("release accepted at %0d, expected %0d", accepted_at[id], deadline_cycle + 1));
+  end
+  expect_handoff(33, id, 1, "writer behind a walk that ended as the last reader left");
+  release_everything();
+endtask
+
 // HELD ACQUIRE'S NODE UNLINKED AHEAD OF LOWER ONES
 // Twenty lower-numbered nodes expire in the same cycle, so the unlinker reaches the held
 // acquire's node only through its priority: a writer between two reader runs, then the first

@@ -413,6 +413,8 @@ module tb_lock_engine_core
       reader_writer_errors();
       note("writer unlinked between runs");
       unlink_between_runs();
+      note("release in the last visit of a walk");
+      release_at_last_visit();
       note("held acquire's node unlinked first");
       held_acquire_unlinks();
       note("mass expiry");
