@@ -1157,10 +1157,10 @@ A release whose first visit falls in the cycle in which ``timebase_i`` equals th
 D skips that waiter, which then times out at D + 2. A release one cycle earlier grants it.
 
 The lock engine registers ``timebase_i`` where it enters and compares deadlines against
-look-ahead copies taken from that register, so these rules rely on ``timebase_i`` advancing by
-exactly one in every cycle from the first cycle after reset. The copies hold from the second
-cycle after reset, earlier than any sync command can be accepted (the first W beat is taken in
-that cycle at the earliest, and acceptance follows two cycles later).
+look-ahead copies of that register, which is why it relies on the rules for ``timebase_i`` in
+`Ports and reset`_. The copies hold from the second cycle after reset. No sync command can be
+accepted that early, because its W beat is taken in the second cycle at the earliest and
+acceptance follows two cycles later.
 
 Unlinker
 --------
