@@ -97,7 +97,10 @@ module bfa_lock_table
   // Only what S1 checks leaves here: whether the thread holds or reads the lock and whether
   // anyone else reads it. The S1 write of this cycle comes last, because it settles late.
   node_set_t                     row;
-  node_set_t                     visitor_readers;
+  logic      [  NumVisitors-1:0] visitor_here;  // a visitor grants readers of the lock
+  logic      [  NumVisitors-1:0] visitor_reader;
+  logic      [  NumVisitors-1:0] visitor_others;
+  logic      [  NumVisitors-1:0] visitor_others_left;
   logic                          base_held;
   logic      [ThreadIdWidth-1:0] base_holder;
   logic                          base_readers;
@@ -125,29 +128,31 @@ module bfa_lock_table
       end
     end
 
-    visitor_writer  = 1'b0;
-    visitor_holder  = '0;
-    visitor_readers = '0;
+    // Each visitor's granted readers are reduced before its lock compare, so the compare
+    // selects single bits rather than a 128-bit set.
+    visitor_writer = 1'b0;
+    visitor_holder = '0;
     for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (walks_i[v].valid && walks_i[v].lock == read_lock_i) begin
-        if (writer_grant_i[v]) begin
-          visitor_writer = 1'b1;
-          visitor_holder = walks_i[v].node;
-        end
-        if (reader_grant_i[v]) visitor_readers |= granted_i[v];
+      visitor_here[v] = reader_grant_i[v] && walks_i[v].valid && walks_i[v].lock == read_lock_i;
+      visitor_reader[v] = |(granted_i[v] & read_thread_hit_i);
+      visitor_others[v] = |(granted_i[v] & ~read_thread_hit_i);
+      visitor_others_left[v] = |(granted_i[v] & ~read_thread_hit_i & ~s1_thread_hit_i);
+      if (writer_grant_i[v] && walks_i[v].valid && walks_i[v].lock == read_lock_i) begin
+        visitor_writer = 1'b1;
+        visitor_holder = walks_i[v].node;
       end
     end
 
-    row = row | visitor_readers;
-    row_reader = |(row & read_thread_hit_i);
-    row_others = |(row & ~read_thread_hit_i);
-    row_others_left = |(row & ~read_thread_hit_i & ~s1_thread_hit_i);
+    row_reader = |(row & read_thread_hit_i) || |(visitor_here & visitor_reader);
+    row_others = |(row & ~read_thread_hit_i) || |(visitor_here & visitor_others);
+    row_others_left = |(row & ~read_thread_hit_i & ~s1_thread_hit_i) ||
+        |(visitor_here & visitor_others_left);
 
     // Visitor grants
     read_held_o = base_held || visitor_writer;
     read_holder_o = visitor_writer ? visitor_holder == read_thread_i :
         base_held && base_holder == read_thread_i;
-    read_readers_o = base_readers || |visitor_readers;
+    read_readers_o = base_readers || |visitor_here;
     read_reader_o = row_reader;
     read_other_readers_o = row_others;
 
