@@ -21,8 +21,22 @@ Missed targets
   - the barrier's status write (-207 ps) and R + P add (-54 ps), and the thread-status read mux
     (-135 ps).
 
-  The lock engine meets 1,667 ps by its own high-effort run with 300 ps port delays, with 6 ps
-  to spare; the default-effort run misses by 29 ps.
+  On the sync side, ``make synth`` of the full design no longer lists the three lock paths that
+  missed before the lock pipeline was retimed (sync lane to the walkers -603 ps, timebase to
+  the deadline check -585 ps, S1 to the APB response -592 ps). The only sync path among its
+  worst is now the sync lane's register through ``lock_busy_o`` into the registers'
+  combinational PSLVERR (-454 ps), where ``lock_busy_o`` settles by about 830 ps and the rest
+  lies in ``bfa_regs``. The run lists only the four worst paths of each kind, so the lock
+  engine's own register-to-register slack is known only to lie above the run's worst of that
+  kind (-331 ps, in the memory pipeline). A run made before the reader-row read at acceptance
+  was shortened listed that read at -335 ps and the waiter pool's unlink and insertion updates
+  at -305 ps. The goal of no negative slack on the lock path is therefore not yet shown.
+
+  ``make synth-unit UNIT=bfa_lock_engine`` misses at its ports by construction. A hold is decided
+  in the acceptance cycle from the command, so ``cmd_ready_o`` is combinational from ``cmd_i``
+  (-365 ps with 0.40 of the period at each port), and the S1 status outputs, which at the top
+  end in the thread-status flops, miss by 211 ps. Its register-to-register worst is -58 ps, in
+  the unlinker's choice feeding a walker load, with the whole clock relaxed to the port path.
 
 Checks not yet built
 --------------------
