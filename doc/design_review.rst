@@ -223,8 +223,53 @@ missing line, which ``mem_pipe`` now drives directly.
      - A slot with an item from R to W is never chosen as victim.
      - top_miss_rate_wb (0.360 per cycle), top_miss_rate_wt (0.354 per cycle)
 
-Third round, registers and barriers
------------------------------------
+Lock path for the 600 MHz clock
+-------------------------------
+
+The sync specification was reviewed again after the lock pipeline was retimed (timebase
+registered on entry, walk copies corrected for S1's insertion one cycle late, holder and reader
+bits read at acceptance). The lock engine's findings are below, and those on the registers
+and the barrier unit follow in the next section.
+
+.. list-table:: Faults and fixes in the lock path plan
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-30
+     - medium
+     - A reader-writer lock is held by reader 1. The unlinker removes the expired writer at the
+       head and starts a walk, which skips an expired reader and makes its last visit at a live
+       writer, left queued because reader 1 still holds. Reader 1's RELEASE is in S1 in that
+       cycle. Read literally, a hand-off is still in progress, so none starts and the writer is
+       never woken.
+     - S1 sees a walk as ended in the cycle of its last visit, with that visit's result, and the
+       unlinker still counts that cycle as part of the hand-off. The RTL already worked this way,
+       and the case is listed under commands that meet on one lock.
+     - lock_engine (release in the last visit of a walk)
+   * - DR-31
+     - low
+     - The requirement counts k as expired nodes linked ahead of the waiter, the specification as
+       visits. On a priority lock with expired A and B queued, a RELEASE at t, and C queued at the
+       head while the walk runs, C wakes at t + 5 though no expired node was ever ahead of it.
+     - The Hand-off section and the hand-off target say that k counts the visits before the
+       granting one, with this case as the example.
+     - lock_engine (priority insertion ahead of a walk, walks met by new waiters)
+   * - DR-32
+     - medium
+     - Deadlines are compared as unsigned numbers. With the timebase started at 2^64 - 16 and
+       D = 2^64 - 2, a node expires and then counts as live again after the wrap, so it can be
+       granted after its deadline.
+     - The specification requires that ``timebase_i`` never wraps while ``rst_ni`` is high (about
+       975 years from zero at 600 MHz), and the deadline scheduler asserts it.
+     - ``a_timebase_counts`` in every test that runs the lock engine
+
+Registers and barriers for the 600 MHz clock
+--------------------------------------------
 
 The register block gained a wait state and the barrier unit a second cycle for its status. The
 same review of the specification found the cases below in those parts.

@@ -29,8 +29,11 @@ module bfa_deadline_sched
     input  logic                       pause_i,
     input  logic                       first_valid_i,
     input  logic [  ThreadIdWidth-1:0] first_node_i,
+    input  logic [Cfg.num_threads-1:0] first_hit_i,
     output logic                       unlink_valid_o,
-    output logic [  ThreadIdWidth-1:0] unlink_node_o,
+    output logic                       unlink_first_o,
+    output logic [Cfg.num_threads-1:0] unlink_lowest_o,
+    output logic [  ThreadIdWidth-1:0] unlink_lowest_node_o,
     output logic [Cfg.num_threads-1:0] unlink_hit_o
 );
 
@@ -39,25 +42,30 @@ module bfa_deadline_sched
   typedef logic [NumNodes-1:0] node_set_t;
 
   // LOOK-AHEAD TIMEBASE
-  // Holds timebase_i + 1 of the current cycle, so an equal compare registered this cycle
-  // marks a node expired in the cycle in which the timebase reaches its deadline.
+  // The timebase is registered on entry. time_q lags it by one cycle, so time_q + 3 is the
+  // timebase of the next cycle plus one and stands for the S1 check made at acceptance. Its
+  // registered copy leads the timebase by one, so an equal compare registered this cycle marks a
+  // node expired in the cycle in which the timebase reaches its deadline.
+  logic [TimeWidth-1:0] time_q;
+  logic [TimeWidth-1:0] reference;
   logic [TimeWidth-1:0] ahead_q;
-  logic [TimeWidth-1:0] ahead_d;
 
-  assign ahead_d = timebase_i + TimeWidth'(2);
+  assign reference = time_q + TimeWidth'(3);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      time_q  <= '0;
       ahead_q <= '0;
     end else begin
-      ahead_q <= ahead_d;
+      time_q  <= timebase_i;
+      ahead_q <= reference;
     end
   end
 
   // S1 CHECK
   // Compared at acceptance against the timebase of S1, reached means the deadline is not after
   // it. A deadline one cycle after S1 would miss its comparator, so such a node is written
-  // expired. The compare uses the timebase itself, so it holds in the first cycle after reset.
+  // expired.
   logic timed;
   logic reached_q;
   logic close_q;
@@ -68,8 +76,8 @@ module bfa_deadline_sched
       reached_q <= 1'b0;
       close_q   <= 1'b0;
     end else if (advance_i) begin
-      reached_q <= next_deadline_i != NoDeadline && next_deadline_i < ahead_d;
-      close_q   <= next_deadline_i != NoDeadline && next_deadline_i == ahead_d;
+      reached_q <= next_deadline_i != NoDeadline && next_deadline_i < reference;
+      close_q   <= next_deadline_i != NoDeadline && next_deadline_i == reference;
     end
   end
 
@@ -129,41 +137,50 @@ module bfa_deadline_sched
   assign timeout_wake_o = wake_q;
 
   // UNLINKER
-  node_set_t eligible;
-  node_set_t lowest;
-  logic      first_hit;
+  // The lowest candidate comes from flops alone. The node of an acquire held at S0 is chosen
+  // late, so its one-hot select arrives from the lock engine already decoded.
+  node_set_t                     eligible;
+  node_set_t                     lowest;
+  logic      [ThreadIdWidth-1:0] lowest_node;
+  logic                          first_hit;
+  logic      [ThreadIdWidth-1:0] unlink_node;
+
+  // The lowest candidate is found through a prefix OR of log depth, because a ripple through
+  // 128 nodes does not fit the cycle ahead of the pointer updates that depend on it.
+  localparam int unsigned PrefixSteps = $clog2(NumNodes);
+
+  node_set_t below;  // a lower node is a candidate
+  node_set_t prefix[PrefixSteps+1];
 
   always_comb begin
-    logic seen;
-    seen = 1'b0;
     for (int unsigned n = 0; n < NumNodes; n++) begin
       eligible[n] = linked_i[n] && expired_q[n] && !busy_nodes_i[n];
-      lowest[n] = eligible[n] && !seen;
-      seen = seen || eligible[n];
     end
-    first_hit = 1'b0;
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      if (first_valid_i && first_node_i == ThreadIdWidth'(n) && eligible[n]) first_hit = 1'b1;
-    end
-  end
 
-  always_comb begin
-    unlink_node_o = first_node_i;
-    if (!first_hit) begin
-      unlink_node_o = '0;
+    prefix[0] = eligible;
+    for (int unsigned step = 0; step < PrefixSteps; step++) begin
       for (int unsigned n = 0; n < NumNodes; n++) begin
-        if (lowest[n]) unlink_node_o |= ThreadIdWidth'(n);
+        prefix[step+1][n] = prefix[step][n];
+        if (n >= (1 << step)) prefix[step+1][n] = prefix[step][n] || prefix[step][n-(1<<step)];
       end
     end
-  end
+    below = prefix[PrefixSteps] << 1;
+    lowest = eligible & ~below;
 
-  assign unlink_valid_o = !pause_i && |eligible;
-
-  always_comb begin
+    lowest_node = '0;
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      unlink_hit_o[n] = first_hit ? first_node_i == ThreadIdWidth'(n) : lowest[n];
+      if (lowest[n]) lowest_node |= ThreadIdWidth'(n);
     end
   end
+
+  assign first_hit = first_valid_i && |(first_hit_i & eligible);
+
+  assign unlink_valid_o = !pause_i && |eligible;
+  assign unlink_first_o = first_hit;
+  assign unlink_lowest_o = lowest;
+  assign unlink_lowest_node_o = lowest_node;
+  assign unlink_node = first_hit ? first_node_i : lowest_node;
+  assign unlink_hit_o = first_hit ? first_hit_i : lowest;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -179,12 +196,35 @@ module bfa_deadline_sched
   a_wake_after_expiry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wake_q & ~expired_q) == '0);
 
+  a_first_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !first_valid_i || first_hit_i == node_set_t'(1) << first_node_i);
+
+  a_lowest_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      lowest
+  ) && (lowest != '0) == (eligible != '0) && ((lowest - 1'b1) & eligible) == '0);
+
   a_unlink_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !unlink_valid_o || |(eligible & (node_set_t'(1) << unlink_node_o)));
+    !unlink_valid_o || |(eligible & (node_set_t'(1) << unlink_node)));
 
   a_ahead_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(ahead_q));
+
+  // The look-ahead copies hold only while the timebase counts by one and does not wrap, since
+  // the compares are unsigned. The check starts once time_q has been loaded, because a reset
+  // pulse that falls between two edges clears time_q without being sampled.
+  logic time_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) time_loaded_q <= 1'b0;
+    else time_loaded_q <= 1'b1;
+  end
+
+  a_timebase_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    time_loaded_q |-> timebase_i == time_q + TimeWidth'(1) && timebase_i != '0);
 `endif
 
 endmodule

@@ -394,6 +394,80 @@ task automatic unlink_between_runs();
   release_everything();
 endtask
 
+// RELEASE IN THE LAST VISIT OF A WALK
+// The unlinker removes the expired writer at the head of a lock that reader 30 holds, and the
+// walk it starts skips expired reader 32 and ends at live writer 33. Reader 30's RELEASE is in S1
+// in that last visit, so S1 sees no hand-off and starts a new one, which grants 33 after
+// skipping 32 again.
+task automatic release_at_last_visit();
+  int id;
+  int deadline_cycle;
+  set_mode(73, LockReaderWriter);
+  acquire_now(73, 30, SyncAcquireShared);
+  deadline_cycle = cycle + 20;
+  void'(send(SyncAcquire, 73, 31, time_of(deadline_cycle)));
+  void'(send(SyncAcquireShared, 73, 32, time_of(deadline_cycle + 1)));
+  void'(send(SyncAcquire, 73, 33));
+  until_cycle(deadline_cycle);
+  id = send(SyncRelease, 73, 30);
+  await(id);
+  checks++;
+  if (accepted_at[id] != deadline_cycle + 1) begin
+    fail($sformatf("release accepted at %0d, expected %0d", accepted_at[id], deadline_cycle + 1));
+  end
+  expect_handoff(33, id, 1, "writer behind a walk that ended as the last reader left");
+  release_everything();
+endtask
+
+// HELD ACQUIRE'S NODE UNLINKED AHEAD OF LOWER ONES
+// Twenty lower-numbered nodes expire in the same cycle, so the unlinker reaches the held
+// acquire's node only through its priority: a writer between two reader runs, then the first
+// reader of a run.
+task automatic held_acquire_unlinks();
+  int id;
+  int retry;
+  int deadline_cycle;
+  set_mode(76, LockReaderWriter);
+  set_mode(77, LockReaderWriter);
+  set_mode(78, LockFifo);
+
+  // The runs on both sides of the writer merge, and one visit grants both
+  acquire_now(78, 21);
+  acquire_now(76, 20);
+  deadline_cycle = cycle + 40;
+  for (int thread = 40; thread < 60; thread++) begin
+    void'(send(SyncAcquire, 78, thread, time_of(deadline_cycle)));
+  end
+  void'(send(SyncAcquireShared, 76, 22));
+  void'(send(SyncAcquire, 76, 120, time_of(deadline_cycle)));
+  void'(send(SyncAcquireShared, 76, 23));
+  until_cycle(deadline_cycle + 1);
+  retry = send(SyncAcquire, 79, 120);
+  expect_state(retry, StatusGranted, "acquire held for its own node");
+  id = send(SyncRelease, 76, 20);
+  expect_handoff(22, id, 0, "runs merged by the held acquire's unlink");
+  expect_handoff(23, id, 0, "runs merged by the held acquire's unlink");
+  release_everything();
+
+  // The run keeps its members when its first reader leaves
+  acquire_now(78, 21);
+  acquire_now(77, 24);
+  deadline_cycle = cycle + 40;
+  for (int thread = 40; thread < 60; thread++) begin
+    void'(send(SyncAcquire, 78, thread, time_of(deadline_cycle)));
+  end
+  void'(send(SyncAcquireShared, 77, 121, time_of(deadline_cycle)));
+  void'(send(SyncAcquireShared, 77, 25));
+  void'(send(SyncAcquireShared, 77, 26));
+  until_cycle(deadline_cycle + 1);
+  retry = send(SyncAcquire, 79, 121);
+  expect_state(retry, StatusGranted, "acquire held for its own node");
+  id = send(SyncRelease, 77, 24);
+  expect_handoff(25, id, 0, "run after its first reader was unlinked");
+  expect_handoff(26, id, 0, "run after its first reader was unlinked");
+  release_everything();
+endtask
+
 // 128 DEADLINES AT ONCE
 task automatic mass_expiry();
   int deadline_cycle;
