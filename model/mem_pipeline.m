@@ -24,7 +24,7 @@ type
   line_t: scalarset(LINE_COUNT);
   word_t: scalarset(WORD_COUNT);
   slot_t: scalarset(SLOT_COUNT);
-  tracker_t: 0..TRACKER_COUNT - 1;
+  tracker_t: scalarset(TRACKER_COUNT);
   entry_t: scalarset(ENTRY_COUNT);
   older_t: 0..OP_LIMIT - 1;
   op_count_t: 0..OP_LIMIT + 3;
@@ -243,6 +243,13 @@ begin
          (x1_reg.valid & x1_reg.slot = s) |
          (x2_reg.valid & x2_reg.slot = s) |
          (w_reg.valid & w_reg.slot = s);
+end;
+
+function victim_unread(s: slot_t): boolean;
+begin
+  return exists t: tracker_t do
+    trk[t].valid & trk[t].slot = s & (trk[t].victim = VICTIM_DIRTY | trk[t].victim = VICTIM_READING)
+  endexists;
 end;
 
 function victim_ok(s: slot_t): boolean;
@@ -466,6 +473,13 @@ begin
   req_count := req_count + 1;
 end;
 
+procedure push_write_clean();
+var none: tracker_t;
+begin
+  undefine none;
+  push_req(WRITE_CLEAN, none);
+end;
+
 -- eviction of line l not yet queued on req
 function eviction_waiting(l: line_t): boolean;
 begin
@@ -605,7 +619,7 @@ begin
       slot[s].state := UNIQUE_DIRTY;
     endif;
     if w_reg.op.kind = OP_WRITE_THROUGH then
-      push_req(WRITE_CLEAN, 0);
+      push_write_clean();
     endif;
   endif;
 
@@ -719,7 +733,6 @@ begin
     new_r.op := o;
     new_r.line := trk[t].line;
     new_r.slot := trk[t].slot;
-    new_r.tracker := t;
     for w: word_t do new_r.data[w] := true; endfor;
     trk[t].fill := false;
     trk[t].phase := TRK_OWNED;
@@ -918,6 +931,20 @@ begin
   x1_reg := new_x1;
   x2_reg := new_x2;
   w_reg := old_x2;
+
+  -- IDLE SLOTS
+  -- An invalid slot keeps its data only for a read still in flight or a dirty victim
+  -- not yet read, and its tag only for its tracker entry. Anything else is undefined,
+  -- so a read of it is caught and stale copies do not multiply the states.
+  for u: slot_t do
+    if slot[u].state = INVALID & !slot[u].snoop & !slot_busy(u) then
+      if !tracker_of_slot(u) then
+        clear_slot(u);
+      elsif !victim_unread(u) then
+        undefine slot[u].data;
+      endif;
+    endif;
+  endfor;
 end;
 
 -- victim_slot stands for wherever the rotating order points
