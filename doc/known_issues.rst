@@ -52,9 +52,10 @@ Checks not yet built
   the first cycle after reset. No equivalence proof has been run for it. Until m010 and m028
   are settled, CI leaves out the mutant rows of ``bfa_dispatch``, ``bfa_execute`` and
   ``bfa_resp_slots``. Rows m013 and m014 are waived with their reasons in the table.
-- **Pipeline model time.** With the align stage the pipeline model explores 13.6 million
-  states in 1,631 s (two checker threads on a machine under heavy load), past the five
-  minutes that a model may take. It has not been cut down yet.
+- **Pipeline model pick.** The pipeline model picks fills and replays from the state at the
+  start of the cycle, while the RTL picks them a cycle ahead and checks the pick again at I.
+  That check, and any issue order that only the one-cycle-old pick gives, are covered by
+  simulation alone (see the protocol models section of the specification, Pipeline model).
 - **Formal response bound.** The memory proof's environment answers every request within 48
   cycles. The align stage and the D queue lengthen the worst case in the formal configuration
   to 50 cycles, so ``formal_mem`` fails on that bound until the environment allows for them.

@@ -102,6 +102,22 @@ Sizes:
   stall for any time, and the home may snoop any line the unit holds, tracks or is
   about to evict, except between DATA_UNIQUE and COMP_ACK
 
+These are the smallest sizes at which every fault copy below still fails. The
+fill-hold case needs two words of one line, the DR-04 case needs two tracker
+entries in use at once, and the DR-07 case needs a full op table with a join waiting
+in K, which makes three operations.
+
+Every field that no valid item uses is undefined. This covers stage registers that
+hold no item, free tracker and op-table entries, the list head and tail of an empty
+entry, and the tracker field of a req message that is not an acquire. An invalid
+slot keeps its tag only while a tracker entry owns it, and its data only while a
+read is still in flight on it or its dirty victim has not been read. A slot waiting
+for its fill therefore has no data, and an operation that reads it without the fill
+forwarded fails the check. Lines, words, slots, tracker entries and op-table entries
+are scalarsets, so states that differ only by a renaming are counted once. Before
+the idle slots were cleared and the tracker entries made symmetric, the model
+explored 13.6 million states.
+
 Checks:
 
 - Order: an operation executes at X1 only with no older operation of its line
@@ -118,7 +134,13 @@ Checks:
 
 The model leaves out:
 
-- the dispatcher and D (an operation enters T whenever T is free)
+- the dispatcher and the two-entry D queue (an operation enters T whenever T is
+  free)
+- the issue pick made a cycle ahead. The model picks from the state at the start of
+  the cycle. The RTL picks fills and replays from registered state and checks the
+  pick at I against the entry's current head, so the cycles in which that check
+  issues nothing, and an order among candidates that only a one-cycle-old pick can
+  give, are not checked here.
 - the ALU, the operand RAM, the response slots and the other two words of a line
 - the home's latency and the message order on rsp, snp and ack, which the message
   model covers
@@ -129,9 +151,10 @@ The model leaves out:
 Results
 -------
 
-Measured by ``make model`` with two checker threads, on a machine under heavy load from other
-jobs, which made the message model three times slower than before. The pipeline model is past
-the five-minute limit even so (see Known issues, Checks not yet built).
+Measured by ``make model`` with two checker threads, on a machine shared with other jobs
+(load average 4 to 9 on eight cores). Time is the checker's own wall time. Generating and
+compiling each checker takes under a minute more, so the pipeline model's target took 228 s
+in all. The message model's time comes from running its checker again at that load.
 
 .. list-table::
    :header-rows: 1
@@ -145,12 +168,12 @@ the five-minute limit even so (see Known issues, Checks not yet built).
      - no error
      - 1,543,660
      - 7,213,356
-     - 325 s
+     - 124 s
    * - pipeline model
      - no error
-     - 13,617,034
-     - 39,543,137
-     - 1,631 s
+     - 7,130,616
+     - 20,630,042
+     - 193 s
 
 Each of these copies changes one constant and must fail with the error given.
 The counterexample trace is kept in ``build/model``.
@@ -171,33 +194,33 @@ The counterexample trace is kept in ``build/model``.
    * - pipeline model
      - DR-04 fix removed
      - primary miss keeps a slot that is no longer its line's
-     - 1,171,575
-     - 24 s
+     - 1,252,647
+     - 22 s
    * - pipeline model
      - DR-05 fix removed
      - every op-table entry is on its tracker's list
-     - 944
+     - 1,619
      - 0 s
    * - pipeline model
      - DR-07 fix removed
      - deadlock
-     - 533,913
-     - 13 s
+     - 410,421
+     - 7 s
    * - pipeline model
      - fill hold removed
      - operation reads a line before its fill
-     - 46,321
-     - 2 s
+     - 12,654
+     - 0 s
    * - pipeline model
      - fill after hit removed
      - operation executes ahead of an older one of its line
-     - 9,190,902
-     - 607 s
+     - 6,405,123
+     - 157 s
    * - pipeline model
      - DR-04, DR-05 or DR-07 cover turned into an assertion
      - witness case reached (a trace of the case)
-     - up to 822,975
-     - 65 s
+     - up to 436,365
+     - 9 s
 
 Protocol rules the model fixed
 ------------------------------
