@@ -705,7 +705,7 @@ class bfa_mem_reset extends bfa_mem_test;
       foreach (first[port]) begin
         env.axi[port].wait_done(first[port]);
         bfa_report::check(env.taken_after_reset(first[port].addr_cycle), $sformatf(
-                          "%s: address taken in cycle %0d, the first cycle after reset is %0d",
+                          "%s: address taken in cycle %0d, expected the second after reset (first %0d)",
                           first[port].describe(),
                           first[port].addr_cycle,
                           env.first_cycle

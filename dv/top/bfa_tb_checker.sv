@@ -98,20 +98,22 @@ module bfa_tb_checker
   assert property (@(posedge clk_i) !rst_ni || $rose(rst_ni) |-> &wake_i)
   else bfa_report::fail($sformatf("wake_o not all ones in reset or in the first cycle after it"));
 
-  // READY AFTER RESET AND APB WAIT STATES
-  // Registered READYs rise at the end of the first cycle after reset and are high in the second.
-  // A unit whose READYs are already high in the first cycle takes the transfer there, and the
-  // bench follows that as well. APB has one wait state, or none for such a unit. These checks
+  // READY AFTER RESET AND APB WAIT STATE
+  // The address and coherence READYs are registered, so they are low in the first cycle after
+  // reset and high in the second. Every APB access phase lasts exactly two cycles. These checks
   // are procedural because the simulators differ on sequence operators.
   int unsigned  cycles_up;  // edges with rst_ni high since the last reset
-  logic         first_ready;
   int unsigned  apb_waits;
+  logic         any_ready;
   logic         all_ready;
 
   always_comb begin
+    any_ready = coh_rsp_ready_i || coh_snp_ready_i;
     all_ready = coh_rsp_ready_i && coh_snp_ready_i;
-    for (int port = 0; port < 4; port++)
-    all_ready &= axi_rsp_i[port].aw_ready && axi_rsp_i[port].ar_ready;
+    for (int port = 0; port < 4; port++) begin
+      any_ready |= axi_rsp_i[port].aw_ready || axi_rsp_i[port].ar_ready;
+      all_ready &= axi_rsp_i[port].aw_ready && axi_rsp_i[port].ar_ready;
+    end
   end
 
   always @(posedge clk_i) begin
@@ -119,14 +121,16 @@ module bfa_tb_checker
       cycles_up <= 0;
       apb_waits <= 0;
     end else begin
-      if (cycles_up == 0) first_ready <= all_ready;
-      if (cycles_up == 1 && !(first_ready || all_ready))
-        bfa_report::fail("AWREADY, ARREADY and the coherence rsp and snp READYs not all high by the second cycle after reset");
+      if (cycles_up == 0 && any_ready)
+        bfa_report::fail("AWREADY, ARREADY or a coherence rsp or snp READY high in the first cycle after reset");
+      if (cycles_up == 1 && !all_ready)
+        bfa_report::fail("AWREADY, ARREADY and the coherence rsp and snp READYs not all high in the second cycle after reset");
       if (cycles_up < 2) cycles_up <= cycles_up + 1;
 
-      if (apb_req_i.psel && apb_req_i.penable && !apb_rsp_i.pready) begin
-        if (apb_waits >= 1) bfa_report::fail("APB access phase with more than one wait state");
-        apb_waits <= apb_waits + 1;
+      if (apb_req_i.psel && apb_req_i.penable) begin
+        if (apb_waits == 0 && apb_rsp_i.pready) bfa_report::fail("APB transfer completed without its wait state");
+        if (apb_waits != 0 && !apb_rsp_i.pready) bfa_report::fail("APB access phase with more than one wait state");
+        apb_waits <= apb_rsp_i.pready ? 0 : apb_waits + 1;
       end else begin
         apb_waits <= 0;
       end

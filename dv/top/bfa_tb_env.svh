@@ -143,10 +143,10 @@ class bfa_env;
     end
   endtask
 
-  // A transfer held through reset is taken in the first cycle after it, or in the second when
-  // the unit's READYs are registered
+  // A transfer held through reset is taken at the end of the second cycle after it, the first
+  // in which the registered READYs are high
   function bit taken_after_reset(longint handshake);
-    return handshake == first_cycle || handshake == first_cycle + 1;
+    return handshake == first_cycle + 1;
   endfunction
 
   // PAGE ATTRIBUTES

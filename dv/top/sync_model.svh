@@ -1188,15 +1188,11 @@ class sync_model;
   endfunction
 
   // REGISTERS
-  // A transfer with its wait state is handled in its first access cycle: a read returns the
-  // value of that cycle, every check that refuses a write looks at that cycle, and the write
-  // takes effect at its end. A transfer that completes in its first access cycle is sampled in
-  // its setup cycle instead, with the Busy check repeated and the write applied in the access
-  // cycle.
+  // A transfer is handled in its first access cycle: a read returns the value of that cycle,
+  // every check that refuses a write looks at that cycle, and the write takes effect at its end.
 
   sync_apb_phase_e apb_phase;
   bfa_apb_req_t apb_setup_req;
-  bit apb_handled;  // handled in the first access cycle, written already
   bit [31:0] apb_read_value;
   bit apb_read_known;
   bit apb_error_read;
@@ -1322,7 +1318,7 @@ class sync_model;
     endcase
   endfunction
 
-  // Busy state of a lock in the setup cycle of a LockMode write, taken before the unlinker
+  // Busy state of a lock in the first access cycle of a LockMode write, taken before the unlinker
   function void apb_lock_snapshot(bfa_apb_req_t req, bit presented, int presented_lock);
     int index;
     int offset;
@@ -1401,25 +1397,7 @@ class sync_model;
     endcase
   endfunction
 
-  // The Busy check of a LockMode or barrier write is made again in the access cycle
-  function void apb_access_busy(bfa_apb_req_t req);
-    int index;
-    int offset;
-    int kind = decode(req.paddr, index, offset);
-    if (apb_refusal != 0 && apb_refusal != ConfigErrValue) return;
-    if (kind == 4 && apb_lock_busy) begin
-      apb_refusal = ConfigErrBusy;
-      apb_reason = $sformatf("lock %0d busy at access", index);
-      race("lock_mode_write_busy_at_access");
-    end else if (kind == 6 && !read_only(kind, req.paddr, offset) && barrier_busy(index)) begin
-      apb_refusal = ConfigErrBusy;
-      apb_reason = $sformatf("barrier %0d busy at access", index);
-      race("barrier_write_busy_at_access");
-    end
-  endfunction
-
-  // The cycle in which PREADY is high: checks the answer, and applies a write that was not
-  // handled earlier at the end of the cycle
+  // The cycle in which PREADY is high: checks the answer of the transfer handled before
   function void apb_complete(bfa_apb_req_t req, bfa_apb_rsp_t rsp);
     string what = $sformatf("APB %s of %04h at %0d", choose(req.pwrite, "write", "read"), req.paddr, now);
     if (apb_phase == ApbIdle || apb_setup_req.paddr != req.paddr || apb_setup_req.pwrite != req.pwrite) begin
@@ -1444,8 +1422,6 @@ class sync_model;
     if (apb_refusal != 0) begin
       log_window(ErrClassConfig, apb_refusal, 8'd0, 44'(req.paddr), now + 1, now + 1);
       count_outcome({"register access refused: ", apb_reason});
-    end else if (req.pwrite && !apb_handled) begin
-      apply_write(req);
     end
   endfunction
 
@@ -1473,7 +1449,6 @@ class sync_model;
     bit access = sample.apb_req.psel && sample.apb_req.penable;
     bit first_access = access && apb_phase == ApbSetup;
     bit complete = access && sample.apb_rsp.pready;
-    bit waited = first_access && !sample.apb_rsp.pready;  // handled in this cycle
     now = sample.timebase;
     woken.delete();
     if (!sample.rst_n) begin
@@ -1502,12 +1477,8 @@ class sync_model;
       bfa_report::check(sample.irq == |(err_sticky & err_enable),
                         $sformatf("irq_o %0d at %0d with ErrStatus %05b and ErrEnable %05b", sample.irq, now,
                                   err_sticky, err_enable));
-    if (setup) begin
-      apb_setup_req = sample.apb_req;
-      apb_handled = 0;
-      if (!sample.apb_req.pwrite) apb_take_read(sample.apb_req, errors_unsure);
-    end
-    if (waited && !sample.apb_req.pwrite) apb_take_read(sample.apb_req, errors_unsure);
+    if (setup) apb_setup_req = sample.apb_req;
+    if (first_access && !sample.apb_req.pwrite) apb_take_read(sample.apb_req, errors_unsure);
 
     run_visits();
     if (s1_cmd != null) begin
@@ -1520,18 +1491,15 @@ class sync_model;
     end
     walker_count = visits_now + int'(s1_release);
     if (walker_count >= 3) race("three_walkers_counted");
-    if ((setup || first_access) && sample.apb_req.pwrite)
+    if (first_access && sample.apb_req.pwrite)
       apb_lock_snapshot(sample.apb_req, sample.lock_valid, int'(sample.lock_cmd.index));
 
     lane_cycle(sample);
 
-    if (setup && sample.apb_req.pwrite) apb_check_write(sample.apb_req);
-    if (waited && sample.apb_req.pwrite) begin
+    if (first_access && sample.apb_req.pwrite) begin
       apb_check_write(sample.apb_req);
       if (apb_refusal == 0) apply_write(sample.apb_req);
     end
-    if (waited) apb_handled = 1;
-    if (first_access && complete && sample.apb_req.pwrite) apb_access_busy(sample.apb_req);
     if (complete) apb_complete(sample.apb_req, sample.apb_rsp);
     if (setup) apb_phase = ApbSetup;
     else if (access && !complete) apb_phase = ApbWaiting;

@@ -875,7 +875,7 @@ class sync_reset extends sync_test;
       sync.env.axi[first[index].port].wait_done(first[index]);
       handshake = first[index].addr_cycle;
       bfa_report::check(env.taken_after_reset(handshake),
-                        $sformatf("%s: handshake in cycle %0d, not the first or second after reset (%0d)",
+                        $sformatf("%s: handshake in cycle %0d, not the second after reset (first %0d)",
                                   first[index].describe(),
                                   handshake, env.first_cycle));
     end

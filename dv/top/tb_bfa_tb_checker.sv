@@ -1,4 +1,5 @@
-// Shows that the bench's protocol checker flags responses that no transaction asked for
+// Shows that the bench's protocol checker flags responses that no transaction asked for, and
+// READYs and APB wait states off their specified cycles
 module tb_bfa_tb_checker;
   import bfa_pkg::*;
   import bfa_tb_pkg::bfa_report;
@@ -10,6 +11,7 @@ module tb_bfa_tb_checker;
   bfa_apb_req_t         apb_req;
   bfa_apb_rsp_t         apb_rsp;
   logic         [127:0] wake;
+  logic                 coh_ready;
 
   initial begin
     clk = 1'b0;
@@ -25,10 +27,10 @@ module tb_bfa_tb_checker;
       .coh_req_ready_i(1'b0),
       .coh_req_i      ('0),
       .coh_rsp_valid_i(1'b0),
-      .coh_rsp_ready_i(rst_n),
+      .coh_rsp_ready_i(coh_ready),
       .coh_rsp_i      ('0),
       .coh_snp_valid_i(1'b0),
-      .coh_snp_ready_i(rst_n),
+      .coh_snp_ready_i(coh_ready),
       .coh_snp_i      ('0),
       .coh_ack_valid_i(1'b0),
       .coh_ack_ready_i(1'b0),
@@ -42,25 +44,46 @@ module tb_bfa_tb_checker;
 
   // STIMULUS
 
-  // Quiet buses, with the address READYs following reset as a unit's do
-  task automatic quiet();
+  // Quiet buses, with the address and coherence READYs set as given
+  task automatic quiet(bit ready);
     foreach (axi_req[port]) begin
       axi_req[port] = '0;
       axi_rsp[port] = '0;
       axi_req[port].b_ready = rst_n;
       axi_req[port].r_ready = rst_n;
-      axi_rsp[port].aw_ready = rst_n;
-      axi_rsp[port].ar_ready = rst_n;
+      axi_rsp[port].aw_ready = ready;
+      axi_rsp[port].ar_ready = ready;
     end
+    coh_ready = ready;
   endtask
 
-  task automatic apply_reset();
+  // Leaves the bench in the first cycle after reset, with every READY still low
+  task automatic reset_to_first_cycle();
     @(negedge clk);
     rst_n = 1'b0;
-    quiet();
+    quiet(0);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    quiet();
+  endtask
+
+  // Reset with the READYs rising at the end of the first cycle, as a unit's registered ones do
+  task automatic apply_reset();
+    reset_to_first_cycle();
+    @(negedge clk);
+    quiet(1);
+  endtask
+
+  // One APB transfer with the given number of wait states
+  task automatic apb_transfer(int unsigned waits);
+    apb_req = '0;
+    apb_req.psel = 1'b1;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    repeat (waits) @(negedge clk);
+    apb_rsp.pready = 1'b1;
+    @(negedge clk);
+    apb_req = '0;
+    apb_rsp = '0;
   endtask
 
   int unsigned mark;  // failures reported before the case under test
@@ -121,12 +144,10 @@ module tb_bfa_tb_checker;
     wake = '1;
     apb_req = '0;
     apb_rsp = '0;
-    quiet();
+    quiet(0);
     #1 rst_n = 1'b0;
-    quiet();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    quiet();
     bfa_report::capture = 1;
     mark = bfa_report::captured;
 
@@ -134,7 +155,45 @@ module tb_bfa_tb_checker;
     axi_rsp[0].b_valid = 1'b1;
     @(negedge clk);
     axi_rsp[0].b_valid = 1'b0;
+    quiet(1);
     expect_flags("B in the first cycle after reset", 1);
+
+    // READYs low in the first cycle after reset and high from the second
+    apply_reset();
+    expect_flags("READYs rising at the end of the first cycle", 0);
+    reset_to_first_cycle();
+    axi_rsp[1].aw_ready = 1'b1;
+    @(negedge clk);
+    quiet(1);
+    expect_flags("AWREADY high in the first cycle", 1);
+    reset_to_first_cycle();
+    coh_ready = 1'b1;
+    @(negedge clk);
+    quiet(1);
+    expect_flags("coherence READYs high in the first cycle", 1);
+    reset_to_first_cycle();
+    @(negedge clk);
+    quiet(1);
+    axi_rsp[3].ar_ready = 1'b0;
+    @(negedge clk);
+    axi_rsp[3].ar_ready = 1'b1;
+    expect_flags("ARREADY low in the second cycle", 1);
+    reset_to_first_cycle();
+    @(negedge clk);
+    quiet(1);
+    coh_ready = 1'b0;
+    @(negedge clk);
+    coh_ready = 1'b1;
+    expect_flags("coherence READYs low in the second cycle", 1);
+
+    // APB transfers with one wait state pass, with none or two they do not
+    apb_transfer(1);
+    apb_transfer(1);
+    expect_flags("APB transfers with one wait state", 0);
+    apb_transfer(0);
+    expect_flags("APB transfer without a wait state", 1);
+    apb_transfer(2);
+    expect_flags("APB transfer with two wait states", 1);
 
     // An R held by a low RREADY for three cycles is one failure
     apply_reset();
