@@ -276,9 +276,13 @@ taken as their defaults (no region, no WUSER, no RUSER, no BUSER).
      - 1, 8, 128, 2, 1
      - Read data
 
-The unit never answers EXOKAY. Its READY outputs may be low for any number of cycles outside the
-first cycle after reset, so a testbench must not predict them. Every timing rule in this document
-starts from handshakes that the testbench observes.
+The unit never answers EXOKAY. Its READY outputs may be low for any number of cycles, so a
+testbench must not predict them. Every timing rule in this document starts from handshakes that
+the testbench observes.
+
+Every READY and VALID output of an AXI port comes straight from a register, and every input of
+the port goes into a register through a few gates only. READY therefore never depends on VALID
+or on anything else in the same cycle.
 
 APB4 signals
 ------------
@@ -333,9 +337,11 @@ RVALID of every port, ``coh_req_valid_o``, ``coh_rsp_ready_o``, ``coh_snp_ready_
 on any channel when reset was asserted is lost on both sides.
 
 The first cycle after reset is the cycle that ends with the first rising edge at which
-``rst_ni`` is high. In that cycle AWREADY and ARREADY of every port, ``coh_rsp_ready_o`` and
-``coh_snp_ready_o`` are high, so an address or message presented in that cycle is taken at that
-edge. A port takes W beats only after their AW, so WREADY is not promised in that cycle. An APB
+``rst_ni`` is high. Every READY output comes from a register that is low in reset, so AWREADY
+and ARREADY of every port, ``coh_rsp_ready_o`` and ``coh_snp_ready_o`` are low in that cycle and
+rise at its end. They are high in the second cycle after reset, so an address or message
+presented in the first cycle stays valid, as the handshake rule requires, and is taken at the
+end of the second. A port takes W beats only after their AW, so WREADY rises later. An APB
 transfer whose setup phase is in that cycle completes in the next cycle. Arrival stamps count
 from zero in that cycle (see `Ordering`_).
 
@@ -498,6 +504,8 @@ Responses
   order per AWID and read bursts follow AR order per ARID. This holds for error responses and
   sync commands too.
 - Responses of different IDs may pass each other on both channels.
+- B and R each leave from a two-entry register slice at the port. The cycles from an operation's
+  execution to its response are not specified, and the tests do not predict them.
 - A read burst is returned whole, with no beat of another burst between its beats, in beat order
   and with RLAST on its last beat.
 - A plain write burst gets its B after its last beat has executed. An atomic gets its B, and its
@@ -1359,6 +1367,10 @@ use are don't care.
    * - ``bfa_coh_ack_t.snoop``, ``data``
      - 8, 512
      - Snoop responses only, data for the two data responses
+
+Every VALID, READY and message output of the coherence port comes straight from a register, and
+``coh_rsp_ready_o`` is high in every cycle from the second after reset on. The inputs of the port
+go into registers through a few gates only.
 
 Obligations of the unit
 -----------------------
