@@ -3,10 +3,13 @@ rtl/bfa_mem_pkg.sv
 rtl/bfa_lock_pkg.sv
 rtl/bfa_ram_1r1w.sv
 rtl/bfa_fifo.sv
+rtl/bfa_reg_slice.sv
 rtl/bfa_rotate_pick.sv
 rtl/bfa_arrival_arbiter.sv
 rtl/bfa_axi_beat_addr.sv
 rtl/bfa_resp_order.sv
+rtl/bfa_resp_read_return.sv
+rtl/bfa_resp_write_return.sv
 rtl/bfa_resp_slots.sv
 rtl/bfa_axi_write_path.sv
 rtl/bfa_axi_read_path.sv

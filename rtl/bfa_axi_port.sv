@@ -41,7 +41,6 @@ module bfa_axi_port
 );
 
   localparam int unsigned SlotWidth = (Cfg.resp_slots > 1) ? $clog2(Cfg.resp_slots) : 1;
-  localparam int unsigned QueueDepth = 2;
 
   // READ PATH
   logic                           read_op_request;
@@ -104,8 +103,8 @@ module bfa_axi_port
   );
 
   // WRITE PATH
-  logic                           write_op_request;
-  logic                           write_op_grant;
+  logic                           write_lane_next;
+  logic                           write_grant_next;
   logic                           write_op_valid;
   bfa_mem_op_t                    write_op;
   logic           [SlotWidth-1:0] write_op_slot;
@@ -140,8 +139,8 @@ module bfa_axi_port
       .w_i                (axi_req_i.w),
       .w_valid_i          (axi_req_i.w_valid),
       .w_ready_o          (axi_rsp_o.w_ready),
-      .op_request_o       (write_op_request),
-      .op_grant_i         (write_op_grant),
+      .op_lane_next_o     (write_lane_next),
+      .op_grant_next_i    (write_grant_next),
       .op_valid_o         (write_op_valid),
       .op_o               (write_op),
       .op_slot_o          (write_op_slot),
@@ -168,48 +167,48 @@ module bfa_axi_port
   );
 
   // OPERATION LANE
-  // One operation per cycle enters the output queue, in the cycle after its data
-  // is complete. The lane alternates when reads and writes both want it; a write
-  // grant does not wait for WVALID, which keeps WVALID off the read-side paths.
+  // One operation per cycle enters the output slice, in the cycle after its data is complete.
+  // The lane is given a cycle ahead, so that WREADY comes from a register, and a write keeps it
+  // whether or not WVALID comes. When a read was kept waiting, the lane turns to the read.
+  logic         lane_write_q;  // the write side owns the lane in this cycle
+  logic         lane_write_d;
   logic         queue_space;
-  logic         lane_token_q;  // writes win the next tie when set
+  logic         queue_space_next;
   logic         push;
   bfa_mem_req_t push_req;
 
-  assign write_op_grant = queue_space && write_op_request && (!read_op_request || lane_token_q);
-  assign read_op_fire   = queue_space && read_op_request && !write_op_grant;
-  assign push           = write_op_valid || read_op_fire;
+  assign read_op_fire = queue_space && read_op_request && !lane_write_q;
+  assign push = write_op_valid || read_op_fire;
+  assign lane_write_d = write_lane_next && !(read_op_request && !read_op_fire && lane_write_q);
+  assign write_grant_next = lane_write_d && queue_space_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_token_q <= 1'b0;
-    end else if (queue_space && read_op_request && write_op_request) begin
-      lane_token_q <= !lane_token_q;
+      lane_write_q <= 1'b0;
+    end else begin
+      lane_write_q <= lane_write_d;
     end
   end
 
   always_comb begin
-    push_req.op       = write_op_valid ? write_op : read_op;
+    push_req.op       = lane_write_q ? write_op : read_op;
     push_req.tag.port = PortIdWidth'(PortIndex);
-    push_req.tag.slot = RespSlotWidth'(write_op_valid ? write_op_slot : read_op_slot);
+    push_req.tag.slot = RespSlotWidth'(lane_write_q ? write_op_slot : read_op_slot);
     push_req.stamp    = arrival_stamp_i + 1'b1;
   end
 
-  logic [1:0] unused_queue_count;
-
-  bfa_fifo #(
-      .Depth(QueueDepth),
-      .T    (bfa_mem_req_t)
+  bfa_reg_slice #(
+      .T(bfa_mem_req_t)
   ) u_operations (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(push),
-      .push_ready_o(queue_space),
-      .push_data_i (push_req),
-      .pop_valid_o (mem_valid_o),
-      .pop_ready_i (mem_ready_i),
-      .pop_data_o  (mem_req_o),
-      .count_o     (unused_queue_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (push),
+      .in_ready_o     (queue_space),
+      .in_ready_next_o(queue_space_next),
+      .in_data_i      (push_req),
+      .out_valid_o    (mem_valid_o),
+      .out_ready_i    (mem_ready_i),
+      .out_data_o     (mem_req_o)
   );
 
   // RESPONSE SLOTS
@@ -295,6 +294,9 @@ module bfa_axi_port
 
   OneOperationPerCycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_op_valid && read_op_fire));
+
+  WriteOwnsLane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_op_valid |-> lane_write_q);
 
   PushHasSpace :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> queue_space);

@@ -78,30 +78,25 @@ module bfa_axi_read_path
     logic [PageOffsetWidth-1:0]         wrap_mask;
   } read_burst_t;
 
-  // REQUEST QUEUE
-  logic              queue_ready;
-  logic              head_valid;
-  logic              head_pop;
-  bfa_axi_ar_t       head;
+  // REQUEST SLICE
+  logic        head_valid;
+  logic        head_pop;
+  bfa_axi_ar_t head;
+  logic        unused_request_ready_next;
 
-  logic        [1:0] unused_request_count;
-
-  bfa_fifo #(
-      .Depth(2),
-      .T    (bfa_axi_ar_t)
+  bfa_reg_slice #(
+      .T(bfa_axi_ar_t)
   ) u_requests (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(ar_valid_i && rst_ni),
-      .push_ready_o(queue_ready),
-      .push_data_i (ar_i),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (head_pop),
-      .pop_data_o  (head),
-      .count_o     (unused_request_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (ar_valid_i),
+      .in_ready_o     (ar_ready_o),
+      .in_ready_next_o(unused_request_ready_next),
+      .in_data_i      (ar_i),
+      .out_valid_o    (head_valid),
+      .out_ready_i    (head_pop),
+      .out_data_o     (head)
   );
-
-  assign ar_ready_o = queue_ready && rst_ni;
 
   // DECODE
   logic                  head_atomic;
@@ -129,14 +124,9 @@ module bfa_axi_read_path
     endcase
   end
 
-  always_comb begin
-    head_burst_legal = head.size <= 3'd4 && head.burst != 2'b11;
-    if (head.burst == BurstWrap) begin
-      head_burst_legal = head_burst_legal && (head.addr[11:0] & head_size_mask) == '0 &&
-                         (head.len == 8'd1 || head.len == 8'd3 || head.len == 8'd7 ||
-                          head.len == 8'd15);
-    end
-  end
+  assign head_burst_legal = axi_burst_legal(
+      head.addr[PageOffsetWidth-1:0], head.len, head.size, head.burst
+  );
 
   always_comb begin
     decoded.kind            = ReadPlain;

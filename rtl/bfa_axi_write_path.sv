@@ -21,9 +21,9 @@ module bfa_axi_write_path
     input  logic        w_valid_i,
     output logic        w_ready_o,
 
-    // Memory operations
-    output logic                        op_request_o,
-    input  logic                        op_grant_i,
+    // Memory operations. The lane is granted a cycle ahead, so WREADY can be a register.
+    output logic                        op_lane_next_o,   // wants the lane next cycle
+    input  logic                        op_grant_next_i,  // lane and queue space next cycle
     output logic                        op_valid_o,
     output bfa_mem_op_t                 op_o,
     output logic        [SlotWidth-1:0] op_slot_o,
@@ -99,30 +99,25 @@ module bfa_axi_write_path
     logic [AddrWidth-1:0]       addr;
   } write_burst_t;
 
-  // REQUEST QUEUE
-  logic              queue_ready;
-  logic              head_valid;
-  logic              head_pop;
-  bfa_axi_aw_t       head;
+  // REQUEST SLICE
+  logic        head_valid;
+  logic        head_pop;
+  bfa_axi_aw_t head;
+  logic        unused_request_ready_next;
 
-  logic        [1:0] unused_request_count;
-
-  bfa_fifo #(
-      .Depth(2),
-      .T    (bfa_axi_aw_t)
+  bfa_reg_slice #(
+      .T(bfa_axi_aw_t)
   ) u_requests (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(aw_valid_i && rst_ni),
-      .push_ready_o(queue_ready),
-      .push_data_i (aw_i),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (head_pop),
-      .pop_data_o  (head),
-      .count_o     (unused_request_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (aw_valid_i),
+      .in_ready_o     (aw_ready_o),
+      .in_ready_next_o(unused_request_ready_next),
+      .in_data_i      (aw_i),
+      .out_valid_o    (head_valid),
+      .out_ready_i    (head_pop),
+      .out_data_o     (head)
   );
-
-  assign aw_ready_o = queue_ready && rst_ni;
 
   // DECODE
   logic                head_atomic_region;
@@ -155,14 +150,9 @@ module bfa_axi_write_path
     endcase
   end
 
-  always_comb begin
-    head_burst_legal = head.size <= 3'd4 && head.burst != 2'b11;
-    if (head.burst == BurstWrap) begin
-      head_burst_legal = head_burst_legal && (head.addr[11:0] & head_size_mask) == '0 &&
-                         (head.len == 8'd1 || head.len == 8'd3 || head.len == 8'd7 ||
-                          head.len == 8'd15);
-    end
-  end
+  assign head_burst_legal = axi_burst_legal(
+      head.addr[PageOffsetWidth-1:0], head.len, head.size, head.burst
+  );
 
   // Lock, protection, cache and QoS attributes do not change what the port does
   logic unused_attributes;
@@ -267,38 +257,61 @@ module bfa_axi_write_path
     end
   end
 
-  // BURST STATE
-  logic                                 burst_valid_q;
-  write_burst_t                         burst_q;
-  logic           [      SlotWidth-1:0] slot_q;
-  logic           [                7:0] beat_q;
-  logic           [PageOffsetWidth-1:0] offset_q;
-  logic           [      DataWidth-1:0] compare_q;  // first beat of a 32-byte AtomicCompare
+  // BURST QUEUE
+  // Decoded bursts wait here with their slot until their W beats come. A burst is loaded only
+  // while the queue has room, without counting the one that may finish in the same cycle, so
+  // WVALID never reaches the slot allocation.
+  localparam int unsigned BurstDepth = 2;
 
-  logic                                 sync_valid_q;
-  bfa_sync_cmd_t                        sync_cmd_q;
-  logic                                 error_valid_q;
-  bfa_err_event_t                       error_q;
+  typedef struct packed {
+    write_burst_t         burst;
+    logic [SlotWidth-1:0] slot;
+  } burst_entry_t;
 
-  logic                                 head_wants_read;
-  logic                                 op_beat;
-  logic                                 reporting_beat;
-  logic                                 accept;
-  logic                                 handshake;
-  logic                                 last_beat;
-  logic                                 finishing;
-  logic                                 strobes_full;
-  logic                                 load;
-  logic           [      StrbWidth-1:0] lanes;
-  logic           [PageOffsetWidth-1:0] next_offset;
-  logic           [      AddrWidth-1:0] beat_addr;
-  logic           [      StrbWidth-1:0] strobes;
-  logic           [      DataWidth-1:0] byte_mask;
-  logic           [      DataWidth-1:0] swap_value;
-  logic           [      DataWidth-1:0] swap_shifted;
+  burst_entry_t bursts_q[BurstDepth];
+  logic burst_read_q;
+  logic burst_write_q;
+  logic [1:0] burst_count_q;
+  logic [1:0] burst_count_d;
+  burst_entry_t current_entry;
+  write_burst_t burst_q;
+  logic burst_valid_q;
+  logic [SlotWidth-1:0] slot_q;
+  logic [7:0] beat_q;
+  logic [PageOffsetWidth-1:0] offset_q;  // page offset of beats after the first
+  logic [DataWidth-1:0] compare_q;  // first beat of a 32-byte AtomicCompare
+
+  logic w_ready_q;
+  logic lane_q;  // the current beat uses the operation lane
+  logic sync_valid_q;
+  bfa_sync_cmd_t sync_cmd_q;
+  logic error_valid_q;
+  bfa_err_event_t error_q;
+
+  logic head_wants_read;
+  logic handshake;
+  logic last_beat;
+  logic finishing;
+  logic strobes_full;
+  logic load;
+  logic [PageOffsetWidth-1:0] beat_offset;
+  logic [StrbWidth-1:0] lanes;
+  logic [PageOffsetWidth-1:0] next_offset;
+  logic [AddrWidth-1:0] beat_addr;
+  logic [StrbWidth-1:0] strobes;
+  logic [DataWidth-1:0] byte_mask;
+  logic [DataWidth-1:0] swap_value;
+  logic [DataWidth-1:0] swap_shifted;
+
+  assign current_entry = bursts_q[burst_read_q];
+  assign burst_q = current_entry.burst;
+  assign slot_q = current_entry.slot;
+  assign burst_valid_q = burst_count_q != '0;
+
+  assign beat_offset = (beat_q == '0) ? burst_q.addr[PageOffsetWidth-1:0] : offset_q;
 
   bfa_axi_beat_addr u_beat (
-      .addr_i     (offset_q),
+      .addr_i     (beat_offset),
       .size_i     (burst_q.size),
       .burst_i    (burst_q.burst),
       .wrap_mask_i(burst_q.wrap_mask),
@@ -308,66 +321,47 @@ module bfa_axi_write_path
 
   assign head_wants_read = head_returns_data && head_is_atomic;
 
-  // Beats that carry a memory operation need the port's operation lane
-  assign op_beat = burst_q.kind == WritePlain || burst_q.kind == WriteAtomic ||
-                   (burst_q.kind == WriteCompareWide && beat_q != '0);
-  assign op_request_o = burst_valid_q && op_beat;
+  // An atomic that returns data may not take a slot while a read burst is half
+  // split, because that burst may already own the R channel.
+  assign load = head_valid && burst_count_q != 2'(BurstDepth) && slot_valid_i &&
+                (!head_wants_read || (!burst_open_i && atomic_read_space_i));
+  assign head_pop = load;
+  assign hold_read_o = head_valid && head_wants_read && burst_count_q != 2'(BurstDepth);
 
+  assign w_ready_o = w_ready_q;
+  assign handshake = w_valid_i && w_ready_q;
   assign last_beat = beat_q == burst_q.len;
+  assign finishing = handshake && last_beat;
+  assign op_valid_o = handshake && lane_q;
 
-  // A beat that may raise an error waits until the report register is free
-  assign reporting_beat = burst_q.kind == WriteSync || (burst_q.kind == WriteError && last_beat);
+  assign burst_count_d = burst_count_q + 2'(load) - 2'(finishing);
 
-  always_comb begin
-    accept = 1'b0;
-    if (burst_valid_q) begin
-      if (op_beat) begin
-        accept = op_grant_i;
-      end else if (burst_q.kind == WriteSync) begin
-        accept = !sync_valid_q;
-      end else begin
-        accept = 1'b1;
-      end
-      if (reporting_beat && error_valid_q && !error_taken_i) begin
-        accept = 1'b0;
-      end
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      bursts_q[burst_write_q] <= '{burst: decoded, slot: slot_i};
     end
   end
 
-  assign w_ready_o = accept && rst_ni;
-  assign handshake = w_valid_i && w_ready_o;
-  assign op_valid_o = handshake && op_beat;
-  assign finishing = handshake && last_beat;
-
-  // An atomic that returns data may not take a slot while a read burst is half
-  // split, because that burst may already own the R channel.
-  assign load = head_valid && (!burst_valid_q || finishing) && slot_valid_i &&
-                (!head_wants_read || (!burst_open_i && atomic_read_space_i));
-  assign head_pop = load;
-  assign hold_read_o = head_valid && head_wants_read && !burst_valid_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      burst_valid_q <= 1'b0;
-      burst_q       <= '0;
-      slot_q        <= '0;
+      burst_read_q  <= 1'b0;
+      burst_write_q <= 1'b0;
+      burst_count_q <= '0;
       beat_q        <= '0;
       offset_q      <= '0;
-    end else if (load) begin
-      burst_valid_q <= 1'b1;
-      burst_q       <= decoded;
-      slot_q        <= slot_i;
-      beat_q        <= '0;
-      offset_q      <= head.addr[PageOffsetWidth-1:0];
     end else begin
-      if (finishing) begin
-        burst_valid_q <= 1'b0;
+      burst_count_q <= burst_count_d;
+      if (load) begin
+        burst_write_q <= !burst_write_q;
       end
-      if (handshake) begin
+      if (finishing) begin
+        burst_read_q <= !burst_read_q;
+        beat_q       <= '0;
+      end else if (handshake) begin
         beat_q <= beat_q + 1'b1;
       end
-      if (handshake && burst_q.kind == WritePlain) begin
-        offset_q <= next_offset;
+      if (handshake) begin
+        offset_q <= (burst_q.kind == WritePlain) ? next_offset : beat_offset;
       end
     end
   end
@@ -375,6 +369,65 @@ module bfa_axi_write_path
   always_ff @(posedge clk_i) begin
     if (handshake && burst_q.kind == WriteCompareWide && beat_q == '0) begin
       compare_q <= w_i.data;
+    end
+  end
+
+  // NEXT BEAT
+  // WREADY for the next cycle is worked out from the burst that will be current then. The
+  // sync and error registers are taken as busy whenever they might be, which costs a cycle
+  // only after a sync command or an error burst.
+  write_kind_e       next_kind;
+  logic        [7:0] next_len;
+  logic              next_valid;
+  logic        [7:0] next_beat;
+  logic              next_lane;
+  logic              next_report;
+  logic              sync_busy_next;
+  logic              error_busy_next;
+  logic              w_ready_d;
+
+  always_comb begin
+    next_kind = decoded.kind;
+    next_len  = decoded.len;
+    if (burst_count_q - 2'(finishing) != '0) begin
+      next_kind = bursts_q[burst_read_q^finishing].burst.kind;
+      next_len  = bursts_q[burst_read_q^finishing].burst.len;
+    end
+    next_valid = burst_count_d != '0;
+    next_beat  = finishing ? '0 : beat_q + 8'(handshake);
+  end
+
+  assign next_lane = next_kind == WritePlain || next_kind == WriteAtomic ||
+                     (next_kind == WriteCompareWide && next_beat != '0);
+  assign next_report = next_kind == WriteSync || (next_kind == WriteError && next_beat == next_len);
+  assign sync_busy_next = (handshake && burst_q.kind == WriteSync) ||
+                          (sync_valid_q && !sync_ready_i);
+  assign error_busy_next = (finishing && (burst_q.kind == WriteError ||
+                                          burst_q.kind == WriteSync)) ||
+                           (error_valid_q && !error_taken_i);
+
+  assign op_lane_next_o = next_valid && next_lane;
+
+  always_comb begin
+    w_ready_d = next_valid;
+    if (next_lane && !op_grant_next_i) begin
+      w_ready_d = 1'b0;
+    end
+    if (next_kind == WriteSync && sync_busy_next) begin
+      w_ready_d = 1'b0;
+    end
+    if (next_report && error_busy_next) begin
+      w_ready_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_ready_q <= 1'b0;
+      lane_q    <= 1'b0;
+    end else begin
+      w_ready_q <= w_ready_d;
+      lane_q    <= next_valid && next_lane;
     end
   end
 
@@ -403,7 +456,7 @@ module bfa_axi_write_path
   // OPERATION
   // Atomics address their target at AWADDR whatever beat carries the operation
   assign beat_addr = (burst_q.kind == WritePlain) ?
-      {burst_q.addr[AddrWidth-1:PageOffsetWidth], offset_q} : burst_q.addr;
+      {burst_q.addr[AddrWidth-1:PageOffsetWidth], beat_offset} : burst_q.addr;
 
   // Plain writes keep their strobes, atomics write every byte of the operand
   assign strobes = (burst_q.mem_kind == MemWrite) ? (w_i.strb & lanes) : lanes;
@@ -529,12 +582,28 @@ module bfa_axi_write_path
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     handshake && burst_q.kind == WriteSync && strobes_full |=> sync_valid_o);
 
-  OperationGranted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_o |-> op_grant_i);
+  ReadyWithBurst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_ready_q |-> burst_valid_q);
+
+  LaneMatchesBeat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_ready_q |-> lane_q == (burst_q.kind inside {WritePlain, WriteAtomic} ||
+                             (burst_q.kind == WriteCompareWide && beat_q != '0)));
+
+  SyncRegisterFree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handshake && burst_q.kind == WriteSync |-> !sync_valid_q);
+
+  ReportRegisterFree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    finishing && burst_q.kind inside {WriteSync, WriteError} |-> !error_valid_q);
 
   OperandSize :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    burst_valid_q && op_beat |-> burst_q.size <= 3'd4);
+    burst_valid_q && lane_q |-> burst_q.size <= 3'd4);
+
+  BurstCountInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_count_q <= 2'(BurstDepth));
 
   LoadNeedsSlot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> slot_valid_i);

@@ -64,11 +64,8 @@ module bfa_coh_agent
   localparam int unsigned AcquireSlots = 2;  // a power of two
   localparam int unsigned ReqDepth = CleanCredits + AcquireSlots;
   localparam int unsigned AckDepth = Cfg.ack_queue_depth;
-  localparam int unsigned SnoopDepth = 2;
 
   localparam int unsigned TrackerIndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
-  localparam int unsigned AcquireIndexWidth = $clog2(AcquireSlots);
-  localparam int unsigned CleanIndexWidth = (CleanCredits > 1) ? $clog2(CleanCredits) : 1;
   localparam int unsigned ReqIndexWidth = $clog2(ReqDepth);
   localparam int unsigned AckIndexWidth = (AckDepth > 1) ? $clog2(AckDepth) : 1;
   localparam int unsigned CleanCountWidth = $clog2(CleanCredits + 1);
@@ -111,19 +108,19 @@ module bfa_coh_agent
 
   // REQUEST INTAKE
 
-  logic                               req_send;
-  logic                               req_load;
-  req_entry_t                         req_out_q;
-  logic                               req_out_valid_q;
-  logic       [AcquireCountWidth-1:0] acquire_count_q;
-  logic       [  CleanCountWidth-1:0] clean_count_q;
+  logic                                 req_send;
+  logic                                 req_load;
+  bfa_coh_req_t                         req_out_q;
+  logic                                 req_out_valid_q;
+  logic         [AcquireCountWidth-1:0] acquire_count_q;
+  logic         [  CleanCountWidth-1:0] clean_count_q;
 
-  logic                               acquire_push;
-  logic                               clean_push;
-  logic                               clean_drop;
-  logic       [   WordIndexWidth-1:0] clean_word;
-  logic       [        DataWidth-1:0] clean_data;
-  logic       [        StrbWidth-1:0] clean_strb;
+  logic                                 acquire_push;
+  logic                                 clean_push;
+  logic                                 clean_drop;
+  logic         [   WordIndexWidth-1:0] clean_word;
+  logic         [        DataWidth-1:0] clean_data;
+  logic         [        StrbWidth-1:0] clean_strb;
 
   assign acquire_ready_o = rst_ni && (acquire_count_q < AcquireCountWidth'(AcquireSlots));
   assign write_clean_credit_o = rst_ni && (clean_count_q < CleanCountWidth'(CleanCredits));
@@ -231,25 +228,24 @@ module bfa_coh_agent
     end
   end
 
-  // Payload slots
-  logic [AcquireIndexWidth-1:0] acquire_write_q;
-  logic [AcquireIndexWidth-1:0] acquire_read_q;
-  logic [  CleanIndexWidth-1:0] clean_write_q;
-  logic [  CleanIndexWidth-1:0] clean_read_q;
-  logic                         acquire_data_read;
-  logic                         clean_data_read;
-  logic [        LineWidth-1:0] acquire_data;
-  logic [        DataWidth-1:0] clean_stored;
-
-  function automatic logic [CleanIndexWidth-1:0] clean_next(
-      input logic [CleanIndexWidth-1:0] index);
-    return (index == CleanIndexWidth'(CleanCredits - 1)) ? '0 : index + 1'b1;
-  endfunction
+  // Payload queues
+  // Each kind keeps its payloads in creation order, so a queue per kind follows the ring. They
+  // are flops read in the same cycle, so the whole message is built before the output register.
+  logic                                    acquire_data_read;
+  logic                                    clean_data_read;
+  logic       [             LineWidth-1:0] acquire_data;
+  logic       [             DataWidth-1:0] clean_stored;
+  logic                                    unused_acquire_space;
+  logic                                    unused_acquire_waiting;
+  logic                                    unused_clean_space;
+  logic                                    unused_clean_waiting;
+  logic       [$clog2(AcquireSlots+1)-1:0] unused_acquire_count;
+  logic       [$clog2(CleanCredits+1)-1:0] unused_clean_count;
 
   // Head select
   // The ring depth need not be a power of two, so the head is a plain select that never
   // indexes past the end.
-  req_entry_t req_head_entry;
+  req_entry_t                              req_head_entry;
 
   always_comb begin
     req_head_entry = '0;
@@ -261,53 +257,64 @@ module bfa_coh_agent
   assign acquire_data_read = req_load && req_head_entry.kind == CohAcquireUnique;
   assign clean_data_read   = req_load && req_head_entry.kind == CohWriteClean;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acquire_write_q <= '0;
-      acquire_read_q  <= '0;
-      clean_write_q   <= '0;
-      clean_read_q    <= '0;
+  bfa_fifo #(
+      .Depth(AcquireSlots),
+      .T    (logic [LineWidth-1:0])
+  ) u_acquire_data (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(acquire_push),
+      .push_ready_o(unused_acquire_space),
+      .push_data_i (acquire_i.evict_data),
+      .pop_valid_o (unused_acquire_waiting),
+      .pop_ready_i (acquire_data_read),
+      .pop_data_o  (acquire_data),
+      .count_o     (unused_acquire_count)
+  );
+
+  bfa_fifo #(
+      .Depth(CleanCredits),
+      .T    (logic [DataWidth-1:0])
+  ) u_clean_data (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(clean_push),
+      .push_ready_o(unused_clean_space),
+      .push_data_i (clean_data),
+      .pop_valid_o (unused_clean_waiting),
+      .pop_ready_i (clean_data_read),
+      .pop_data_o  (clean_stored),
+      .count_o     (unused_clean_count)
+  );
+
+  // Message assembly
+  bfa_coh_req_t request;
+
+  always_comb begin
+    request             = '0;
+    request.kind        = req_head_entry.kind;
+    request.line        = req_head_entry.line;
+    request.tracker     = req_head_entry.tracker;
+    request.evict_valid = req_head_entry.evict_valid;
+    request.evict_line  = req_head_entry.evict_line;
+    request.evict_dirty = req_head_entry.evict_dirty;
+    if (req_head_entry.kind == CohAcquireUnique) begin
+      if (req_head_entry.evict_valid && req_head_entry.evict_dirty) begin
+        request.data = acquire_data;
+      end
     end else begin
-      if (acquire_push) acquire_write_q <= acquire_write_q + 1'b1;
-      if (acquire_data_read) acquire_read_q <= acquire_read_q + 1'b1;
-      if (clean_push) clean_write_q <= clean_next(clean_write_q);
-      if (clean_data_read) clean_read_q <= clean_next(clean_read_q);
+      for (int word = 0; word < WordsPerLine; word++) begin
+        if (req_head_entry.word == WordIndexWidth'(word)) begin
+          request.mask[word*WordBytes+:WordBytes] = req_head_entry.strb;
+          for (int lane = 0; lane < WordBytes; lane++) begin
+            if (req_head_entry.strb[lane]) begin
+              request.data[(word*WordBytes+lane)*8+:8] = clean_stored[lane*8+:8];
+            end
+          end
+        end
+      end
     end
   end
-
-  // The read data stays put until the next read, which only comes with the next load, so
-  // it stands in for the data half of the output register.
-  bfa_ram_1r1w #(
-      .Depth    (AcquireSlots),
-      .Width    (LineWidth),
-      .MaskWidth(1)
-  ) u_acquire_data (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .ren_i  (acquire_data_read),
-      .raddr_i(acquire_read_q),
-      .rdata_o(acquire_data),
-      .wen_i  (acquire_push),
-      .waddr_i(acquire_write_q),
-      .wdata_i(acquire_i.evict_data),
-      .wmask_i(1'b1)
-  );
-
-  bfa_ram_1r1w #(
-      .Depth    (CleanCredits),
-      .Width    (DataWidth),
-      .MaskWidth(1)
-  ) u_clean_data (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .ren_i  (clean_data_read),
-      .raddr_i(clean_read_q),
-      .rdata_o(clean_stored),
-      .wen_i  (clean_push),
-      .waddr_i(clean_write_q),
-      .wdata_i(clean_data),
-      .wmask_i(1'b1)
-  );
 
   // Output register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,52 +324,23 @@ module bfa_coh_agent
     end else begin
       if (req_load) begin
         req_out_valid_q <= 1'b1;
-        req_out_q       <= req_head_entry;
+        req_out_q       <= request;
       end else if (req_send) begin
         req_out_valid_q <= 1'b0;
       end
     end
   end
 
-  // Message assembly
-  bfa_coh_req_t request;
-
-  always_comb begin
-    request             = '0;
-    request.kind        = req_out_q.kind;
-    request.line        = req_out_q.line;
-    request.tracker     = req_out_q.tracker;
-    request.evict_valid = req_out_q.evict_valid;
-    request.evict_line  = req_out_q.evict_line;
-    request.evict_dirty = req_out_q.evict_dirty;
-    if (req_out_q.kind == CohAcquireUnique) begin
-      if (req_out_q.evict_valid && req_out_q.evict_dirty) begin
-        request.data = acquire_data;
-      end
-    end else begin
-      for (int word = 0; word < WordsPerLine; word++) begin
-        if (req_out_q.word == WordIndexWidth'(word)) begin
-          request.mask[word*WordBytes+:WordBytes] = req_out_q.strb;
-          for (int lane = 0; lane < WordBytes; lane++) begin
-            if (req_out_q.strb[lane]) begin
-              request.data[(word*WordBytes+lane)*8+:8] = clean_stored[lane*8+:8];
-            end
-          end
-        end
-      end
-    end
-  end
-
   always_comb begin
     coh_req_o             = '0;
-    coh_req_o.kind        = request.kind;
-    coh_req_o.line        = request.line;
-    coh_req_o.tracker     = request.tracker;
-    coh_req_o.evict_valid = request.evict_valid;
-    coh_req_o.evict_line  = request.evict_line;
-    coh_req_o.evict_dirty = request.evict_dirty;
-    coh_req_o.data        = request.data;
-    coh_req_o.mask        = request.mask;
+    coh_req_o.kind        = req_out_q.kind;
+    coh_req_o.line        = req_out_q.line;
+    coh_req_o.tracker     = req_out_q.tracker;
+    coh_req_o.evict_valid = req_out_q.evict_valid;
+    coh_req_o.evict_line  = req_out_q.evict_line;
+    coh_req_o.evict_dirty = req_out_q.evict_dirty;
+    coh_req_o.data        = req_out_q.data;
+    coh_req_o.mask        = req_out_q.mask;
   end
 
   assign coh_req_valid_o = req_out_valid_q;
@@ -381,7 +359,18 @@ module bfa_coh_agent
   logic [   NumTrackers-1:0] fill_arrived_q;
   logic [               3:0] fill_error_code;
 
-  assign coh_rsp_ready_o = rst_ni;
+  // READY rises at the end of the first cycle after reset and stays high
+  logic                      rsp_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_ready_q <= 1'b0;
+    end else begin
+      rsp_ready_q <= 1'b1;
+    end
+  end
+
+  assign coh_rsp_ready_o = rsp_ready_q;
   assign rsp_tracker = coh_rsp_i.tracker;
   assign rsp_data = coh_rsp_i.data;
   assign rsp_take = coh_rsp_valid_i && coh_rsp_ready_o;
@@ -476,7 +465,7 @@ module bfa_coh_agent
   logic                             snoop_valid_q;
   bfa_coh_snp_t                     snoop_q;
   logic         [AckCountWidth-1:0] ack_reserved_q;
-  logic         [              1:0] unused_snoop_count;
+  logic                             unused_snoop_space_next;
 
   always_comb begin
     snoop_in       = '0;
@@ -485,25 +474,24 @@ module bfa_coh_agent
     snoop_in.line  = coh_snp_i.line;
   end
 
-  assign coh_snp_ready_o = rst_ni && snoop_space;
+  assign coh_snp_ready_o = snoop_space;
 
   // A snoop goes to the pipeline only with an ack entry reserved for its answer
   assign snoop_load = snoop_waiting && (!snoop_valid_q || snoop_ready_i) &&
       ack_reserved_q < AckCountWidth'(AckDepth);
 
-  bfa_fifo #(
-      .Depth(SnoopDepth),
-      .T    (bfa_coh_snp_t)
+  bfa_reg_slice #(
+      .T(bfa_coh_snp_t)
   ) u_snoop_buffer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(coh_snp_valid_i),
-      .push_ready_o(snoop_space),
-      .push_data_i (snoop_in),
-      .pop_valid_o (snoop_waiting),
-      .pop_ready_i (snoop_load),
-      .pop_data_o  (snoop_head),
-      .count_o     (unused_snoop_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (coh_snp_valid_i),
+      .in_ready_o     (snoop_space),
+      .in_ready_next_o(unused_snoop_space_next),
+      .in_data_i      (snoop_in),
+      .out_valid_o    (snoop_waiting),
+      .out_ready_i    (snoop_load),
+      .out_data_o     (snoop_head)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -656,7 +644,7 @@ module bfa_coh_agent
     coh_ack_o.tracker = ack_out_q.tracker;
     coh_ack_o.line    = ack_out_q.line;
     coh_ack_o.snoop   = ack_out_q.snoop;
-    coh_ack_o.data    = carries_data(ack_out_q.kind) ? ack_data : '0;
+    coh_ack_o.data    = ack_data;
   end
 
   assign coh_ack_valid_o = ack_out_valid_q;

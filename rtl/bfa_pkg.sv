@@ -501,4 +501,21 @@ package bfa_pkg;
   localparam logic [4:0] RegBarrierPeriodLow = 5'h10;
   localparam logic [4:0] RegBarrierPeriodHigh = 5'h14;
 
+  // AXI BURST RULES
+  // A plain burst in the atomic region needs AxSIZE of at most 16 bytes and a defined AxBURST,
+  // and a WRAP burst also needs 2, 4, 8 or 16 beats and an address aligned to its beat size.
+  function automatic logic axi_burst_legal(input logic [PageOffsetWidth-1:0] addr,
+                                           input logic [7:0] len, input logic [2:0] size,
+                                           input logic [1:0] burst);
+    logic [PageOffsetWidth-1:0] size_mask;
+    logic                       legal;
+    size_mask = PageOffsetWidth'((12'd1 << size) - 1'b1);
+    legal = size <= 3'd4 && burst != 2'b11;
+    if (burst == BurstWrap) begin
+      legal = legal && (addr & size_mask) == '0 &&
+              (len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15);
+    end
+    return legal;
+  endfunction
+
 endpackage

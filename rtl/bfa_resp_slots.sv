@@ -60,17 +60,10 @@ module bfa_resp_slots
   localparam int unsigned StatusEntries = 4;
   localparam int unsigned StatusIndexWidth = $clog2(StatusEntries);
   localparam int unsigned AtomicReadDepth = (NumSlots < 16) ? NumSlots : 16;
-  localparam int unsigned StatusLanes = DataWidth / 32;
 
   if (NumSlots < 2 || NumSlots > 2 ** RespSlotWidth || 2 ** SlotWidth != NumSlots) begin : g_bad_slots
     $error("bfa_resp_slots needs a power of two from 2 to %0d slots", 2 ** RespSlotWidth);
   end
-
-  typedef enum logic [1:0] {
-    SourceRam,
-    SourceZero,
-    SourceStatus
-  } read_source_e;
 
   // HELPERS
 
@@ -99,22 +92,6 @@ module bfa_resp_slots
 
   function automatic logic [NumSlots-1:0] decode(input logic [SlotWidth-1:0] index);
     return NumSlots'(1) << index;
-  endfunction
-
-  // Slots strictly above the last pick, so the round robin starts after it
-  function automatic logic [NumSlots-1:0] above(input logic [SlotWidth-1:0] index);
-    logic [NumSlots-1:0] result;
-    for (int slot = 0; slot < NumSlots; slot++) begin
-      result[slot] = SlotWidth'(slot) > index;
-    end
-    return result;
-  endfunction
-
-  function automatic logic [NumSlots-1:0] round_robin(input logic [NumSlots-1:0] requests,
-                                                      input logic [SlotWidth-1:0] last_pick);
-    logic [NumSlots-1:0] upper;
-    upper = requests & above(last_pick);
-    return (upper != '0) ? lowest(upper) : lowest(requests);
   endfunction
 
   // SLOT STATE
@@ -309,317 +286,72 @@ module bfa_resp_slots
       .count_o     (unused_atomic_count)
   );
 
-  // R START PICK
-  logic                 grant_valid_q;
-  logic                 grant_atomic_q;
-  logic [SlotWidth-1:0] grant_slot_q;
-  logic [SlotWidth-1:0] read_last_pick_q;
-  logic                 atomic_first_q;  // atomic beats win the next tie
+  // R CHANNEL
+  logic [NumSlots-1:0] first_clear_hot;
+  logic [NumSlots-1:0] need_r_clear_hot;
 
-  logic                 locked_q;  // a burst is part way out
-  logic                 zero_mode_q;
-  logic                 cont_valid_q;
-  logic [SlotWidth-1:0] cont_slot_q;
-  logic [          7:0] zero_left_q;
-
-  logic                 out_free;
-  logic                 start_issue;
-  logic                 pick_enable;
-  logic [ NumSlots-1:0] list_requests;
-  logic [ NumSlots-1:0] list_pick_hot;
-  logic                 list_any;
-  logic                 atomic_request;
-  logic                 pick_atomic;
-
-  assign out_free    = !r_valid_o || r_ready_i;
-  assign start_issue = grant_valid_q && !locked_q && out_free;
-  assign pick_enable = !grant_valid_q || start_issue;
-
-  always_comb begin
-    list_requests = busy_q & read_q & head_q & first_q & done_q;
-    if (grant_valid_q && !grant_atomic_q) begin
-      list_requests = list_requests & ~decode(grant_slot_q);
-    end
-  end
-
-  assign list_pick_hot = round_robin(list_requests, read_last_pick_q);
-  assign list_any = list_requests != '0;
-  assign atomic_request = atomic_valid && done_q[atomic_head] && !(grant_valid_q && grant_atomic_q);
-  assign pick_atomic = atomic_request && (!list_any || atomic_first_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_valid_q    <= 1'b0;
-      grant_atomic_q   <= 1'b0;
-      grant_slot_q     <= '0;
-      read_last_pick_q <= '0;
-      atomic_first_q   <= 1'b0;
-    end else if (pick_enable) begin
-      grant_valid_q  <= list_any || atomic_request;
-      grant_atomic_q <= pick_atomic;
-      grant_slot_q   <= pick_atomic ? atomic_head : encode(list_pick_hot);
-      if (list_any && !pick_atomic) begin
-        read_last_pick_q <= encode(list_pick_hot);
-      end
-      if (list_any && atomic_request) begin
-        atomic_first_q <= !pick_atomic;
-      end
-    end
-  end
-
-  // R ISSUE
-  logic                         cont_issue;
-  logic                         issue;
-  logic         [SlotWidth-1:0] issue_slot;
-  logic                         issue_atomic;
-  logic                         issue_last;
-  logic         [          1:0] issue_resp;
-  read_source_e                 issue_source;
-  logic                         ram_read;
-  logic         [ NumSlots-1:0] first_clear_hot;
-  logic         [ NumSlots-1:0] need_r_clear_hot;
-
-  logic                         locked_d;
-  logic                         zero_mode_d;
-  logic                         cont_valid_d;
-  logic         [SlotWidth-1:0] cont_slot_d;
-  logic         [          7:0] zero_left_d;
-
-  assign cont_issue = locked_q && out_free &&
-                      (zero_mode_q || (cont_valid_q && done_q[cont_slot_q]));
-  assign issue = cont_issue || start_issue;
-  assign issue_slot = cont_issue ? cont_slot_q : grant_slot_q;
-  assign issue_atomic = start_issue && grant_atomic_q;
-
-  always_comb begin
-    issue_last         = last_q[issue_slot];
-    issue_resp         = resp_q[issue_slot];
-    issue_source       = SourceRam;
-    ram_read           = 1'b0;
-    read_pop           = 1'b0;
-    read_pop_slot      = issue_slot;
-    atomic_pop         = 1'b0;
-    first_clear_hot    = '0;
-    need_r_clear_hot   = '0;
-    status_release_hot = '0;
-
-    locked_d           = locked_q;
-    zero_mode_d        = zero_mode_q;
-    cont_valid_d       = cont_valid_q;
-    cont_slot_d        = cont_slot_q;
-    zero_left_d        = zero_left_q;
-
-    if (issue_atomic) begin
-      // Atomic beat, never on a read list
-      issue_last       = 1'b1;
-      issue_source     = zero_q[issue_slot] ? SourceZero : SourceRam;
-      ram_read         = !zero_q[issue_slot];
-      atomic_pop       = 1'b1;
-      need_r_clear_hot = decode(issue_slot);
-    end else if (start_issue) begin
-      first_clear_hot = decode(issue_slot);
-      if (status_q[issue_slot]) begin
-        issue_last         = 1'b1;
-        issue_source       = SourceStatus;
-        read_pop           = 1'b1;
-        status_release_hot = StatusEntries'(1) << count_q[issue_slot][StatusIndexWidth-1:0];
-      end else if (zero_q[issue_slot]) begin
-        issue_source = SourceZero;
-        issue_last   = count_q[issue_slot] == '0;
-        if (issue_last) begin
-          read_pop = 1'b1;
-        end else begin
-          locked_d    = 1'b1;
-          zero_mode_d = 1'b1;
-          cont_slot_d = issue_slot;
-          zero_left_d = count_q[issue_slot][7:0];
-        end
-      end else begin
-        ram_read = 1'b1;
-        read_pop = 1'b1;
-        if (!issue_last) begin
-          locked_d     = 1'b1;
-          zero_mode_d  = 1'b0;
-          cont_valid_d = linked_q[issue_slot] || read_alloc_i;
-          cont_slot_d  = linked_q[issue_slot] ? next_q[issue_slot] : low_q;
-        end
-      end
-    end else if (cont_issue && zero_mode_q) begin
-      issue_source = SourceZero;
-      issue_last   = zero_left_q == 8'd1;
-      zero_left_d  = zero_left_q - 1'b1;
-      if (issue_last) begin
-        read_pop = 1'b1;
-        locked_d = 1'b0;
-      end
-    end else if (cont_issue) begin
-      ram_read = 1'b1;
-      read_pop = 1'b1;
-      if (issue_last) begin
-        locked_d     = 1'b0;
-        cont_valid_d = 1'b0;
-      end else begin
-        cont_valid_d = linked_q[issue_slot] || read_alloc_i;
-        cont_slot_d  = linked_q[issue_slot] ? next_q[issue_slot] : low_q;
-      end
-    end else if (locked_q && !zero_mode_q && !cont_valid_q && read_alloc_i) begin
-      // The next beat of the open burst has just been allocated
-      cont_valid_d = 1'b1;
-      cont_slot_d  = low_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      locked_q     <= 1'b0;
-      zero_mode_q  <= 1'b0;
-      cont_valid_q <= 1'b0;
-      cont_slot_q  <= '0;
-      zero_left_q  <= '0;
-    end else begin
-      locked_q     <= locked_d;
-      zero_mode_q  <= zero_mode_d;
-      cont_valid_q <= cont_valid_d;
-      cont_slot_q  <= cont_slot_d;
-      zero_left_q  <= zero_left_d;
-    end
-  end
-
-  // R OUTPUT
-  logic         [DataWidth-1:0] ram_rdata;
-  logic                         r_valid_q;
-  logic         [  IdWidth-1:0] r_id_q;
-  logic         [          1:0] r_resp_q;
-  logic                         r_last_q;
-  read_source_e                 r_source_q;
-  bfa_status_t                  r_word_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q  <= 1'b0;
-      r_id_q     <= '0;
-      r_resp_q   <= '0;
-      r_last_q   <= 1'b0;
-      r_source_q <= SourceZero;
-      r_word_q   <= '0;
-    end else if (issue) begin
-      r_valid_q  <= 1'b1;
-      r_id_q     <= id_q[issue_slot];
-      r_resp_q   <= issue_resp;
-      r_last_q   <= issue_last;
-      r_source_q <= issue_source;
-      r_word_q   <= status_word_q[count_q[issue_slot][StatusIndexWidth-1:0]];
-    end else if (r_ready_i) begin
-      r_valid_q <= 1'b0;
-    end
-  end
-
-  assign r_valid_o = r_valid_q;
-
-  always_comb begin
-    r_o.id   = r_id_q;
-    r_o.resp = r_resp_q;
-    r_o.last = r_last_q;
-    unique case (r_source_q)
-      SourceRam:    r_o.data = ram_rdata;
-      SourceStatus: r_o.data = {StatusLanes{r_word_q}};
-      default:      r_o.data = '0;
-    endcase
-  end
-
-  // DATA RAM
-  bfa_ram_1r1w #(
-      .Depth    (NumSlots),
-      .Width    (DataWidth),
-      .MaskWidth(1)
-  ) u_data (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .ren_i  (ram_read),
-      .raddr_i(issue_slot),
-      .rdata_o(ram_rdata),
-      .wen_i  (resp_valid_q && (resp_is_read || need_r_q[resp_slot_q])),
-      .waddr_i(resp_slot_q),
-      .wdata_i(resp_data_q),
-      .wmask_i(1'b1)
+  bfa_resp_read_return #(
+      .NumSlots     (NumSlots),
+      .StatusEntries(StatusEntries)
+  ) u_read_return (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .busy_i           (busy_q),
+      .done_i           (done_q),
+      .first_i          (first_q),
+      .last_i           (last_q),
+      .read_i           (read_q),
+      .zero_i           (zero_q),
+      .status_i         (status_q),
+      .id_i             (id_q),
+      .resp_i           (resp_q),
+      .count_i          (count_q),
+      .status_word_i    (status_word_q),
+      .head_i           (head_q),
+      .linked_i         (linked_q),
+      .next_i           (next_q),
+      .read_alloc_i     (read_alloc_i),
+      .read_alloc_slot_i(low_q),
+      .atomic_valid_i   (atomic_valid),
+      .atomic_slot_i    (atomic_head),
+      .atomic_pop_o     (atomic_pop),
+      .ram_write_i      (resp_valid_q && (resp_is_read || need_r_q[resp_slot_q])),
+      .ram_write_slot_i (resp_slot_q),
+      .ram_write_data_i (resp_data_q),
+      .read_pop_o       (read_pop),
+      .read_pop_slot_o  (read_pop_slot),
+      .first_clear_o    (first_clear_hot),
+      .need_r_clear_o   (need_r_clear_hot),
+      .status_release_o (status_release_hot),
+      .r_valid_o        (r_valid_o),
+      .r_ready_i        (r_ready_i),
+      .r_o              (r_o)
   );
 
-  // B PICK
-  logic                 b_grant_valid_q;
-  logic [SlotWidth-1:0] b_grant_slot_q;
-  logic [SlotWidth-1:0] write_last_pick_q;
-  logic                 b_free;
-  logic                 b_grant_issue;
-  logic                 b_pick_enable;
-  logic [ NumSlots-1:0] b_requests;
-  logic [ NumSlots-1:0] b_pick_hot;
+  // B CHANNEL
 
-  assign b_free        = !b_valid_o || b_ready_i;
-  assign b_grant_issue = b_grant_valid_q && b_free;
-  assign b_pick_enable = !b_grant_valid_q || b_grant_issue;
-
-  always_comb begin
-    b_requests = busy_q & ~read_q & head_q & done_q & need_b_q;
-    if (b_grant_valid_q) begin
-      b_requests = b_requests & ~decode(b_grant_slot_q);
-    end
-  end
-
-  assign b_pick_hot = round_robin(b_requests, write_last_pick_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_grant_valid_q   <= 1'b0;
-      b_grant_slot_q    <= '0;
-      write_last_pick_q <= '0;
-    end else if (b_pick_enable) begin
-      b_grant_valid_q <= b_requests != '0;
-      if (b_requests != '0) begin
-        b_grant_slot_q    <= encode(b_pick_hot);
-        write_last_pick_q <= encode(b_pick_hot);
-      end
-    end
-  end
-
-  // B ISSUE
-  // A sync completion at the head of its ID leaves on B in the next cycle
-  // without waiting for the pick, so command timing stays exact.
-  logic       [  NumDone-1:0] fast_ok;
-  logic                       fast_issue;
-  logic       [SlotWidth-1:0] fast_slot;
-  logic       [          1:0] fast_resp;
-  logic                       b_issue;
-  logic                       b_valid_q;
-  bfa_axi_b_t                 b_q;
-
-  for (genvar source = 0; source < NumDone; source++) begin : g_fast
-    assign fast_ok[source] = sync_hit[source] && busy_q[sync_slot[source]] &&
-                             head_q[sync_slot[source]] && need_b_q[sync_slot[source]];
-  end
-
-  assign fast_issue     = !b_grant_valid_q && b_free && fast_ok != '0;
-  assign fast_slot      = fast_ok[0] ? sync_slot[0] : sync_slot[1];
-  assign fast_resp      = fast_ok[0] ? sync_resp[0] : sync_resp[1];
-
-  assign b_issue        = b_grant_issue || fast_issue;
-  assign write_pop      = b_issue;
-  assign write_pop_slot = b_grant_issue ? b_grant_slot_q : fast_slot;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_q       <= '0;
-    end else if (b_issue) begin
-      b_valid_q <= 1'b1;
-      b_q.id    <= id_q[write_pop_slot];
-      b_q.resp  <= b_grant_issue ? resp_q[write_pop_slot] : fast_resp;
-    end else if (b_ready_i) begin
-      b_valid_q <= 1'b0;
-    end
-  end
-
-  assign b_valid_o = b_valid_q;
-  assign b_o       = b_q;
+  bfa_resp_write_return #(
+      .NumSlots(NumSlots),
+      .NumDone (NumDone)
+  ) u_write_return (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .busy_i          (busy_q),
+      .done_i          (done_q),
+      .read_i          (read_q),
+      .need_b_i        (need_b_q),
+      .head_i          (head_q),
+      .id_i            (id_q),
+      .resp_i          (resp_q),
+      .sync_hit_i      (sync_hit),
+      .sync_slot_i     (sync_slot),
+      .sync_resp_i     (sync_resp),
+      .write_pop_o     (write_pop),
+      .write_pop_slot_o(write_pop_slot),
+      .b_valid_o       (b_valid_o),
+      .b_ready_i       (b_ready_i),
+      .b_o             (b_o)
+  );
 
   // SLOT UPDATE
   always_comb begin
@@ -787,23 +519,9 @@ module bfa_resp_slots
     write_done_i |-> busy_q[write_done_slot_i] && !done_q[write_done_slot_i] &&
                      count_q[write_done_slot_i] == '0);
 
-  ReadIssueReady :
+  AtomicPopOwed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue |-> busy_q[issue_slot] && done_q[issue_slot]);
-
-  ReadPopOnReadList :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_pop |-> read_q[read_pop_slot]);
-
-  WritePopOwed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_pop |-> !read_q[write_pop_slot] && need_b_q[write_pop_slot]);
-
-  WriteIssueDone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_grant_issue |-> done_q[b_grant_slot_q]);
-
-  AtomicIssueOwed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_atomic |-> need_r_q[issue_slot] && !read_q[issue_slot]);
+    atomic_pop |-> need_r_q[atomic_head] && !read_q[atomic_head]);
 
   logic b_stalled;
   assign b_stalled = b_valid_o && !b_ready_i;

@@ -798,9 +798,47 @@ module tb_bfa_axi_port
               axi_rsp.r_valid || mem_valid || sync_valid || error_valid),
           "a READY or VALID is high in reset");
     end else if (cycle == first_edge) begin
-      check(axi_req.aw_valid && axi_rsp.aw_ready, "no AW transfer at the first edge after reset");
-      check(axi_req.ar_valid && axi_rsp.ar_ready, "no AR transfer at the first edge after reset");
+      check(!axi_rsp.aw_ready && !axi_rsp.ar_ready, "AWREADY or ARREADY high in the first cycle");
+      check(axi_req.aw_valid && axi_req.ar_valid, "first-cycle AW and AR not presented");
+    end else if (cycle == first_edge + 1) begin
+      check(axi_req.aw_valid && axi_rsp.aw_ready, "first-cycle AW not taken in the second cycle");
+      check(axi_req.ar_valid && axi_rsp.ar_ready, "first-cycle AR not taken in the second cycle");
       reset_transfers++;
+    end
+  end
+
+  // Responses owed since the last reset. A B or R beat that shows up with nothing owed
+  // (a slot that came out of reset looking busy, say) fails even while READY is low.
+  int unsigned b_owed;
+  int unsigned r_owed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_owed = 0;
+      r_owed = 0;
+    end else begin
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        b_owed++;
+        if (axi_req.aw.atop[5:4] == 2'b10 || axi_req.aw.atop inside {6'b110000, 6'b110001}) begin
+          r_owed += (axi_req.aw.atop == 6'b110001) ? (int'(axi_req.aw.len) + 2) / 2 :
+              int'(axi_req.aw.len) + 1;
+        end
+      end
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        r_owed += int'(axi_req.ar.len) + 1;
+      end
+      if (axi_rsp.b_valid) begin
+        check(b_owed != 0, "BVALID with no write owed since reset");
+      end
+      if (axi_rsp.r_valid) begin
+        check(r_owed != 0, "RVALID with no read beat owed since reset");
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready && b_owed != 0) begin
+        b_owed--;
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && r_owed != 0) begin
+        r_owed--;
+      end
     end
   end
 
@@ -1462,7 +1500,7 @@ module tb_bfa_axi_port
     wait_idle();
     $display("held B done at cycle %0d, %0d checks", cycle, checks);
 
-    check(reset_transfers == 3, "first-cycle transfers after every reset");
+    check(reset_transfers == 3, "first-cycle transfers taken after every reset");
     check(responses.size() == 0 && write_ops.size() == 0 && read_ops.size() == 0,
           "operations left over");
     if (failures == 0 && checks >= ChecksMin) begin

@@ -301,14 +301,19 @@ module tb_bfa_coh_agent;
     if (ack_credit && ack_reserved >= AckDepth) begin
       fail($sformatf("ack credit offered with %0d entries reserved", ack_reserved));
     end
-    if (!coh_rsp_ready) fail("rsp not ready");
-
+    // The home-side READYs come from registers that are low in the first cycle after reset
     if (cycle == 0) begin
-      if (!acquire_ready || !write_clean_credit || !ack_credit || !coh_snp_ready) begin
-        fail("not ready in the first cycle after reset");
+      if (coh_rsp_ready || coh_snp_ready) fail("rsp or snp ready in the first cycle after reset");
+      if (!acquire_ready || !write_clean_credit || !ack_credit) begin
+        fail("pipeline side not ready in the first cycle after reset");
       end
-      first_cycle_transfers += int'(acquire_valid && acquire_ready) + int'(write_clean_take) +
-          int'(coh_snp_valid && coh_snp_ready);
+      first_cycle_transfers += int'(acquire_valid && acquire_ready) + int'(write_clean_take);
+    end else begin
+      if (!coh_rsp_ready) fail("rsp not ready");
+      if (cycle == 1) begin
+        if (!coh_snp_ready) fail("snp not ready in the second cycle after reset");
+        first_cycle_transfers += int'(coh_snp_valid && coh_snp_ready);
+      end
     end
 
     // Leaving on req
@@ -346,7 +351,12 @@ module tb_bfa_coh_agent;
         message = expected_ack.pop_front();
         acks_checked++;
         ack_reserved--;
-        if (coh_ack !== message) begin
+        // Data is compared only where the message carries it
+        if (coh_ack.kind !== message.kind || coh_ack.tracker !== message.tracker ||
+            coh_ack.snoop !== message.snoop ||
+            (message.kind == AckCompAck && coh_ack.line !== message.line) ||
+            (message.kind inside {AckRspIData, AckRspSData} && coh_ack.data !== message.data))
+        begin
           fail($sformatf(
                "ack kind %s tracker %0d snoop %0d, expected kind %s tracker %0d snoop %0d",
                coh_ack.kind.name(),
@@ -776,8 +786,8 @@ module tb_bfa_coh_agent;
              requests_checked, acks_checked, snoops_checked, fills_checked, errors_checked);
     $display("empty write cleans %0d, rsp and snp taken while req stalled %0d and %0d",
              cleans_dropped, rsp_while_stalled, snp_while_stalled);
-    $display("transfers in the first cycle after reset %0d, resets %0d", first_cycle_transfers,
-             resets);
+    $display("transfers presented in the first cycle after reset %0d, resets %0d",
+             first_cycle_transfers, resets);
 
     if (failures != 0) begin
       $fatal(1, "%0d checks failed", failures);
