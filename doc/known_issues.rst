@@ -63,6 +63,16 @@ Weaknesses
   ID. AXI5 forbids a manager to reuse the ID of an outstanding transaction for an atomic, and the
   port relies on that rule.
 - A timebase that wraps past 2^64 is not handled.
+- A port gives its operation lane to the write side a cycle ahead, so WREADY can come from a
+  register. The write keeps the lane whether or not WVALID comes, and a read that was kept
+  waiting gets the next cycle, so a manager that stalls W halves the port's read rate for as
+  long as its burst lasts.
+- The sync fast path still runs from the lock engine's and barrier unit's done signals through
+  the per-ID order lists to the B slice in one cycle, because B must leave one cycle after done.
+  It is the deepest path left in the port adapter (about -110 ps with ideal clocks in
+  ``make synth-unit UNIT=bfa_axi_port``, met by the layout estimate).
+- R beats now pass a read stage and a register slice, so they leave one cycle later than before.
+  The port's 64 response slots hide that from the throughput targets, which are unchanged.
 - Error capture is checked by ``sync_regs`` only. The other tests do not check the error record
   or ErrCount.
 - Area is above the plan's budget in a few places: the reader sets of the reader-writer locks
