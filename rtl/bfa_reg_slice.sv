@@ -89,12 +89,23 @@ module bfa_reg_slice #(
   OutStable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> $stable(out_data_o));
 
+  // The prediction is kept in its own reset flops, so a reset between two edges clears both
+  logic prediction_valid_q;
+  logic prediction_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prediction_valid_q <= 1'b0;
+      prediction_q       <= 1'b0;
+    end else begin
+      prediction_valid_q <= 1'b1;
+      prediction_q       <= in_ready_next_o;
+    end
+  end
+
   ReadyPredicted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) |-> in_ready_o == $past(
-      in_ready_next_o
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prediction_valid_q |-> in_ready_o == prediction_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
