@@ -75,84 +75,68 @@ module bfa_axi_read_path
     logic [1:0]                         burst;
     logic [7:0]                         len;
     logic [AddrWidth-1:PageOffsetWidth] page;
+    logic [PageOffsetWidth-1:0]         offset;
     logic [PageOffsetWidth-1:0]         wrap_mask;
   } read_burst_t;
 
-  // REQUEST SLICE
-  logic        head_valid;
-  logic        head_pop;
-  bfa_axi_ar_t head;
-  logic        unused_request_ready_next;
-
-  bfa_reg_slice #(
-      .T(bfa_axi_ar_t)
-  ) u_requests (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .in_valid_i     (ar_valid_i),
-      .in_ready_o     (ar_ready_o),
-      .in_ready_next_o(unused_request_ready_next),
-      .in_data_i      (ar_i),
-      .out_valid_o    (head_valid),
-      .out_ready_i    (head_pop),
-      .out_data_o     (head)
-  );
-
   // DECODE
-  logic                  head_atomic;
-  logic                  head_sync;
-  logic           [11:0] head_size_mask;
-  logic                  head_burst_legal;
+  // AR is decoded on its way into the request slice, so an error is reported in the cycle
+  // after the handshake, however long the burst ahead of it takes.
+  logic                  request_atomic;
+  logic                  request_sync;
+  logic           [11:0] request_size_mask;
+  logic                  request_burst_legal;
   read_burst_t           decoded;
   logic                  decoded_error;
   bfa_err_event_t        decoded_event;
 
   // Lock, protection, cache and QoS attributes do not change what the port does
   logic                  unused_attributes;
-  assign unused_attributes = ^{head.lock, head.cache, head.prot, head.qos};
+  assign unused_attributes = ^{ar_i.lock, ar_i.cache, ar_i.prot, ar_i.qos};
 
-  assign head_atomic = head.addr >= AtomicFirst && head.addr <= AtomicLast;
-  assign head_sync = head.addr >= SyncFirst && head.addr <= SyncLast;
+  assign request_atomic = ar_i.addr >= AtomicFirst && ar_i.addr <= AtomicLast;
+  assign request_sync = ar_i.addr >= SyncFirst && ar_i.addr <= SyncLast;
 
   always_comb begin
-    unique case (head.size)
-      3'd0: head_size_mask = 12'h000;
-      3'd1: head_size_mask = 12'h001;
-      3'd2: head_size_mask = 12'h003;
-      3'd3: head_size_mask = 12'h007;
-      default: head_size_mask = 12'h00F;
+    unique case (ar_i.size)
+      3'd0: request_size_mask = 12'h000;
+      3'd1: request_size_mask = 12'h001;
+      3'd2: request_size_mask = 12'h003;
+      3'd3: request_size_mask = 12'h007;
+      default: request_size_mask = 12'h00F;
     endcase
   end
 
-  assign head_burst_legal = axi_burst_legal(
-      head.addr[PageOffsetWidth-1:0], head.len, head.size, head.burst
+  assign request_burst_legal = axi_burst_legal(
+      ar_i.addr[PageOffsetWidth-1:0], ar_i.len, ar_i.size, ar_i.burst
   );
 
   always_comb begin
     decoded.kind            = ReadPlain;
-    decoded.id              = head.id;
-    decoded.user            = head.user;
+    decoded.id              = ar_i.id;
+    decoded.user            = ar_i.user;
     decoded.resp            = RespOkay;
-    decoded.size            = head.size;
-    decoded.burst           = head.burst;
-    decoded.len             = head.len;
-    decoded.page            = head.addr[AddrWidth-1:PageOffsetWidth];
-    decoded.wrap_mask       = ({4'b0, head.len} << head.size) | head_size_mask;
+    decoded.size            = ar_i.size;
+    decoded.burst           = ar_i.burst;
+    decoded.len             = ar_i.len;
+    decoded.page            = ar_i.addr[AddrWidth-1:PageOffsetWidth];
+    decoded.offset          = ar_i.addr[PageOffsetWidth-1:0];
+    decoded.wrap_mask       = ({4'b0, ar_i.len} << ar_i.size) | request_size_mask;
 
     decoded_event.err_class = ErrClassAccess;
     decoded_event.code      = CodeBurstRule;
     decoded_event.source    = 8'(PortIndex);
-    decoded_event.addr      = head.addr;
+    decoded_event.addr      = ar_i.addr;
     decoded_error           = 1'b0;
 
-    if (head_atomic) begin
-      if (!head_burst_legal) begin
+    if (request_atomic) begin
+      if (!request_burst_legal) begin
         decoded.kind  = ReadError;
         decoded.resp  = RespSlverr;
         decoded_error = 1'b1;
       end
-    end else if (head_sync) begin
-      if (head.len == '0 && head.size >= 3'd2 && head.size <= 3'd4) begin
+    end else if (request_sync) begin
+      if (ar_i.len == '0 && ar_i.size >= 3'd2 && ar_i.size <= 3'd4) begin
         decoded.kind = ReadStatus;
       end else begin
         decoded.kind       = ReadError;
@@ -169,15 +153,64 @@ module bfa_axi_read_path
     end
   end
 
+  // REQUEST SLICE
+  // ARREADY is high only while both the request slice and the error slice have room.
+  logic        ar_ready_q;
+  logic        handshake;
+  logic        head_valid;
+  logic        head_pop;
+  read_burst_t head;
+  logic        request_ready;
+  logic        request_ready_next;
+  logic        error_ready;
+  logic        error_ready_next;
+
+  assign ar_ready_o = ar_ready_q;
+  assign handshake  = ar_valid_i && ar_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_ready_q <= 1'b0;
+    end else begin
+      ar_ready_q <= request_ready_next && error_ready_next;
+    end
+  end
+
+  bfa_reg_slice #(
+      .T(read_burst_t)
+  ) u_requests (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (handshake),
+      .in_ready_o     (request_ready),
+      .in_ready_next_o(request_ready_next),
+      .in_data_i      (decoded),
+      .out_valid_o    (head_valid),
+      .out_ready_i    (head_pop),
+      .out_data_o     (head)
+  );
+
+  // ERROR REPORT
+  bfa_reg_slice #(
+      .T(bfa_err_event_t)
+  ) u_errors (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (handshake && decoded_error),
+      .in_ready_o     (error_ready),
+      .in_ready_next_o(error_ready_next),
+      .in_data_i      (decoded_event),
+      .out_valid_o    (error_valid_o),
+      .out_ready_i    (error_taken_i),
+      .out_data_o     (error_o)
+  );
+
   // BURST STATE
   logic burst_valid_q;
   read_burst_t burst_q;
   logic [7:0] beat_q;
   logic [PageOffsetWidth-1:0] offset_q;
   logic status_shown_q;  // thread held on status_thread_o a full cycle
-
-  logic error_valid_q;
-  bfa_err_event_t error_q;
 
   logic [StrbWidth-1:0] lanes;
   logic [PageOffsetWidth-1:0] next_offset;
@@ -214,8 +247,7 @@ module bfa_axi_read_path
   end
 
   assign finishing = alloc_o && (burst_q.kind != ReadPlain || beat_q == burst_q.len);
-  assign load = head_valid && (!burst_valid_q || finishing) &&
-                (!decoded_error || !error_valid_q || error_taken_i);
+  assign load = head_valid && (!burst_valid_q || finishing);
   assign head_pop = load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -227,9 +259,9 @@ module bfa_axi_read_path
       status_shown_q <= 1'b0;
     end else if (load) begin
       burst_valid_q  <= 1'b1;
-      burst_q        <= decoded;
+      burst_q        <= head;
       beat_q         <= '0;
-      offset_q       <= head.addr[PageOffsetWidth-1:0];
+      offset_q       <= head.offset;
       status_shown_q <= 1'b0;
     end else begin
       status_shown_q <= burst_valid_q;
@@ -243,24 +275,12 @@ module bfa_axi_read_path
     end
   end
 
-  // ERROR REPORT
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_valid_q <= 1'b0;
-      error_q       <= '0;
-    end else if (load && decoded_error) begin
-      error_valid_q <= 1'b1;
-      error_q       <= decoded_event;
-    end else if (error_taken_i) begin
-      error_valid_q <= 1'b0;
-    end
-  end
-
-  assign error_valid_o = error_valid_q;
-  assign error_o       = error_q;
-
   // OUTPUTS
-  assign beat_addr     = {burst_q.page, offset_q};
+  assign beat_addr = {burst_q.page, offset_q};
+
+  // The first beat's offset went to offset_q at load
+  logic unused_burst_offset;
+  assign unused_burst_offset = ^burst_q.offset;
 
   always_comb begin
     op_o           = '0;
@@ -300,6 +320,9 @@ module bfa_axi_read_path
 
   RequestStable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_stalled |=> $stable(ar_i));
+
+  SlicesTakeRequest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_ready_q |-> request_ready && error_ready);
 
   FireOnlyWhenAsked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) op_fire_i |-> op_request_o);

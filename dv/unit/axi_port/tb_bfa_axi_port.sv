@@ -32,6 +32,7 @@ module tb_bfa_axi_port
     int w_stamp[$];  // arrival stamp seen at each W handshake
     int aw_cycle;
     int w_cycle;  // last W handshake
+    int ar_cycle;
 
     bit [1:0] bresp;
     bit [1:0] rresp;
@@ -757,6 +758,7 @@ module tb_bfa_axi_port
   always @(posedge clk) begin
     bit go;
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+      ar_current.ar_cycle = cycle;
       ar_current = null;
       axi_req.ar_valid <= 1'b0;
     end
@@ -1162,6 +1164,21 @@ module tb_bfa_axi_port
       if (!tally(found >= 0)) fail($sformatf("unexpected error event %p", error_event));
       check(error_event.source == 8'(PortIndex), "error event source");
       if (found >= 0) begin
+        // The port registers the event two cycles after the request is complete, or three
+        // when the other path's event wins the tie, which leaves the error capture its cycle
+        begin
+          txn_c t;
+          int   complete;
+          t = events_expected[found];
+          complete = t.write ? (t.aw_cycle > t.w_cycle ? t.aw_cycle : t.w_cycle) : t.ar_cycle;
+          if (!tally(cycle - complete <= 3))
+            fail($sformatf(
+                 "error event of transaction %0d in cycle %0d, request complete in %0d",
+                 t.number,
+                 cycle,
+                 complete
+                 ));
+        end
         events_expected.delete(found);
       end
     end
