@@ -1150,15 +1150,33 @@ module tb_bfa_axi_port
     end
   end
 
+  // Cycle in which a transaction's request was complete (AR, or the later of AW and the
+  // last W), or -1 while it is not
+  function automatic int request_complete(txn_c t);
+    if (!t.write) return (t.ar_cycle > 0) ? t.ar_cycle : -1;
+    if (t.aw_cycle <= 0 || t.w_stamp.size() != int'(t.len) + 1) return -1;
+    return (t.aw_cycle > t.w_cycle) ? t.aw_cycle : t.w_cycle;
+  endfunction
+
+  // Events are matched by class, code and address. Of several that match, the one whose
+  // request completed first is taken.
   always @(posedge clk) begin
     if (rst_n && error_valid) begin
       int found;
+      int found_complete;
       found = -1;
+      found_complete = -1;
       for (int index = 0; index < events_expected.size(); index++) begin
-        if (found < 0 && events_expected[index].addr == error_event.addr &&
+        if (events_expected[index].addr == error_event.addr &&
             events_expected[index].event_class == 3'(error_event.err_class) &&
             events_expected[index].event_code == error_event.code) begin
-          found = index;
+          int complete;
+          complete = request_complete(events_expected[index]);
+          if (found < 0 || (complete >= 0 && (found_complete < 0 || complete < found_complete)))
+          begin
+            found = index;
+            found_complete = complete;
+          end
         end
       end
       if (!tally(found >= 0)) fail($sformatf("unexpected error event %p", error_event));
@@ -1166,19 +1184,14 @@ module tb_bfa_axi_port
       if (found >= 0) begin
         // The port registers the event two cycles after the request is complete, or three
         // when the other path's event wins the tie, which leaves the error capture its cycle
-        begin
-          txn_c t;
-          int   complete;
-          t = events_expected[found];
-          complete = t.write ? (t.aw_cycle > t.w_cycle ? t.aw_cycle : t.w_cycle) : t.ar_cycle;
-          if (!tally(cycle - complete <= 3))
-            fail($sformatf(
-                 "error event of transaction %0d in cycle %0d, request complete in %0d",
-                 t.number,
-                 cycle,
-                 complete
-                 ));
-        end
+        if (!tally(found_complete >= 0 && cycle - found_complete <= 3))
+          fail($sformatf(
+               "error event of transaction %0d (write %0b) in cycle %0d, request complete in %0d",
+               events_expected[found].number,
+               events_expected[found].write,
+               cycle,
+               found_complete
+               ));
         events_expected.delete(found);
       end
     end
