@@ -49,8 +49,9 @@ Checks not yet built
   and m028 (``need_b_q`` reset to all ones) still survives it. We believe it is equivalent:
   ``need_b_q`` is read only together with ``busy_q``, which resets to zero, and every allocation
   writes it. It needs an equivalence proof before it can be waived. The split of the response
-  slots moved the lines of m022 to m025 into ``bfa_resp_read_return``, and the write path no
-  longer has the lines of m002 to m005, so those rows now report their line as gone.
+  slots moved the lines of m022 to m025 into ``bfa_resp_read_return``, the lines of m026 and
+  m027 now occur more than once away from their drawn line, and the write path no longer has the
+  line of m002, so those seven rows now report their line as gone.
 - **Place and route.** ``make pnr`` is not written. Only ``bfa_atomic_alu`` (met, +68 ps) and
   ``bfa_thread_status`` (-157 ps on its read mux) were taken through the stock flow by hand.
   The full block is about 716,000 cells, so it must go unit by unit or at reduced sizes.
