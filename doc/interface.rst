@@ -1372,6 +1372,12 @@ Every VALID, READY and message output of the coherence port comes straight from 
 ``coh_rsp_ready_o`` is high in every cycle from the second after reset on. The inputs of the port
 go into registers through a few gates only.
 
+A snoop reaches the memory pipeline only after it has reserved an entry of the unit's ack queue
+for its answer, and a COMP_ACK reserves its entry when its fill issues, so an answer never waits
+for room. While every entry is reserved, for example because the home holds ``coh_ack_ready_i``
+low, snoops wait in a two-entry buffer at the port, and ``coh_snp_ready_o`` is low while that
+buffer is full.
+
 Obligations of the unit
 -----------------------
 

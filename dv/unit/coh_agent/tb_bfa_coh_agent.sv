@@ -184,6 +184,7 @@ module tb_bfa_coh_agent;
   int unsigned cleans_dropped;
   int unsigned rsp_while_stalled;
   int unsigned snp_while_stalled;
+  int unsigned snp_held_for_ack;  // cycles a snoop waits while ack is stalled
   int unsigned first_cycle_transfers;
   int unsigned same_cycle_pairs;
   int unsigned order_case_requests;
@@ -420,7 +421,9 @@ module tb_bfa_coh_agent;
       acquire_done = 1'b1;
     end
 
-    // Entering from the home
+    // Entering from the home. With ack stalled, every ack entry ends up reserved, and the
+    // snoops behind them must wait at the port rather than reach the pipeline.
+    if (coh_snp_valid && !coh_snp_ready && cycle > 1 && ack_stall_window()) snp_held_for_ack++;
     if (coh_snp_valid && coh_snp_ready) begin
       expected_snoop.push_back(coh_snp);
       snoop_sent = 1'b1;
@@ -728,6 +731,7 @@ module tb_bfa_coh_agent;
     cleans_dropped = 0;
     rsp_while_stalled = 0;
     snp_while_stalled = 0;
+    snp_held_for_ack = 0;
     first_cycle_transfers = 0;
     same_cycle_pairs = 0;
     order_case_requests = 0;
@@ -788,12 +792,13 @@ module tb_bfa_coh_agent;
              cleans_dropped, rsp_while_stalled, snp_while_stalled);
     $display("transfers presented in the first cycle after reset %0d, resets %0d",
              first_cycle_transfers, resets);
+    $display("cycles a snoop waited at the port while ack was stalled %0d", snp_held_for_ack);
 
     if (failures != 0) begin
       $fatal(1, "%0d checks failed", failures);
     end else if (requests_checked < 3000 || acks_checked < 3000 || snoops_checked < 1000 ||
                  fills_checked < 2000 || errors_checked < 50 || cleans_dropped < 100 ||
-                 rsp_while_stalled < 50 || snp_while_stalled < 50 ||
+                 rsp_while_stalled < 50 || snp_while_stalled < 50 || snp_held_for_ack < 20 ||
                  first_cycle_transfers < 6) begin
       $fatal(1, "too little traffic checked");
     end else begin
