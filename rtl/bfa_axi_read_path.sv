@@ -191,19 +191,35 @@ module bfa_axi_read_path
   );
 
   // ERROR REPORT
+  // Every AR passes the error slice, marked when it failed, and unmarked entries leave at once.
+  // The slice's room then never depends on the decode, which keeps the decode off ARREADY.
+  typedef struct packed {
+    logic           failed;
+    bfa_err_event_t event_info;
+  } error_entry_t;
+
+  error_entry_t error_in;
+  error_entry_t error_out;
+  logic         error_out_valid;
+
+  assign error_in = '{failed: decoded_error, event_info: decoded_event};
+
   bfa_reg_slice #(
-      .T(bfa_err_event_t)
+      .T(error_entry_t)
   ) u_errors (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .in_valid_i     (handshake && decoded_error),
+      .in_valid_i     (handshake),
       .in_ready_o     (error_ready),
       .in_ready_next_o(error_ready_next),
-      .in_data_i      (decoded_event),
-      .out_valid_o    (error_valid_o),
-      .out_ready_i    (error_taken_i),
-      .out_data_o     (error_o)
+      .in_data_i      (error_in),
+      .out_valid_o    (error_out_valid),
+      .out_ready_i    (error_taken_i || !error_out.failed),
+      .out_data_o     (error_out)
   );
+
+  assign error_valid_o = error_out_valid && error_out.failed;
+  assign error_o       = error_out.event_info;
 
   // BURST STATE
   logic burst_valid_q;

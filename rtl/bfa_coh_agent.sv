@@ -434,19 +434,36 @@ module bfa_coh_agent
   assign fill_arrived_o = fill_arrived_q;
 
   // Error capture
-  logic           error_valid_q;
-  bfa_err_event_t error_q;
+  // The failed DATA_UNIQUE is noted in a few flops at the handshake and its event is built in
+  // the next cycle, so the tracker select stays off the wide event register.
+  logic                                error_pending_q;
+  logic           [               3:0] error_code_q;
+  logic           [TrackerIdWidth-1:0] error_tracker_q;
+  logic                                error_valid_q;
+  bfa_err_event_t                      error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_pending_q <= 1'b0;
+      error_code_q    <= '0;
+      error_tracker_q <= '0;
+    end else begin
+      error_pending_q <= fill_error;
+      error_code_q    <= fill_error_code;
+      error_tracker_q <= rsp_tracker;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_valid_q <= 1'b0;
       error_q       <= '0;
     end else begin
-      error_valid_q <= fill_error;
-      if (fill_error) begin
+      error_valid_q <= error_pending_q;
+      if (error_pending_q) begin
         error_q.err_class <= ErrClassProtocol;
-        error_q.code      <= fill_error_code;
-        error_q.source    <= 8'(rsp_tracker);
+        error_q.code      <= error_code_q;
+        error_q.source    <= 8'(error_tracker_q);
         error_q.addr      <= '0;
       end
     end

@@ -167,6 +167,9 @@ module tb_bfa_coh_agent;
   logic [NumSnoops-1:0] snoop_busy;
   bit snoop_sent;
   bit error_expected;
+  bit error_late;  // expected in this cycle, from two cycles back
+  logic [3:0] error_late_code;
+  logic [TrackerIdWidth-1:0] error_late_tracker;
   logic [3:0] error_code;
   logic [TrackerIdWidth-1:0] error_tracker;
 
@@ -237,6 +240,7 @@ module tb_bfa_coh_agent;
     snoop_sent = 1'b0;
     snoop_busy = '0;
     error_expected = 1'b0;
+    error_late = 1'b0;
   endtask
 
   // MONITOR
@@ -274,17 +278,25 @@ module tb_bfa_coh_agent;
     bfa_coh_snp_t snooped;
     int           tracker;
 
-    // Checks on the state left by earlier cycles
-    if (error_valid !== error_expected) begin
-      fail($sformatf("error valid %b, expected %b", error_valid, error_expected));
-    end else if (error_expected) begin
+    // Checks on the state left by earlier cycles. An error event follows its DATA_UNIQUE by
+    // two cycles.
+    if (error_valid !== error_late) begin
+      fail($sformatf("error valid %b, expected %b", error_valid, error_late));
+    end else if (error_late) begin
       errors_checked++;
-      if (error_event.err_class != ErrClassProtocol || error_event.code != error_code ||
-          error_event.source != 8'(error_tracker)) begin
+      if (error_event.err_class != ErrClassProtocol || error_event.code != error_late_code ||
+          error_event.source != 8'(error_late_tracker)) begin
         fail($sformatf(
-             "error %p, expected code %0d tracker %0d", error_event, error_code, error_tracker));
+             "error %p, expected code %0d tracker %0d",
+             error_event,
+             error_late_code,
+             error_late_tracker
+             ));
       end
     end
+    error_late = error_expected;
+    error_late_code = error_code;
+    error_late_tracker = error_tracker;
     error_expected = 1'b0;
 
     if (fill_check) begin
