@@ -24,6 +24,16 @@ Missed targets
   The lock engine meets 1,667 ps by its own high-effort run with 300 ps port delays, with 6 ps
   to spare; the default-effort run misses by 29 ps.
 
+  The AXI and coherence ports now drive every output from a register and take READY from
+  registers that reset low. In ``make synth`` of the full design (worst -541 ps, on paths inside
+  the lock engine, memory pipeline and registers) no AXI or coherence output path is among the
+  layout estimate's worst, which leave at least 125 ps on every such output, and no port input
+  is among its four worst input paths (-419 ps and below, all from ``rst_ni`` into the register
+  block). The estimate lists no more, so the input paths have no figure of their own. Timed on
+  the synthesized netlist without buffering, two input paths still miss: WVALID to the
+  registered WREADY (-82 ps) and ``coh_req_ready_i`` to the enable of the 660-bit req register
+  (-616 ps, a fan-out that layout buffers). Both end in a register after a few gates.
+
 Checks not yet built
 --------------------
 
