@@ -167,6 +167,9 @@ module tb_bfa_coh_agent;
   logic [NumSnoops-1:0] snoop_busy;
   bit snoop_sent;
   bit error_expected;
+  bit error_late;  // expected in this cycle, from two cycles back
+  logic [3:0] error_late_code;
+  logic [TrackerIdWidth-1:0] error_late_tracker;
   logic [3:0] error_code;
   logic [TrackerIdWidth-1:0] error_tracker;
 
@@ -184,6 +187,7 @@ module tb_bfa_coh_agent;
   int unsigned cleans_dropped;
   int unsigned rsp_while_stalled;
   int unsigned snp_while_stalled;
+  int unsigned snp_held_for_ack;  // cycles a snoop waits while ack is stalled
   int unsigned first_cycle_transfers;
   int unsigned same_cycle_pairs;
   int unsigned order_case_requests;
@@ -236,6 +240,7 @@ module tb_bfa_coh_agent;
     snoop_sent = 1'b0;
     snoop_busy = '0;
     error_expected = 1'b0;
+    error_late = 1'b0;
   endtask
 
   // MONITOR
@@ -273,17 +278,25 @@ module tb_bfa_coh_agent;
     bfa_coh_snp_t snooped;
     int           tracker;
 
-    // Checks on the state left by earlier cycles
-    if (error_valid !== error_expected) begin
-      fail($sformatf("error valid %b, expected %b", error_valid, error_expected));
-    end else if (error_expected) begin
+    // Checks on the state left by earlier cycles. An error event follows its DATA_UNIQUE by
+    // two cycles.
+    if (error_valid !== error_late) begin
+      fail($sformatf("error valid %b, expected %b", error_valid, error_late));
+    end else if (error_late) begin
       errors_checked++;
-      if (error_event.err_class != ErrClassProtocol || error_event.code != error_code ||
-          error_event.source != 8'(error_tracker)) begin
+      if (error_event.err_class != ErrClassProtocol || error_event.code != error_late_code ||
+          error_event.source != 8'(error_late_tracker)) begin
         fail($sformatf(
-             "error %p, expected code %0d tracker %0d", error_event, error_code, error_tracker));
+             "error %p, expected code %0d tracker %0d",
+             error_event,
+             error_late_code,
+             error_late_tracker
+             ));
       end
     end
+    error_late = error_expected;
+    error_late_code = error_code;
+    error_late_tracker = error_tracker;
     error_expected = 1'b0;
 
     if (fill_check) begin
@@ -301,14 +314,19 @@ module tb_bfa_coh_agent;
     if (ack_credit && ack_reserved >= AckDepth) begin
       fail($sformatf("ack credit offered with %0d entries reserved", ack_reserved));
     end
-    if (!coh_rsp_ready) fail("rsp not ready");
-
+    // The home-side READYs come from registers that are low in the first cycle after reset
     if (cycle == 0) begin
-      if (!acquire_ready || !write_clean_credit || !ack_credit || !coh_snp_ready) begin
-        fail("not ready in the first cycle after reset");
+      if (coh_rsp_ready || coh_snp_ready) fail("rsp or snp ready in the first cycle after reset");
+      if (!acquire_ready || !write_clean_credit || !ack_credit) begin
+        fail("pipeline side not ready in the first cycle after reset");
       end
-      first_cycle_transfers += int'(acquire_valid && acquire_ready) + int'(write_clean_take) +
-          int'(coh_snp_valid && coh_snp_ready);
+      first_cycle_transfers += int'(acquire_valid && acquire_ready) + int'(write_clean_take);
+    end else begin
+      if (!coh_rsp_ready) fail("rsp not ready");
+      if (cycle == 1) begin
+        if (!coh_snp_ready) fail("snp not ready in the second cycle after reset");
+        first_cycle_transfers += int'(coh_snp_valid && coh_snp_ready);
+      end
     end
 
     // Leaving on req
@@ -346,7 +364,12 @@ module tb_bfa_coh_agent;
         message = expected_ack.pop_front();
         acks_checked++;
         ack_reserved--;
-        if (coh_ack !== message) begin
+        // Data is compared only where the message carries it
+        if (coh_ack.kind !== message.kind || coh_ack.tracker !== message.tracker ||
+            coh_ack.snoop !== message.snoop ||
+            (message.kind == AckCompAck && coh_ack.line !== message.line) ||
+            (message.kind inside {AckRspIData, AckRspSData} && coh_ack.data !== message.data))
+        begin
           fail($sformatf(
                "ack kind %s tracker %0d snoop %0d, expected kind %s tracker %0d snoop %0d",
                coh_ack.kind.name(),
@@ -410,7 +433,9 @@ module tb_bfa_coh_agent;
       acquire_done = 1'b1;
     end
 
-    // Entering from the home
+    // Entering from the home. With ack stalled, every ack entry ends up reserved, and the
+    // snoops behind them must wait at the port rather than reach the pipeline.
+    if (coh_snp_valid && !coh_snp_ready && cycle > 1 && ack_stall_window()) snp_held_for_ack++;
     if (coh_snp_valid && coh_snp_ready) begin
       expected_snoop.push_back(coh_snp);
       snoop_sent = 1'b1;
@@ -718,6 +743,7 @@ module tb_bfa_coh_agent;
     cleans_dropped = 0;
     rsp_while_stalled = 0;
     snp_while_stalled = 0;
+    snp_held_for_ack = 0;
     first_cycle_transfers = 0;
     same_cycle_pairs = 0;
     order_case_requests = 0;
@@ -776,14 +802,15 @@ module tb_bfa_coh_agent;
              requests_checked, acks_checked, snoops_checked, fills_checked, errors_checked);
     $display("empty write cleans %0d, rsp and snp taken while req stalled %0d and %0d",
              cleans_dropped, rsp_while_stalled, snp_while_stalled);
-    $display("transfers in the first cycle after reset %0d, resets %0d", first_cycle_transfers,
-             resets);
+    $display("transfers presented in the first cycle after reset %0d, resets %0d",
+             first_cycle_transfers, resets);
+    $display("cycles a snoop waited at the port while ack was stalled %0d", snp_held_for_ack);
 
     if (failures != 0) begin
       $fatal(1, "%0d checks failed", failures);
     end else if (requests_checked < 3000 || acks_checked < 3000 || snoops_checked < 1000 ||
                  fills_checked < 2000 || errors_checked < 50 || cleans_dropped < 100 ||
-                 rsp_while_stalled < 50 || snp_while_stalled < 50 ||
+                 rsp_while_stalled < 50 || snp_while_stalled < 50 || snp_held_for_ack < 20 ||
                  first_cycle_transfers < 6) begin
       $fatal(1, "too little traffic checked");
     end else begin
