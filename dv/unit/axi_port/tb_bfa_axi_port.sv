@@ -32,6 +32,7 @@ module tb_bfa_axi_port
     int w_stamp[$];  // arrival stamp seen at each W handshake
     int aw_cycle;
     int w_cycle;  // last W handshake
+    int ar_cycle;
 
     bit [1:0] bresp;
     bit [1:0] rresp;
@@ -757,6 +758,7 @@ module tb_bfa_axi_port
   always @(posedge clk) begin
     bit go;
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+      ar_current.ar_cycle = cycle;
       ar_current = null;
       axi_req.ar_valid <= 1'b0;
     end
@@ -798,9 +800,47 @@ module tb_bfa_axi_port
               axi_rsp.r_valid || mem_valid || sync_valid || error_valid),
           "a READY or VALID is high in reset");
     end else if (cycle == first_edge) begin
-      check(axi_req.aw_valid && axi_rsp.aw_ready, "no AW transfer at the first edge after reset");
-      check(axi_req.ar_valid && axi_rsp.ar_ready, "no AR transfer at the first edge after reset");
+      check(!axi_rsp.aw_ready && !axi_rsp.ar_ready, "AWREADY or ARREADY high in the first cycle");
+      check(axi_req.aw_valid && axi_req.ar_valid, "first-cycle AW and AR not presented");
+    end else if (cycle == first_edge + 1) begin
+      check(axi_req.aw_valid && axi_rsp.aw_ready, "first-cycle AW not taken in the second cycle");
+      check(axi_req.ar_valid && axi_rsp.ar_ready, "first-cycle AR not taken in the second cycle");
       reset_transfers++;
+    end
+  end
+
+  // Responses owed since the last reset. A B or R beat that shows up with nothing owed
+  // (a slot that came out of reset looking busy, say) fails even while READY is low.
+  int unsigned b_owed;
+  int unsigned r_owed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_owed = 0;
+      r_owed = 0;
+    end else begin
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        b_owed++;
+        if (axi_req.aw.atop[5:4] == 2'b10 || axi_req.aw.atop inside {6'b110000, 6'b110001}) begin
+          r_owed += (axi_req.aw.atop == 6'b110001) ? (int'(axi_req.aw.len) + 2) / 2 :
+              int'(axi_req.aw.len) + 1;
+        end
+      end
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        r_owed += int'(axi_req.ar.len) + 1;
+      end
+      if (axi_rsp.b_valid) begin
+        check(b_owed != 0, "BVALID with no write owed since reset");
+      end
+      if (axi_rsp.r_valid) begin
+        check(r_owed != 0, "RVALID with no read beat owed since reset");
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready && b_owed != 0) begin
+        b_owed--;
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && r_owed != 0) begin
+        r_owed--;
+      end
     end
   end
 
@@ -1110,20 +1150,48 @@ module tb_bfa_axi_port
     end
   end
 
+  // Cycle in which a transaction's request was complete (AR, or the later of AW and the
+  // last W), or -1 while it is not
+  function automatic int request_complete(txn_c t);
+    if (!t.write) return (t.ar_cycle > 0) ? t.ar_cycle : -1;
+    if (t.aw_cycle <= 0 || t.w_stamp.size() != int'(t.len) + 1) return -1;
+    return (t.aw_cycle > t.w_cycle) ? t.aw_cycle : t.w_cycle;
+  endfunction
+
+  // Events are matched by class, code and address. Of several that match, the one whose
+  // request completed first is taken.
   always @(posedge clk) begin
     if (rst_n && error_valid) begin
       int found;
+      int found_complete;
       found = -1;
+      found_complete = -1;
       for (int index = 0; index < events_expected.size(); index++) begin
-        if (found < 0 && events_expected[index].addr == error_event.addr &&
+        if (events_expected[index].addr == error_event.addr &&
             events_expected[index].event_class == 3'(error_event.err_class) &&
             events_expected[index].event_code == error_event.code) begin
-          found = index;
+          int complete;
+          complete = request_complete(events_expected[index]);
+          if (found < 0 || (complete >= 0 && (found_complete < 0 || complete < found_complete)))
+          begin
+            found = index;
+            found_complete = complete;
+          end
         end
       end
       if (!tally(found >= 0)) fail($sformatf("unexpected error event %p", error_event));
       check(error_event.source == 8'(PortIndex), "error event source");
       if (found >= 0) begin
+        // The port registers the event two cycles after the request is complete, or three
+        // when the other path's event wins the tie, which leaves the error capture its cycle
+        if (!tally(found_complete >= 0 && cycle - found_complete <= 3))
+          fail($sformatf(
+               "error event of transaction %0d (write %0b) in cycle %0d, request complete in %0d",
+               events_expected[found].number,
+               events_expected[found].write,
+               cycle,
+               found_complete
+               ));
         events_expected.delete(found);
       end
     end
@@ -1462,7 +1530,7 @@ module tb_bfa_axi_port
     wait_idle();
     $display("held B done at cycle %0d, %0d checks", cycle, checks);
 
-    check(reset_transfers == 3, "first-cycle transfers after every reset");
+    check(reset_transfers == 3, "first-cycle transfers taken after every reset");
     check(responses.size() == 0 && write_ops.size() == 0 && read_ops.size() == 0,
           "operations left over");
     if (failures == 0 && checks >= ChecksMin) begin
