@@ -1208,6 +1208,7 @@ class sync_model;
   bit [3:0] apb_refusal;  // CONFIG code, or 0
   string apb_reason;
   bit apb_lock_busy;
+  bit apb_setup_busy;  // the written lock or barrier was already busy in the setup cycle
 
   function sync_time_t shown_release(int barrier);
     return now < bar_release_from[barrier] ? bar_release_before[barrier] : bar_release[barrier];
@@ -1318,13 +1319,22 @@ class sync_model;
     endcase
   endfunction
 
-  // Busy state of a lock in the first access cycle of a LockMode write, taken before the unlinker
+  // Busy state of a lock in a cycle of a LockMode write, taken before the unlinker
   function void apb_lock_snapshot(bfa_apb_req_t req, bit presented, int presented_lock);
     int index;
     int offset;
     apb_lock_busy = 0;
     if (decode(req.paddr, index, offset) != 4) return;
     apb_lock_busy = lock_busy(index) || walk_at_start[index] || (presented && presented_lock == index);
+  endfunction
+
+  // Busy state of the lock or barrier that a write names, taken after the lock snapshot
+  function bit apb_target_busy(bfa_apb_req_t req);
+    int index;
+    int offset;
+    int kind = decode(req.paddr, index, offset);
+    if (kind == 4) return apb_lock_busy;
+    return kind == 6 && !read_only(kind, req.paddr, offset) && barrier_busy(index);
   endfunction
 
   // Checks of a write in its sampling cycle, taken at the end of the cycle
@@ -1345,10 +1355,12 @@ class sync_model;
       apb_refusal = ConfigErrBusy;
       apb_reason = $sformatf("lock %0d busy", index);
       race("lock_mode_write_busy");
+      if (!apb_setup_busy) race("lock_mode_write_busy_at_access");
     end else if (kind == 6 && barrier_busy(index)) begin
       apb_refusal = ConfigErrBusy;
       apb_reason = $sformatf("barrier %0d busy", index);
       race("barrier_write_busy");
+      if (!apb_setup_busy) race("barrier_write_busy_at_access");
     end else if (req.pstrb != '1) begin
       apb_refusal = ConfigErrValue;
       apb_reason = "partial strobes";
@@ -1491,10 +1503,14 @@ class sync_model;
     end
     walker_count = visits_now + int'(s1_release);
     if (walker_count >= 3) race("three_walkers_counted");
-    if (first_access && sample.apb_req.pwrite)
+    if ((setup || first_access) && sample.apb_req.pwrite)
       apb_lock_snapshot(sample.apb_req, sample.lock_valid, int'(sample.lock_cmd.index));
 
     lane_cycle(sample);
+
+    // The setup cycle is not checked, but a write refused only by the state of its access cycle
+    // is counted apart
+    if (setup && sample.apb_req.pwrite) apb_setup_busy = apb_target_busy(sample.apb_req);
 
     if (first_access && sample.apb_req.pwrite) begin
       apb_check_write(sample.apb_req);
