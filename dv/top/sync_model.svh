@@ -1188,15 +1188,11 @@ class sync_model;
   endfunction
 
   // REGISTERS
-  // A transfer with its wait state is handled in its first access cycle: a read returns the
-  // value of that cycle, every check that refuses a write looks at that cycle, and the write
-  // takes effect at its end. A transfer that completes in its first access cycle is sampled in
-  // its setup cycle instead, with the Busy check repeated and the write applied in the access
-  // cycle.
+  // A transfer is handled in its first access cycle: a read returns the value of that cycle,
+  // every check that refuses a write looks at that cycle, and the write takes effect at its end.
 
   sync_apb_phase_e apb_phase;
   bfa_apb_req_t apb_setup_req;
-  bit apb_handled;  // handled in the first access cycle, written already
   bit [31:0] apb_read_value;
   bit apb_read_known;
   bit apb_error_read;
@@ -1212,6 +1208,7 @@ class sync_model;
   bit [3:0] apb_refusal;  // CONFIG code, or 0
   string apb_reason;
   bit apb_lock_busy;
+  bit apb_setup_busy;  // the written lock or barrier was already busy in the setup cycle
 
   function sync_time_t shown_release(int barrier);
     return now < bar_release_from[barrier] ? bar_release_before[barrier] : bar_release[barrier];
@@ -1322,13 +1319,22 @@ class sync_model;
     endcase
   endfunction
 
-  // Busy state of a lock in the setup cycle of a LockMode write, taken before the unlinker
+  // Busy state of a lock in a cycle of a LockMode write, taken before the unlinker
   function void apb_lock_snapshot(bfa_apb_req_t req, bit presented, int presented_lock);
     int index;
     int offset;
     apb_lock_busy = 0;
     if (decode(req.paddr, index, offset) != 4) return;
     apb_lock_busy = lock_busy(index) || walk_at_start[index] || (presented && presented_lock == index);
+  endfunction
+
+  // Busy state of the lock or barrier that a write names, taken after the lock snapshot
+  function bit apb_target_busy(bfa_apb_req_t req);
+    int index;
+    int offset;
+    int kind = decode(req.paddr, index, offset);
+    if (kind == 4) return apb_lock_busy;
+    return kind == 6 && !read_only(kind, req.paddr, offset) && barrier_busy(index);
   endfunction
 
   // Checks of a write in its sampling cycle, taken at the end of the cycle
@@ -1349,10 +1355,12 @@ class sync_model;
       apb_refusal = ConfigErrBusy;
       apb_reason = $sformatf("lock %0d busy", index);
       race("lock_mode_write_busy");
+      if (!apb_setup_busy) race("lock_mode_write_busy_at_access");
     end else if (kind == 6 && barrier_busy(index)) begin
       apb_refusal = ConfigErrBusy;
       apb_reason = $sformatf("barrier %0d busy", index);
       race("barrier_write_busy");
+      if (!apb_setup_busy) race("barrier_write_busy_at_access");
     end else if (req.pstrb != '1) begin
       apb_refusal = ConfigErrValue;
       apb_reason = "partial strobes";
@@ -1401,25 +1409,7 @@ class sync_model;
     endcase
   endfunction
 
-  // The Busy check of a LockMode or barrier write is made again in the access cycle
-  function void apb_access_busy(bfa_apb_req_t req);
-    int index;
-    int offset;
-    int kind = decode(req.paddr, index, offset);
-    if (apb_refusal != 0 && apb_refusal != ConfigErrValue) return;
-    if (kind == 4 && apb_lock_busy) begin
-      apb_refusal = ConfigErrBusy;
-      apb_reason = $sformatf("lock %0d busy at access", index);
-      race("lock_mode_write_busy_at_access");
-    end else if (kind == 6 && !read_only(kind, req.paddr, offset) && barrier_busy(index)) begin
-      apb_refusal = ConfigErrBusy;
-      apb_reason = $sformatf("barrier %0d busy at access", index);
-      race("barrier_write_busy_at_access");
-    end
-  endfunction
-
-  // The cycle in which PREADY is high: checks the answer, and applies a write that was not
-  // handled earlier at the end of the cycle
+  // The cycle in which PREADY is high: checks the answer of the transfer handled before
   function void apb_complete(bfa_apb_req_t req, bfa_apb_rsp_t rsp);
     string what = $sformatf("APB %s of %04h at %0d", choose(req.pwrite, "write", "read"), req.paddr, now);
     if (apb_phase == ApbIdle || apb_setup_req.paddr != req.paddr || apb_setup_req.pwrite != req.pwrite) begin
@@ -1444,8 +1434,6 @@ class sync_model;
     if (apb_refusal != 0) begin
       log_window(ErrClassConfig, apb_refusal, 8'd0, 44'(req.paddr), now + 1, now + 1);
       count_outcome({"register access refused: ", apb_reason});
-    end else if (req.pwrite && !apb_handled) begin
-      apply_write(req);
     end
   endfunction
 
@@ -1473,7 +1461,6 @@ class sync_model;
     bit access = sample.apb_req.psel && sample.apb_req.penable;
     bit first_access = access && apb_phase == ApbSetup;
     bit complete = access && sample.apb_rsp.pready;
-    bit waited = first_access && !sample.apb_rsp.pready;  // handled in this cycle
     now = sample.timebase;
     woken.delete();
     if (!sample.rst_n) begin
@@ -1502,12 +1489,8 @@ class sync_model;
       bfa_report::check(sample.irq == |(err_sticky & err_enable),
                         $sformatf("irq_o %0d at %0d with ErrStatus %05b and ErrEnable %05b", sample.irq, now,
                                   err_sticky, err_enable));
-    if (setup) begin
-      apb_setup_req = sample.apb_req;
-      apb_handled = 0;
-      if (!sample.apb_req.pwrite) apb_take_read(sample.apb_req, errors_unsure);
-    end
-    if (waited && !sample.apb_req.pwrite) apb_take_read(sample.apb_req, errors_unsure);
+    if (setup) apb_setup_req = sample.apb_req;
+    if (first_access && !sample.apb_req.pwrite) apb_take_read(sample.apb_req, errors_unsure);
 
     run_visits();
     if (s1_cmd != null) begin
@@ -1525,13 +1508,14 @@ class sync_model;
 
     lane_cycle(sample);
 
-    if (setup && sample.apb_req.pwrite) apb_check_write(sample.apb_req);
-    if (waited && sample.apb_req.pwrite) begin
+    // The setup cycle is not checked, but a write refused only by the state of its access cycle
+    // is counted apart
+    if (setup && sample.apb_req.pwrite) apb_setup_busy = apb_target_busy(sample.apb_req);
+
+    if (first_access && sample.apb_req.pwrite) begin
       apb_check_write(sample.apb_req);
       if (apb_refusal == 0) apply_write(sample.apb_req);
     end
-    if (waited) apb_handled = 1;
-    if (first_access && complete && sample.apb_req.pwrite) apb_access_busy(sample.apb_req);
     if (complete) apb_complete(sample.apb_req, sample.apb_rsp);
     if (setup) apb_phase = ApbSetup;
     else if (access && !complete) apb_phase = ApbWaiting;
