@@ -4,6 +4,7 @@ rtl/bfa_lock_pkg.sv
 rtl/bfa_ram_1r1w.sv
 rtl/bfa_fifo.sv
 rtl/bfa_rotate_pick.sv
+rtl/bfa_prefix_add.sv
 rtl/bfa_arrival_arbiter.sv
 rtl/bfa_axi_beat_addr.sv
 rtl/bfa_resp_order.sv
@@ -18,6 +19,7 @@ rtl/bfa_line_store.sv
 rtl/bfa_issue.sv
 rtl/bfa_atomic_alu.sv
 rtl/bfa_execute.sv
+rtl/bfa_mem_tables.sv
 rtl/bfa_mem_pipe.sv
 rtl/bfa_coh_agent.sv
 rtl/bfa_waiter_pool.sv

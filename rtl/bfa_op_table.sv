@@ -46,37 +46,59 @@ module bfa_op_table
   logic            [NumOps-1:0]                     next_writes_q;
 
   // FREE ENTRY
-  // The lowest free entry other than this cycle's pop is found a cycle ahead, from the
-  // vector after this cycle's allocation. The pop arrives late, so it is registered
-  // apart and compared with that pick in the next cycle.
+  // The lowest free entry is found a cycle ahead, from the vector after this cycle's
+  // allocation. The pop arrives late, so it is registered apart, offered in the next
+  // cycle and compared with that pick.
   logic                                             kept_found_q;
   logic            [OpBits-1:0]                     kept_index_q;
   logic                                             popped_q;
   logic            [OpBits-1:0]                     popped_index_q;
   logic            [OpBits-1:0]                     free_index;
+  logic                                             took_popped;
   logic            [OpBits-1:0]                     pop_index;
-  logic            [NumOps-1:0]                     free_kept;
   logic                                             kept_found;
   logic            [OpBits-1:0]                     kept_index;
 
   assign pop_index = pop_entry_i[OpBits-1:0];
   assign free_valid_o = kept_found_q || popped_q;
-  assign free_index = popped_q && (!kept_found_q || popped_index_q < kept_index_q) ?
-      popped_index_q : kept_index_q;
+  assign free_index = took_popped ? popped_index_q : kept_index_q;
   assign free_entry_o = OpIdWidth'(free_index);
 
+  // Every outcome of this cycle's allocation is searched from registers alone, and the
+  // allocation and the pick between the pop and the kept entry only select at the end.
+  logic              kept_found_popped;
+  logic [OpBits-1:0] kept_index_popped;
+  logic              kept_found_kept;
+  logic [OpBits-1:0] kept_index_kept;
+  logic [NumOps-1:0] free_but_popped;
+  logic [NumOps-1:0] free_but_kept;
+
+  assign took_popped = popped_q && (!kept_found_q || popped_index_q < kept_index_q);
+
   always_comb begin
-    free_kept = free_q;
-    if (write_valid_i) begin
-      free_kept[free_index] = 1'b0;
-    end
+    free_but_popped = free_q;
+    free_but_popped[popped_index_q] = 1'b0;
+    free_but_kept = free_q;
+    free_but_kept[kept_index_q] = 1'b0;
   end
 
   always_comb begin
+    kept_found_popped = 1'b0;
+    kept_index_popped = '0;
+    kept_found_kept = 1'b0;
+    kept_index_kept = '0;
     kept_found = 1'b0;
     kept_index = '0;
     for (int entry = NumOps - 1; entry >= 0; entry--) begin
-      if (free_kept[entry]) begin
+      if (free_but_popped[entry]) begin
+        kept_found_popped = 1'b1;
+        kept_index_popped = OpBits'(entry);
+      end
+      if (free_but_kept[entry]) begin
+        kept_found_kept = 1'b1;
+        kept_index_kept = OpBits'(entry);
+      end
+      if (free_q[entry]) begin
         kept_found = 1'b1;
         kept_index = OpBits'(entry);
       end
@@ -117,15 +139,25 @@ module bfa_op_table
       next_word_q    <= '0;
       next_writes_q  <= '0;
     end else begin
-      kept_found_q   <= kept_found;
-      kept_index_q   <= kept_index;
+      if (!write_valid_i) begin
+        kept_found_q <= kept_found;
+        kept_index_q <= kept_index;
+      end else if (took_popped) begin
+        kept_found_q <= kept_found_popped;
+        kept_index_q <= kept_index_popped;
+      end else begin
+        kept_found_q <= kept_found_kept;
+        kept_index_q <= kept_index_kept;
+      end
       popped_q       <= pop_valid_i;
       popped_index_q <= pop_index;
+      // A pop frees its entry a cycle late, from registers. Until then only the popped
+      // offer above can hand it out, and an allocation of it wins.
+      if (popped_q) begin
+        free_q[popped_index_q] <= 1'b1;
+      end
       if (write_valid_i) begin
         free_q[free_index] <= 1'b0;
-      end
-      if (pop_valid_i) begin
-        free_q[pop_index] <= 1'b1;
       end
       if (link_valid_i) begin
         next_q[link_index]        <= free_entry_o;
@@ -169,10 +201,16 @@ module bfa_op_table
     (!link_valid_i || 32'(link_from_i) < NumOps) && (!pop_valid_i || 32'(pop_entry_i) < NumOps)
       && (!read_valid_i || 32'(read_entry_i) < NumOps));
 
-  a_free_pick_lowest :
+  // The offer is a free entry, or the one popped in the previous cycle. An entry freed a
+  // cycle late shows up in the search only from the next cycle.
+  a_free_pick_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_valid_o == (free_q != '0) && (!free_valid_o || free_q[free_index]
-      && (free_q & ((NumOps'(1) << free_index) - 1'b1)) == '0));
+    free_valid_o |-> free_q[free_index] || popped_q && free_index == popped_index_q);
+
+  a_free_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !free_valid_o |-> (free_q & ~$past(
+      free_q
+  )) == free_q);
 
   a_write_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_i |-> free_valid_o);
