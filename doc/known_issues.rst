@@ -17,9 +17,12 @@ Missed targets
     which needs a skid entry per port in the dispatcher;
   - the dispatcher's K hit through the issue select into R (-484 ps at the top), which needs
     the issue stage to work from the R registers with forwarding;
-  - the issue stage's snoop and acquire pick (-690 ps at its ports);
-  - the barrier's status write (-207 ps) and R + P add (-54 ps), and the thread-status read mux
-    (-135 ps).
+  - the issue stage's snoop and acquire pick (-690 ps at its ports).
+
+  The register block, the barrier unit and the thread-status unit now meet 1,667 ps in their
+  own runs with 0.40-period port delays (``make synth-unit``, worst slack +2 ps, +9 ps and
+  +7 ps). The register block's margin is on the error count's add from its inputs, which come
+  from flops in the full design. ``make synth`` on the full design has not been rerun since.
 
   The lock engine meets 1,667 ps by its own high-effort run with 300 ps port delays, with 6 ps
   to spare; the default-effort run misses by 29 ps.
@@ -44,7 +47,8 @@ Checks not yet built
   out those of ``bfa_dispatch``, ``bfa_execute`` and ``bfa_resp_slots``. Rows m013 and m014 are
   waived with their reasons in the table.
 - **Place and route.** ``make pnr`` is not written. Only ``bfa_atomic_alu`` (met, +68 ps) and
-  ``bfa_thread_status`` (-157 ps on its read mux) were taken through the stock flow by hand.
+  ``bfa_thread_status`` (-157 ps on its read mux, before its read index was registered) were
+  taken through the stock flow by hand.
   The full block is about 716,000 cells, so it must go unit by unit or at reduced sizes.
 - **Equivalence and gate-level simulation.** Neither the routed-netlist equivalence check nor the
   gate-level top-level test and X-start reset check has been run.
@@ -60,7 +64,8 @@ Weaknesses
 - An atomic's R beat is ordered only among atomics of its ID, not against plain reads of the same
   ID. AXI5 forbids a manager to reuse the ID of an outstanding transaction for an atomic, and the
   port relies on that rule.
-- A timebase that wraps past 2^64 is not handled.
+- A timebase that wraps past 2^64 is not handled. The deadline and release-time compares are
+  unsigned, so ``timebase_i`` must not wrap while the unit is out of reset.
 - Every top-level test predicts error capture and ``irq_o``, and reads the error registers back
   at its end. An error is only known to be visible within its window (up to 4 cycles after its
   handshake), so while windows overlap the testbench accepts every record, count and sticky bit
