@@ -46,6 +46,13 @@ Checks not yet built
   that kills it or an equivalence proof, CI runs the mutant rows of every other unit and leaves
   out those of ``bfa_dispatch``, ``bfa_execute`` and ``bfa_resp_slots``. Rows m013 and m014 are
   waived with their reasons in the table.
+- **m028.** The ``axi_port`` bench now fails any BVALID or RVALID with nothing owed since reset,
+  and m028 (``need_b_q`` reset to all ones) still survives it. We believe it is equivalent:
+  ``need_b_q`` is read only together with ``busy_q``, which resets to zero, and every allocation
+  writes it. It needs an equivalence proof before it can be waived. The split of the response
+  slots moved the lines of m022 to m025 into ``bfa_resp_read_return``, the lines of m026 and
+  m027 now occur more than once away from their drawn line, and the write path no longer has the
+  line of m002, so those seven rows now report their line as gone.
 - **Place and route.** ``make pnr`` is not written. Only ``bfa_atomic_alu`` (met, +68 ps) and
   ``bfa_thread_status`` (-157 ps on its read mux, before its read index was registered) were
   taken through the stock flow by hand.
