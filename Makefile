@@ -11,9 +11,6 @@ SLANG ?= slang
 FORMAT ?= verible-verilog-format
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
-# Units whose mutant rows run in CI. Dispatch, execute and the response slots stay out while
-# their survivors (m007, m010, m012, m028) have neither a test that kills them nor a proof.
-MUTANT_UNITS ?= atomic_alu axi_write_path barrier issue line_tracker lock_engine lock_table ram_1r1w resp_order thread_status
 
 # SHIPPED BUILDS
 BUILDS := full
@@ -98,7 +95,7 @@ formal:
 	$(MAKE) -C formal -j$(FORMAL_JOBS)
 
 mutants:
-	dv/mutants/run.sh -u "$(MUTANT_UNITS)"
+	dv/mutants/run.sh
 
 format:
 	$(if $(SV_FILES),$(FORMAT) --inplace $(SV_FILES))
