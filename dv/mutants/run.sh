@@ -48,7 +48,7 @@ done
 
 # MUTANT RUNS
 mutate() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 check=$6
+  local id=$1 file=$2 line=$3 old=$4 new=$5 check=$6 waiver=$7
   local folder=$work/$id
   mkdir -p "$folder"
   cp -r rtl "$folder/rtl"
@@ -78,17 +78,27 @@ mutate() {
     2) echo "no build" ;;
     *) echo "survived, out of time" ;;
   esac > "$folder/result"
+
+  # A survivor that its row calls equivalent must pass its proof again
+  if [ "$(cat "$folder/result")" = survived ] && [ "${waiver%%:*}" = equivalent ]; then
+    if dv/mutants/prove.sh "$id" "$folder/proof"; then
+      echo "survived, proved equivalent"
+    else
+      echo "survived, equivalence not proved"
+    fi > "$folder/result"
+  fi
 }
 export -f mutate
 export work root
 
 touch "$work/limits"
-awk -F '\t' 'NF' <<< "$rows" | while IFS=$'\t' read -r id file line old new check _; do
-  grep -q "^$check " "$work/limits" && printf '%s\0' "$id" "$file" "$line" "$old" "$new" "$check"
-done | xargs -0 -r -n 6 -P "${JOBS:-$(nproc)}" bash -c 'mutate "$@"' _
+awk -F '\t' 'NF' <<< "$rows" | while IFS=$'\t' read -r id file line old new check _ waiver; do
+  grep -q "^$check " "$work/limits" && printf '%s\0' "$id" "$file" "$line" "$old" "$new" "$check" "${waiver:--}"
+done | xargs -0 -r -n 7 -P "${JOBS:-$(nproc)}" bash -c 'mutate "$@"' _
 
 # SUMMARY
 killed=0
+proved=0
 survived=0
 unbuilt=0
 unwaived=0
@@ -97,17 +107,22 @@ while IFS=$'\t' read -r id _ _ _ _ check unit waiver; do
   result=$(cat "$work/$id/result")
   case $result in
     killed) killed=$((killed + 1)) ;;
+    "survived, proved equivalent") proved=$((proved + 1)) ;;
     survived*)
       survived=$((survived + 1))
-      if [ "${waiver:--}" = - ]; then unwaived=$((unwaived + 1)); else result="$result, waived: $waiver"; fi
+      if [ "${waiver:--}" = - ] || [ "${waiver%%:*}" = equivalent ]; then
+        unwaived=$((unwaived + 1))
+      else
+        result="$result, waived: $waiver"
+      fi
       ;;
     *) unbuilt=$((unbuilt + 1)) ;;
   esac
   echo "$id $unit $check: $result"
 done <<< "$rows"
 
-waivers=$(awk -F '\t' '!/^#/ && NF && $8 != "-" && $8 != ""' "$table" 2> /dev/null | wc -l)
+waivers=$(awk -F '\t' '!/^#/ && NF && $8 != "-" && $8 != "" && $8 !~ /^equivalent:/' "$table" 2> /dev/null | wc -l)
 [ "$waivers" -gt 2 ] && echo "$waivers waived rows, where at most 2 are allowed"
 
-echo "$killed killed, $survived survived, $unbuilt no build"
+echo "$killed killed, $proved proved equivalent, $survived survived, $unbuilt no build"
 [ $broken = 0 ] && [ $unwaived = 0 ] && [ $unbuilt = 0 ] && [ "$waivers" -le 2 ]

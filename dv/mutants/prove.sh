@@ -1,0 +1,151 @@
+#!/usr/bin/env bash
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 2
+table=dv/mutants/table.tsv
+
+if [ $# -ne 2 ]; then
+  echo "usage: prove.sh ID FOLDER" >&2
+  exit 2
+fi
+id=$1
+folder=$(mkdir -p "$2" && cd "$2" && pwd)
+
+row=$(awk -F '\t' -v id="$id" '!/^#/ && $1 == id' "$table")
+if [ -z "$row" ]; then
+  echo "prove.sh: no row $id" >&2
+  exit 2
+fi
+IFS=$'\t' read -r _ file line old new _ <<< "$row"
+top=${file##*/}
+top=${top%.sv}
+
+# SIZES
+# Proofs run at the formal sizes of the specification, or at the smallest legal
+# slot count where a unit takes its size as a plain parameter.
+case $top in
+  bfa_resp_read_return) sizes=(-G NumSlots=8) ;;
+  *) sizes=(-G Cfg=bfa_pkg::BfaFormalCfg) ;;
+esac
+
+# QUALIFIED OUTPUTS
+# An output listed as OUTPUT=VALID is compared only while VALID is high, because
+# every consumer of it samples it only then.
+qualified=
+case $top in
+  bfa_dispatch)
+    qualified="alloc_slot_o=alloc_valid_o alloc_wait_o=alloc_valid_o alloc_wait_slot_o=alloc_valid_o
+      answer_kind_o=answer_valid_o snoop_mark_slot_o=snoop_mark_valid_o"
+    ;;
+esac
+
+# MUTANT COPY
+rm -rf "$folder/gate"
+mkdir -p "$folder/gate"
+cp -r rtl "$folder/gate/rtl"
+target=$(OLD=$old awk -v line="$line" '
+  { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+  text == ENVIRON["OLD"] { found[++count] = FNR; if (FNR == line) exact = FNR }
+  END { print exact ? exact : (count == 1 ? found[1] : 0) }
+' "$file")
+if [ "${target:-0}" = 0 ]; then
+  echo "prove.sh: $id line gone" >&2
+  exit 2
+fi
+NEW=$new awk -v target="$target" '
+  FNR == target { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
+  { print }
+' "$file" > "$folder/gate/$file"
+
+# WRAPPER
+# Both designs start in reset: the wrapper holds rst_ni low in the first cycle
+# and every flop without a reset starts at zero in both, so only the reset value
+# of the changed line can tell them apart.
+read_design() {
+  echo "read_slang -D SYNTHESIS ${sizes[*]} --top $top $(sed "s|^rtl/|$1/|" rtl/bfa.f | tr '\n' ' ')"
+  echo "hierarchy -top $top"
+  echo "proc"
+  echo "memory"
+  echo "flatten"
+  echo "rename $top dut"
+}
+
+if ! yosys -q -p "$(read_design "$root/rtl"); write_json $folder/ports.json" > "$folder/ports.log" 2>&1; then
+  echo "prove.sh: $top does not read" >&2
+  exit 2
+fi
+python3 - "$folder/ports.json" "$qualified" > "$folder/wrapper.v" << 'EOF' || exit 2
+import json
+import sys
+
+ports = json.load(open(sys.argv[1]))["modules"]["dut"]["ports"]
+qualified = dict(pair.split("=") for pair in sys.argv[2].split())
+declarations = ["    output [OBSERVED-1:0] observed"]
+wires = []
+connections = []
+observed = []
+for name, port in ports.items():
+    width = len(port["bits"])
+    bits = f"[{width - 1}:0] " if width > 1 else ""
+    if port["direction"] == "input":
+        declarations.append(f"    input {bits}{name}")
+        value = f"{name} && started" if name == "rst_ni" else name
+    else:
+        wires.append(f"  wire {bits}dut_{name};")
+        value = f"dut_{name}"
+        observed.append(f"dut_{qualified[name]} ? dut_{name} : {width}'d0" if name in qualified else f"dut_{name}")
+    connections.append(f"      .{name}({value})")
+unknown = set(qualified) - set(ports)
+if unknown:
+    sys.exit(f"no outputs {sorted(unknown)}")
+width = sum(len(port["bits"]) for port in ports.values() if port["direction"] != "input")
+print("module proof (")
+print(",\n".join(declarations).replace("OBSERVED", str(width)))
+print(");")
+print("\n".join(wires))
+print("  reg started = 1'b0;")
+print("  always @(posedge clk_i) started <= 1'b1;")
+print("  dut dut (")
+print(",\n".join(connections))
+print("  );")
+print("  assign observed = {" + ",\n      ".join(f"({term})" for term in observed) + "};")
+print("endmodule")
+EOF
+
+# EQUIVALENCE
+# Only the wrapper's ports are matched, and the outputs leave as one vector, so
+# the proof covers the whole unit from reset and cuts it at no internal net.
+{
+  for side in gold gate; do
+    source=$root/rtl
+    [ $side = gate ] && source=$folder/gate/rtl
+    echo "[$side]"
+    read_design "$source"
+    echo "read_verilog $folder/wrapper.v"
+    echo "hierarchy -top proof"
+    echo "proc"
+    echo "flatten"
+    echo "setundef -init -zero"
+    echo
+  done
+  echo "[match proof]"
+  echo "gold-nomatch dut.*"
+  echo "gate-nomatch dut.*"
+  echo "gold-nomatch started"
+  echo "gate-nomatch started"
+  echo
+  echo "[collect proof]"
+  echo "join *"
+  echo
+  echo "[strategy pdr]"
+  echo "use sby"
+  echo "engine abc pdr"
+  echo "xprop off"
+} > "$folder/$id.eqy"
+
+cd "$folder" || exit 2
+eqy -f -j "${PROOF_JOBS:-1}" "$id.eqy" > eqy.log 2>&1
+status=$?
+tail -n 1 eqy.log
+[ $status = 0 ] && grep -q "DONE (PASS" eqy.log
