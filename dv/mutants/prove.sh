@@ -22,11 +22,20 @@ top=${file##*/}
 top=${top%.sv}
 
 # SIZES
-# Proofs run at the formal sizes of the specification, or at the smallest legal
-# slot count where a unit takes its size as a plain parameter.
+# Proofs run at the formal sizes of the specification, or at 8 slots where a unit
+# takes its slot count as a plain parameter.
 case $top in
   bfa_resp_read_return) sizes=(-G NumSlots=8) ;;
   *) sizes=(-G Cfg=bfa_pkg::BfaFormalCfg) ;;
+esac
+
+# UNMATCHED NETS
+# Only the ports are matched by default, so the proof covers the whole unit from
+# reset. Where that is too slow, the internal nets are matched too, except those
+# that the faulty line can make differ in states never reached after reset.
+unmatched="dut.*"
+case $top in
+  bfa_resp_slots) unmatched="dut.*need_b* dut.*busy* dut.*b_requests* dut_*" ;;
 esac
 
 # QUALIFIED OUTPUTS
@@ -114,8 +123,7 @@ print("endmodule")
 EOF
 
 # EQUIVALENCE
-# Only the wrapper's ports are matched, and the outputs leave as one vector, so
-# the proof covers the whole unit from reset and cuts it at no internal net.
+# The outputs leave as one vector, so no output is cut as an internal net.
 {
   for side in gold gate; do
     source=$root/rtl
@@ -130,8 +138,10 @@ EOF
     echo
   done
   echo "[match proof]"
-  echo "gold-nomatch dut.*"
-  echo "gate-nomatch dut.*"
+  for pattern in $unmatched; do
+    echo "gold-nomatch $pattern"
+    echo "gate-nomatch $pattern"
+  done
   echo "gold-nomatch started"
   echo "gate-nomatch started"
   echo
