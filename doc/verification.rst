@@ -192,3 +192,68 @@ checked by the reference models like every other top-level test.
    * - ``sync_error_collisions``
      - APB transfers at offsets that are not word aligned, and a rejected sync command whose
        error capture meets that of a refused APB transfer.
+
+Mutants
+=======
+
+``make mutants`` runs every row of ``dv/mutants/table.tsv``. A row names one RTL line by its
+text (the line number is only a hint, so a row follows its line when the file changes), the
+faulty text that replaces it and the test that must catch it. Rows were drawn by
+``dv/mutants/draw.sh``, which picks lines with ``shuf`` from a fixed seed, half of them in
+control logic, and applies one operator from a fixed list. A row leaves the table only when
+its line is gone or it does not build, and later draws only add rows.
+
+Each row is applied to a copy of ``rtl/`` under ``build/mutants`` and its test runs there in the
+simulator. A test failure, the testbench's cycle watchdog included, is a kill. A build error
+or a run past five times the test's own time (60 s at least) is not.
+
+A survivor either gets a test that kills it, or is shown to be equivalent, or is waived with a
+reason (two at most). An equivalent row says so in its last column, and ``make mutants`` proves
+it again on every run with ``dv/mutants/prove.sh``. The script builds the unit as it is and
+with the faulty line, holds reset in the first cycle and starts every flop without a reset at
+zero in both, and has eqy prove with PDR, unbounded, that the unit's outputs never differ.
+Plain equivalence checking matches registers by name and cannot prove a changed reset value,
+so only the ports are matched and the whole unit is one partition. The response slots are too
+large for that, so there every internal net is matched except the need-B and busy bits and the
+B requests built from them, which are proved from reset together. An output that its
+consumers sample only under a valid bit is compared only while that bit is high (five data
+outputs of the dispatcher). The proofs run at the formal sizes of the specification, and the
+response read path at 8 slots. A proof that fails or cannot run fails the target. As a check
+of the setup, the same script finds a counterexample for m036 and m008, which the tests kill.
+
+Results
+-------
+
+.. list-table:: Mutant rows
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Outcome
+     - Rows
+     - Rows by id
+   * - Killed by its test
+     - 25
+     - every row not listed below
+   * - Proved equivalent
+     - 3
+     - m010 (dispatcher), m028 (response slots), m037 (response read path)
+   * - Waived
+     - 2
+     - m013 and m014 (issue stage), with their reasons in the table
+   * - Survived without a proof or waiver
+     - 0
+     -
+
+All three equivalent rows set a control flop to the other value at reset, where nothing reads
+that flop before it is written. m028 (``need_b_q`` all ones at reset) also survives the port
+bench's check that no B or R beat appears without a transaction behind it, and the top-level
+``mem_reset`` test with the same check in the protocol checker, because a B is only issued from
+a busy slot. Rows m007 and m012, which survived earlier suites, are now killed by ``mem_pipe``.
+
+Cost
+----
+
+We timed ``JOBS=3 make mutants`` on a shared 8-core machine. Before any row carried a proof, the
+run took 174 s: the seven baselines run one after another, then the 30 rows three at a time.
+Measured alone on one job, the proofs took 64 s (m037) and 95 s (m010). The proof of m028 has
+815 partitions of about one second each, so it is the largest part of the target.
