@@ -81,7 +81,7 @@ mutate() {
 
   # A survivor that its row calls equivalent must pass its proof again
   if [ "$(cat "$folder/result")" = survived ] && [ "${waiver%%:*}" = equivalent ]; then
-    if dv/mutants/prove.sh "$id" "$folder/proof"; then
+    if dv/mutants/prove.sh "$id" "$folder/proof" > "$folder/proof.log" 2>&1; then
       echo "survived, proved equivalent"
     else
       echo "survived, equivalence not proved"
