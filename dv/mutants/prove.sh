@@ -31,11 +31,11 @@ esac
 
 # UNMATCHED NETS
 # Only the ports are matched by default, so the proof covers the whole unit from
-# reset. Where that is too slow, the internal nets are matched too, except those
-# that the faulty line can make differ in states never reached after reset.
+# reset. Where that is too slow, the register outputs are matched too, except
+# those that the faulty line can make differ in states never reached after reset.
 unmatched="dut.*"
 case $top in
-  bfa_resp_slots) unmatched="dut.*need_b* dut.*busy* dut.*b_requests* dut_*" ;;
+  bfa_resp_slots) unmatched="dut.*need_b* dut.*busy* dut.*b_requests* dut_* /^dut\..*[^q]$/ /^dut\..*[^_]q$/" ;;
 esac
 
 # QUALIFIED OUTPUTS
@@ -138,10 +138,12 @@ EOF
     echo
   done
   echo "[match proof]"
+  set -f
   for pattern in $unmatched; do
     echo "gold-nomatch $pattern"
     echo "gate-nomatch $pattern"
   done
+  set +f
   echo "gold-nomatch started"
   echo "gate-nomatch started"
   echo
