@@ -214,8 +214,8 @@ with the faulty line, holds reset in the first cycle and starts every flop witho
 zero in both, and has eqy prove with PDR, unbounded, that the unit's outputs never differ.
 Plain equivalence checking matches registers by name and cannot prove a changed reset value,
 so only the ports are matched and the whole unit is one partition. The response slots are too
-large for that, so there every internal net is matched except the need-B and busy bits and the
-B requests built from them, which are proved from reset together. An output that its
+large for that, so there every register is matched except the need-B and busy bits and the B
+requests built from them, which are proved from reset together. An output that its
 consumers sample only under a valid bit is compared only while that bit is high (five data
 outputs of the dispatcher). The proofs run at the formal sizes of the specification, and the
 response read path at 8 slots. A proof that fails or cannot run fails the target. As a check
@@ -223,6 +223,9 @@ of the setup, the same script finds a counterexample for m036 and m008, which th
 
 Results
 -------
+
+The table combines the first full run, before any row carried a proof, with the three proofs
+run alone.
 
 .. list-table:: Mutant rows
    :header-rows: 1
@@ -255,5 +258,10 @@ Cost
 
 We timed ``JOBS=3 make mutants`` on a shared 8-core machine. Before any row carried a proof, the
 run took 174 s: the seven baselines run one after another, then the 30 rows three at a time.
-Measured alone on one job, the proofs took 64 s (m037) and 95 s (m010). The proof of m028 has
-815 partitions of about one second each, so it is the largest part of the target.
+The proofs, each run alone with ``dv/mutants/prove.sh``, took 64 s (m037) and 95 s (m010) on
+one job at a load of about 6, and 259 s (m028, 58 partitions) on three jobs at a load of
+about 45.
+
+On that loaded machine m011 once ran past its time limit and so counted as a survivor. Its
+test had already reported the fault, but the ``mem_pipe`` bench keeps running after an error
+and prints one for every cycle. On a quiet machine the same row is killed.
