@@ -219,7 +219,8 @@ requests built from them, which are proved from reset together. An output that i
 consumers sample only under a valid bit is compared only while that bit is high (five data
 outputs of the dispatcher). The proofs run at the formal sizes of the specification, and the
 response read path at 8 slots. A proof that fails or cannot run fails the target. As a check
-of the setup, the same script finds a counterexample for m036 and m008, which the tests kill.
+of the setup, the same script finds a counterexample for m036, m008 and m038, which the tests
+kill, the last with the registers of the response slots matched.
 
 Results
 -------
