@@ -69,8 +69,8 @@ NEW=$new awk -v target="$target" '
 
 # WRAPPER
 # Both designs start in reset: the wrapper holds rst_ni low in the first cycle
-# and every flop without a reset starts at zero in both, so only the reset value
-# of the changed line can tell them apart.
+# and every flop without a reset starts at zero in both, so the two start in one
+# state and differ only by what the changed line does from there.
 read_design() {
   echo "read_slang -D SYNTHESIS ${sizes[*]} --top $top $(sed "s|^rtl/|$1/|" rtl/bfa.f | tr '\n' ' ')"
   echo "hierarchy -top $top"
