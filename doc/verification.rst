@@ -225,8 +225,7 @@ kill, the last with the registers of the response slots matched.
 Results
 -------
 
-The table combines the first full run, before any row carried a proof, with the three proofs
-run alone.
+The last full run, ``JOBS=3 PROOF_JOBS=3 make mutants``, gave the table below and passed.
 
 .. list-table:: Mutant rows
    :header-rows: 1
@@ -261,7 +260,9 @@ We timed ``JOBS=3 make mutants`` on a shared 8-core machine. Before any row carr
 run took 174 s: the seven baselines run one after another, then the 30 rows three at a time.
 The proofs, each run alone with ``dv/mutants/prove.sh``, took 64 s (m037) and 95 s (m010) on
 one job at a load of about 6, and 259 s (m028, 58 partitions) on three jobs at a load of
-about 45.
+about 45. The whole target, with three jobs for the rows and three for each proof
+(``JOBS=3 PROOF_JOBS=3 make mutants``), took 434 s at a load of about 35, so mutants cost a
+quarter of the half hour that CI aims at. ``PROOF_JOBS`` defaults to one job.
 
 On that loaded machine m011 once ran past its time limit and so counted as a survivor. Its
 test had already reported the fault, but the ``mem_pipe`` bench keeps running after an error
