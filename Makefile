@@ -106,7 +106,7 @@ format-check:
 	$(if $(SV_FILES),$(FORMAT) --inplace --verify $(SV_FILES))
 
 check-tools:
-	@for tool in $(VERILATOR) verilator_coverage $(SLANG) $(FORMAT) $(TEAM_TOOLS) sby yosys g++ python3 perl timeout xargs flock; do \
+	@for tool in $(VERILATOR) verilator_coverage $(SLANG) $(FORMAT) $(TEAM_TOOLS) sby eqy yosys g++ python3 perl timeout xargs flock; do \
 		command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
 	done
 
