@@ -82,28 +82,37 @@ module bfa_op_table
     free_but_kept[kept_index_q] = 1'b0;
   end
 
-  always_comb begin
-    kept_found_popped = 1'b0;
-    kept_index_popped = '0;
-    kept_found_kept = 1'b0;
-    kept_index_kept = '0;
-    kept_found = 1'b0;
-    kept_index = '0;
-    for (int entry = NumOps - 1; entry >= 0; entry--) begin
-      if (free_but_popped[entry]) begin
-        kept_found_popped = 1'b1;
-        kept_index_popped = OpBits'(entry);
-      end
-      if (free_but_kept[entry]) begin
-        kept_found_kept = 1'b1;
-        kept_index_kept = OpBits'(entry);
-      end
-      if (free_q[entry]) begin
-        kept_found = 1'b1;
-        kept_index = OpBits'(entry);
+  // A plain loop here becomes a chain of one mux per entry, so the lowest set bit is
+  // found by a tree of pairs instead, one index bit per level.
+  localparam int unsigned TreeWidth = 2 ** OpBits;
+
+  typedef struct packed {
+    logic              found;
+    logic [OpBits-1:0] index;
+  } lowest_t;
+
+  function automatic lowest_t lowest_set(input logic [NumOps-1:0] bits);
+    logic [TreeWidth-1:0]             found;
+    logic [TreeWidth-1:0][OpBits-1:0] index;
+    found = TreeWidth'(bits);
+    index = '0;
+    for (int level = 0; level < OpBits; level++) begin
+      for (int node = 0; node < (TreeWidth >> (level + 1)); node++) begin
+        if (found[2*node]) begin
+          index[node] = index[2*node];
+        end else begin
+          index[node] = index[2*node+1];
+          index[node][level] = 1'b1;
+        end
+        found[node] = found[2*node] || found[2*node+1];
       end
     end
-  end
+    return '{found: found[0], index: found[0] ? index[0] : '0};
+  endfunction
+
+  assign {kept_found_popped, kept_index_popped} = lowest_set(free_but_popped);
+  assign {kept_found_kept, kept_index_kept} = lowest_set(free_but_kept);
+  assign {kept_found, kept_index} = lowest_set(free_q);
 
   // HEAD LOOKUP
   // The entry behind each candidate head becomes the new head if that candidate pops.
