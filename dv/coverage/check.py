@@ -158,6 +158,16 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+# Verilator puts points only on procedural blocks and ?: operators. A module built from
+# continuous assignments and instances alone has none, which is not a missing run.
+def has_code_points(path):
+    with open(path) as handle:
+        text = handle.read()
+    text = re.sub(r"`ifndef\s+SYNTHESIS.*?`endif", "", text, flags=re.S)
+    text = re.sub(r"//[^\n]*", "", text)
+    return re.search(r"\b(always\w*|initial|function|task)\b|\?", text) is not None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--registry", required=True)
@@ -214,10 +224,12 @@ def main():
     branch = defaultdict(lambda: [0, 0])
     missed_branches = []
     excluded = 0
+    seen_files = set()
     for key, count in sorted(counts.items()):
         point = keys[key]
         # A region holds code outside the design, which may run. A line exclusion names code
         # that cannot be reached, so it takes only the points of that line that were not hit.
+        seen_files.add(point["f"])
         exclusion = excluded_by(point, exclusions, cache, errors)
         if exclusion and (exclusion["region"] or not count):
             exclusion["matched"] += 1
@@ -250,8 +262,12 @@ def main():
     with open(arguments.design) as handle:
         for text in handle:
             path = text.strip()
-            if path.endswith(".sv") and not path.endswith("_pkg.sv") and path not in per_file:
+            if not path.endswith(".sv") or path.endswith("_pkg.sv") or path in seen_files:
+                continue
+            if has_code_points(path):
                 fail(errors, f"{path} has no line points in any run")
+            else:
+                print(f"{path}: no procedural code or ?: outside its assertions, so no points")
 
     report = os.path.join(arguments.out, "missed.txt")
     with open(report, "w") as handle:
