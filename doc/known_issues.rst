@@ -5,10 +5,20 @@ Known issues
 Each line is an open item with its reason. A release needs this list free of missing features,
 data corruption and hangs. No test is marked as a known failure in ``dv/tests.txt`` today.
 
-Missed targets
+Timing margins
 --------------
 
-- **Clock.** The requirement is one clock near 600 MHz (1,667 ps) on ASAP7. CLOCK_FIGURE
+- ``make synth`` of the full design meets 1,667 ps at the slow corner with 2 ps to spare, by the
+  synthesis estimate of the layout (wires, clock tree and port buffers). The worst path is in the
+  waiter pool's node update. Before repair, with ideal clocks, the worst path still misses by
+  410 ps (line-store snoop state to the tracker state), so the figure rests on the repair that
+  the estimate assumes. No unit has been routed yet, so the margin is unconfirmed after layout.
+- The unit runs carry 0.40 of the period on every port, which is harsher than the units see
+  inside the top. ``make synth-unit UNIT=bfa_mem_pipe`` misses by 150 ps (issue pick to the
+  write-clean take output) and ``make synth-unit UNIT=bfa_lock_engine`` misses at its ports by
+  construction, because a hold is decided in the acceptance cycle, so ``cmd_ready_o`` is
+  combinational from ``cmd_i``. The register block, the barrier unit and the thread-status unit
+  meet in their own runs by 2 ps, 17 ps and 7 ps.
 
 Checks not yet built
 --------------------
