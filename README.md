@@ -48,7 +48,7 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Timeout wake | timebase D + 2, all 128 in one cycle | every timeout on target, 128 in one cycle | `make test` (sync_timeout) |
 | Timed and counting barriers | all participants in one cycle at max(R, a + 3) | 157 of 157 wakes on target, 128 in one cycle | `make test` (sync_barrier) |
 | Clock, ASAP7 slow corner | about 600 MHz (1,667 ps) | met with 2 ps to spare by the layout estimate of synthesis | `make synth` |
-| Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines, 99.8% of branches, 305 cover bins | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines, 99.8% of branches, all 305 cover bins hit | `make coverage` |
 | Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one rule unbounded, the rest bounded (depth 11 locks, 19 memory) | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Place and route | every net routed, no DRC, no negative slack at both corners | not run | none yet |
