@@ -60,10 +60,8 @@ threads and trackers at the default configuration, and no bench runs those units
 Figures
 -------
 
-We measured these on the RTL and suite of the branch that added the target, with 41 of the 42
-``v`` tests contributing data. ``mem_random`` failed its checks in that run (a status-read
-error that the port adapter captured late), so ``make coverage`` refused its data and failed.
-The figures below are those that the same check printed over the other 41 runs.
+We measured these in a CI run of the whole suite, in which all 53 ``v`` tests passed and
+contributed data.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -75,20 +73,22 @@ The figures below are those that the same check printed over the other 41 runs.
      - Make target
    * - Lines
      - at least 90%
-     - 99.8% (1,308 of 1,310)
+     - 99.9% (1,404 of 1,406)
      - ``make coverage``
    * - Branches
      - at least 90%
-     - 100.0% (813 of 813)
+     - 99.8% (857 of 859)
      - ``make coverage``
    * - Cover point bins
      - every bin
-     - 303 of 305
+     - 305 of 305
      - ``make coverage``
 
 The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The two missed
-bins are the LockMode and barrier writes refused only by the access-cycle busy check, which no
-test reaches yet (see the known issues).
+branches are a closing ARRIVE whose release time comes forwarded from a register write in the
+same cycle (``bfa_barrier``, the ``release_forward`` arm), and a walker applying S1's insertion
+ahead of its own position (``bfa_lock_walker``, the ``insert_ahead`` arm). No test reaches either
+yet. The missed lines and branches are listed in ``build/coverage/missed.txt`` after each run.
 
 Cost
 ----
