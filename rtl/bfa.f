@@ -6,6 +6,7 @@ rtl/bfa_fifo.sv
 rtl/bfa_reg_slice.sv
 rtl/bfa_rotate_pick.sv
 rtl/bfa_prefix_add.sv
+rtl/bfa_age_pick.sv
 rtl/bfa_arrival_arbiter.sv
 rtl/bfa_axi_beat_addr.sv
 rtl/bfa_resp_order.sv

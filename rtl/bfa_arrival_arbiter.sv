@@ -17,34 +17,17 @@ module bfa_arrival_arbiter #(
     output payload_t out_payload_o
 );
 
-  // AGE COMPARE
-  // Stamps wrap, so age is judged on the difference. Heads never differ by half the
-  // stamp range because the oldest head always leaves first.
-  function automatic logic stamp_before(input logic [StampWidth-1:0] first,
-                                        input logic [StampWidth-1:0] second);
-    logic [StampWidth-1:0] difference;
-    difference = second - first;
-    return difference != '0 && !difference[StampWidth-1];
-  endfunction
-
+  // AGE PICK
   logic [NumInputs-1:0] winner;
 
-  always_comb begin
-    for (int candidate = 0; candidate < NumInputs; candidate++) begin
-      winner[candidate] = in_valid_i[candidate];
-      for (int other = 0; other < NumInputs; other++) begin
-        if (other != candidate && in_valid_i[other]) begin
-          if (other < candidate) begin
-            if (!stamp_before(in_stamp_i[candidate], in_stamp_i[other])) begin
-              winner[candidate] = 1'b0;
-            end
-          end else if (stamp_before(in_stamp_i[other], in_stamp_i[candidate])) begin
-            winner[candidate] = 1'b0;
-          end
-        end
-      end
-    end
-  end
+  bfa_age_pick #(
+      .NumInputs (NumInputs),
+      .StampWidth(StampWidth)
+  ) u_pick (
+      .valid_i (in_valid_i),
+      .stamp_i (in_stamp_i),
+      .winner_o(winner)
+  );
 
   // OUTPUT REGISTER
   logic     out_valid_q;

@@ -112,33 +112,21 @@ module bfa_dispatch
   endfunction
 
   // D: PORT PICK
-  // Stamps wrap, so age is judged on the difference. Heads never differ by half the
-  // stamp range because the oldest head always leaves first.
-  function automatic logic stamp_before(input logic [StampWidth-1:0] first,
-                                        input logic [StampWidth-1:0] second);
-    logic [StampWidth-1:0] difference;
-    difference = second - first;
-    return difference != '0 && !difference[StampWidth-1];
-  endfunction
+  logic [NumPorts-1:0]                 winner;
+  logic [NumPorts-1:0][StampWidth-1:0] head_stamp;
 
-  logic [NumPorts-1:0] winner;
-
-  always_comb begin
-    for (int candidate = 0; candidate < NumPorts; candidate++) begin
-      winner[candidate] = req_valid_i[candidate];
-      for (int other = 0; other < NumPorts; other++) begin
-        if (other != candidate && req_valid_i[other]) begin
-          if (other < candidate) begin
-            if (!stamp_before(req_i[candidate].stamp, req_i[other].stamp)) begin
-              winner[candidate] = 1'b0;
-            end
-          end else if (stamp_before(req_i[other].stamp, req_i[candidate].stamp)) begin
-            winner[candidate] = 1'b0;
-          end
-        end
-      end
-    end
+  for (genvar port = 0; port < NumPorts; port++) begin : g_head_stamp
+    assign head_stamp[port] = req_i[port].stamp;
   end
+
+  bfa_age_pick #(
+      .NumInputs (NumPorts),
+      .StampWidth(StampWidth)
+  ) u_port_pick (
+      .valid_i (req_valid_i),
+      .stamp_i (head_stamp),
+      .winner_o(winner)
+  );
 
   // D QUEUE
   // Two entries, so that READY depends only on the pick and a registered room flag and

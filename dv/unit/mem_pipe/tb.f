@@ -3,6 +3,7 @@ rtl/bfa_mem_pkg.sv
 dv/unit/mem_pipe/mem_model_pkg.sv
 rtl/bfa_ram_1r1w.sv
 -f dv/models/models.f
+rtl/bfa_age_pick.sv
 rtl/bfa_arrival_arbiter.sv
 rtl/bfa_rotate_pick.sv
 rtl/bfa_dispatch.sv
