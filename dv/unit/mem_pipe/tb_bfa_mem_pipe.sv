@@ -26,7 +26,7 @@ module tb_bfa_mem_pipe #(
   localparam int unsigned ChecksMin = 12000;  // checked responses over the whole run
   localparam int unsigned AcquireBurst = NumTrackers < 16 ? NumTrackers : 16;
   localparam int unsigned SpacedSnoops = NumLines < 12 ? NumLines : 12;
-  localparam int unsigned ReportsMax = 20;
+  localparam int unsigned ReportsMax = 20;  // errors printed; the run stops at the next one
   localparam int unsigned SnoopAnswerMax = 24;  // cycles from the snoop handshake to its answer
   localparam int unsigned OwnedLines = NumLines >= 32 ? 16 : NumLines / 2;
 
@@ -123,6 +123,9 @@ module tb_bfa_mem_pipe #(
     errors++;
     if (errors <= ReportsMax) begin
       $error("cycle %0d: %s", cycle, message);
+    end else begin
+      // One mismatch tends to repeat every cycle after it; running on would only cost time.
+      $fatal(1, "TEST FAILED: stopped at cycle %0d after %0d errors", cycle, errors);
     end
   endfunction
 
@@ -380,6 +383,7 @@ module tb_bfa_mem_pipe #(
     end
     snoop_open[answer.snoop] = 1'b0;
     snoops_answered++;
+    last_progress = cycle;
     if (cycle - snoop_accept_cycle[answer.snoop] > snoop_latency_max) begin
       snoop_latency_max = cycle - snoop_accept_cycle[answer.snoop];
     end
@@ -686,11 +690,12 @@ module tb_bfa_mem_pipe #(
       write_clean_credit <= write_clean_credits > 0;
       ack_credit         <= ack_credits > 0;
 
-      if (outstanding == 0) begin
+      if (outstanding == 0 && snoop_open == '0) begin
         last_progress = cycle;
       end
       if (cycle - last_progress > StallCycles) begin
-        $fatal(1, "no response for %0d cycles with %0d outstanding", StallCycles, outstanding);
+        $fatal(1, "no response or snoop answer for %0d cycles with %0d outstanding, open %h",
+               StallCycles, outstanding, snoop_open);
       end
     end
     cycle <= cycle + 1;
@@ -1469,8 +1474,8 @@ module tb_bfa_mem_pipe #(
         dirty_victims, fills, snoops_sent, snoop_marks, parks, interlock_stalls, release_holds);
     $display("snoop answer latency at most %0d cycles, %0d writes by other agents",
              snoop_latency_max, other_writes);
-    $display("%0d accepted, %0d responses, %0d data checks, %0d errors", accepted, responses,
-             checks, errors);
+    $display("%0d cycles, %0d accepted, %0d responses, %0d data checks, %0d errors", cycle,
+             accepted, responses, checks, errors);
 
     if (owned_rate < 0.95) fail("owned-line rate below one per cycle");
     if (same_word_rate < 0.49) fail("same-word rate below one per two cycles");
