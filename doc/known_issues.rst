@@ -73,9 +73,6 @@ Mutants
   before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``, which ``make
   mutants`` runs. The proofs start registers without a reset at zero in both designs, rather
   than at arbitrary equal values, and run at the formal sizes.
-- The ``mem_pipe`` bench prints an error in every cycle after its first mismatch and runs on to
-  its end, so under heavy load a mutant that it catches (m011) can run past the time limit and
-  count as a survivor, which fails ``make mutants``.
 
 Testbench
 ---------
