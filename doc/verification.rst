@@ -264,6 +264,9 @@ about 45. The whole target, with three jobs for the rows and three for each proo
 (``JOBS=3 PROOF_JOBS=3 make mutants``), took 434 s at a load of about 35, so mutants cost a
 quarter of the half hour that CI aims at. ``PROOF_JOBS`` defaults to one job.
 
-On that loaded machine m011 once ran past its time limit and so counted as a survivor. Its
-test had already reported the fault, but the ``mem_pipe`` bench keeps running after an error
-and prints one for every cycle. On a quiet machine the same row is killed.
+On a loaded machine m011 once ran past its time limit and so counted as a survivor. Its test
+had already reported the fault, but the mutant leaves snoops unanswered with nothing else
+outstanding, which the ``mem_pipe`` bench's stall check did not count, so the run went on to the
+600,000-cycle watchdog. The stall check now also fails after 6,000 cycles with a snoop open,
+and the bench stops at its 21st error, so the row ends in a failure after about 7,000 cycles
+(``dv/mutants/run.sh -u dispatch``: 4 killed, m010 proved equivalent).
