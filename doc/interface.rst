@@ -284,7 +284,8 @@ the testbench observes.
 
 Every READY and VALID output of an AXI port comes straight from a register, and every input of
 the port goes into a register through a few gates only. READY therefore never depends on VALID
-or on anything else in the same cycle.
+or on anything else in the same cycle. A port takes a W beat only in a cycle after the handshake
+of its burst's AW, so a beat that a manager offers before or together with its AW waits.
 
 APB4 signals
 ------------
