@@ -1418,7 +1418,13 @@ Issue stage
 
 The candidates and their order are those of the coherence section: a snoop read, a victim read,
 a fill, a replay of an owned entry, then the hit in K. Fills and replays are picked a cycle ahead
-from registered tracker state. At I the picked entry is checked again, and the operation issued
+from registered tracker state, in two separate picks: the fill pick among the entries whose
+DATA_UNIQUE has arrived, and the replay pick among the entries that own their line, have
+operations queued and have no snoop parked. Each pick goes round robin, starting after the entry
+it named last, and is made anew in every cycle, so a pick that does not issue is not held over.
+At I the picked entry is checked again against the state of that cycle. A fill or replay whose
+entry is no longer a candidate of its kind, or that meets a stall, does not issue, and the next
+candidate in the order (the replay, then the hit in K) can issue in its place. The operation issued
 is always the entry's current head, read at I. An issue updates its entry's head and list at the
 end of its own cycle, so when the pick made a cycle ahead names the entry that is issuing, the
 next issue of that entry takes the following operation, or none if the list is empty. The page attribute
