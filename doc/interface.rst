@@ -1996,7 +1996,8 @@ order: ports 0 to 3, memory pipeline, coherence agent, lock engine, barrier unit
 Writing 1 to a bit of ErrStatus[4:0] clears that sticky bit, and writing 1 to ErrInfo[31] clears
 the record, so the next error is stored. Any write to ErrCount clears it. An error in the same
 cycle as a clearing write sets its sticky bit and is counted, but it does not become the record
-when that write clears the record.
+when that write clears the record. Clearing changes only ErrInfo[31]. The class, code, source and
+address keep the last error stored, or zero after reset, until the next one is stored.
 
 ``irq_o`` is high in exactly the cycles in which ErrStatus[4:0] AND ErrEnable[4:0], as they read
 in that cycle, is not zero.
