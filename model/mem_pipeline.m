@@ -5,7 +5,8 @@ const
   SLOT_COUNT: 2;
   TRACKER_COUNT: 2;
   ENTRY_COUNT: 2;
-  OP_LIMIT: 3;                -- operations in the unit at once, T to W and the op table
+  OP_LIMIT: 3;                -- operations in the unit at once, D queue to W and the op table
+  D_DEPTH: 2;
   REQ_DEPTH: 2;
   WRITE_CLEAN_CREDITS: 1;
 
@@ -15,6 +16,11 @@ const
   FIX_DR07: true;
   FILL_HOLDS_LINE: true;
   FILL_AFTER_HIT: true;
+
+  -- rules of the issue pick and the D queue, each switched off in a copy by the fault runs
+  RECHECK_AT_I: true;         -- the pick made a cycle ahead is checked again at I
+  HEAD_AT_I: true;            -- the operation issued is the head read at I, not at the pick
+  D_READY_REGISTERED: true;   -- D accepts only while the queue held fewer than two
 
   -- 4, 5 or 7 turns that case's cover into a failing assertion to print a trace
   WITNESS: 0;
@@ -117,11 +123,22 @@ type
     kind: issue_kind_t;
     tracker: tracker_t;
     slot: slot_t;
+    head: entry_t;            -- operation of a fill or replay
+  end;
+
+  -- fill or replay picked a cycle ahead
+  pick_t: record
+    valid: boolean;
+    tracker: tracker_t;
+    fill: boolean;            -- kind at the pick, kept only when RECHECK_AT_I is off
+    head: entry_t;            -- head at the pick, kept only when HEAD_AT_I is off
   end;
 
 -- STATE
 var
-  t_reg: front_t;
+  t_reg: front_t;             -- head of the D queue, which T compares
+  d_next: front_t;            -- second entry of the D queue
+  pick_reg: pick_t;
   k_reg: front_t;
   i_reg: front_t;
   r_reg: work_rec_t;
@@ -188,6 +205,7 @@ function ops_in_unit(): op_count_t;
 var n: op_count_t;
 begin
   n := 0;
+  if d_next.valid then n := n + 1; endif;
   if t_reg.valid then n := n + 1; endif;
   if k_reg.valid then n := n + 1; endif;
   if i_reg.valid then n := n + 1; endif;
@@ -287,9 +305,62 @@ begin
   return true;
 end;
 
+-- FILL AND REPLAY PICK
+-- A fill or replay is picked a cycle ahead from the tracker state and checked again at I.
+function fill_ready(t: tracker_t): boolean;
+begin
+  return trk[t].valid & trk[t].fill & trk[t].count > 0 &
+         (trk[t].victim = VICTIM_NONE | trk[t].victim = VICTIM_READ);
+end;
+
+function replay_ready(t: tracker_t): boolean;
+begin
+  return trk[t].valid & trk[t].phase = TRK_OWNED & !trk[t].parked & trk[t].count > 0;
+end;
+
+-- fills first, then replays
+function early_pick(): pick_t;
+var p: pick_t;
+begin
+  undefine p;
+  p.valid := false;
+  for t: tracker_t do
+    if !p.valid & fill_ready(t) then
+      p.valid := true;
+      p.tracker := t;
+      if !RECHECK_AT_I then p.fill := true; endif;
+    endif;
+  endfor;
+  for t: tracker_t do
+    if !p.valid & replay_ready(t) then
+      p.valid := true;
+      p.tracker := t;
+      if !RECHECK_AT_I then p.fill := false; endif;
+    endif;
+  endfor;
+  if p.valid & !HEAD_AT_I then p.head := trk[p.tracker].head; endif;
+  return p;
+end;
+
+-- A pick that I will refuse whatever the home does before the next edge. Snoops, req and
+-- DATA_UNIQUE change no tracker's validity, list or parked bit, and R is already set.
+function pick_refused(p: pick_t): boolean;
+var t: tracker_t; o: op_t;
+begin
+  if !p.valid | !RECHECK_AT_I | !HEAD_AT_I then return false; endif;
+  t := p.tracker;
+  if !trk[t].valid | trk[t].count = 0 | trk[t].parked then return true; endif;
+  o := entry[trk[t].head].op;
+  if work_has_op(r_reg) & r_reg.line = o.line then
+    if r_reg.op.word = o.word then return true; endif;
+    if FILL_HOLDS_LINE & r_reg.kind = WORK_FILL then return true; endif;
+  endif;
+  return false;
+end;
+
 -- ISSUE CHOICE, OLDEST KIND FIRST
 function issue_choice(): issue_t;
-var c: issue_t;
+var c: issue_t; t: tracker_t;
 begin
   undefine c;
   c.kind := ISSUE_NONE;
@@ -318,25 +389,31 @@ begin
   endfor;
   if c.kind != ISSUE_NONE then return c; endif;
 
-  for t: tracker_t do
-    if c.kind = ISSUE_NONE & trk[t].valid & trk[t].fill & trk[t].count > 0 &
-       (trk[t].victim = VICTIM_NONE | trk[t].victim = VICTIM_READ) &
-       !(FILL_AFTER_HIT & i_reg.valid & i_reg.op.line = trk[t].line) &
-       op_may_issue(entry[trk[t].head].op) then
-      c.kind := ISSUE_FILL;
-      c.tracker := t;
+  -- the pick of the previous cycle on the current state
+  if pick_reg.valid then
+    t := pick_reg.tracker;
+    if RECHECK_AT_I then
+      if fill_ready(t) then
+        c.kind := ISSUE_FILL;
+      elsif replay_ready(t) then
+        c.kind := ISSUE_REPLAY;
+      endif;
+    elsif trk[t].valid & trk[t].count > 0 then
+      if pick_reg.fill then c.kind := ISSUE_FILL; else c.kind := ISSUE_REPLAY; endif;
     endif;
-  endfor;
-  if c.kind != ISSUE_NONE then return c; endif;
-
-  for t: tracker_t do
-    if c.kind = ISSUE_NONE & trk[t].valid & trk[t].phase = TRK_OWNED & !trk[t].parked &
-       trk[t].count > 0 & op_may_issue(entry[trk[t].head].op) then
-      c.kind := ISSUE_REPLAY;
+    if c.kind != ISSUE_NONE then
       c.tracker := t;
+      if HEAD_AT_I then c.head := trk[t].head; else c.head := pick_reg.head; endif;
+      assert entry[c.head].valid & entry[c.head].tracker = t "replay of a freed op-table entry";
+      if (c.kind = ISSUE_FILL & FILL_AFTER_HIT & i_reg.valid & i_reg.op.line = trk[t].line) |
+         !op_may_issue(entry[c.head].op) then
+        undefine c;
+        c.kind := ISSUE_NONE;
+      else
+        return c;
+      endif;
     endif;
-  endfor;
-  if c.kind != ISSUE_NONE then return c; endif;
+  endif;
 
   if i_reg.valid & op_may_issue(i_reg.op) then
     c.kind := ISSUE_HIT;
@@ -388,6 +465,7 @@ end;
 -- the operation leaving X1 has executed
 procedure executed(l: line_t);
 begin
+  if d_next.valid then older_done(d_next.op, l); endif;
   if t_reg.valid then older_done(t_reg.op, l); endif;
   if k_reg.valid then older_done(k_reg.op, l); endif;
   if i_reg.valid then older_done(i_reg.op, l); endif;
@@ -402,6 +480,7 @@ function unexecuted(l: line_t): op_count_t;
 var n: op_count_t;
 begin
   n := 0;
+  if d_next.valid & d_next.op.line = l then n := n + 1; endif;
   if t_reg.valid & t_reg.op.line = l then n := n + 1; endif;
   if k_reg.valid & k_reg.op.line = l then n := n + 1; endif;
   if i_reg.valid & i_reg.op.line = l then n := n + 1; endif;
@@ -437,11 +516,11 @@ begin
   endif;
 end;
 
-function pop_head(t: tracker_t): op_t;
-var e: entry_t; o: op_t;
+function pop_head(t: tracker_t; e: entry_t): op_t;
+var o: op_t;
 begin
-  e := trk[t].head;
   assert entry[e].valid & entry[e].tracker = t "replay of a freed op-table entry";
+  assert e = trk[t].head "operation issued is not its entry's head";
   o := entry[e].op;
   if trk[t].count > 1 then
     trk[t].head := entry[e].next;
@@ -522,6 +601,9 @@ end;
 startstate
 begin
   clear_front(t_reg);
+  clear_front(d_next);
+  undefine pick_reg;
+  pick_reg.valid := false;
   clear_front(k_reg);
   clear_front(i_reg);
   clear_work(r_reg);
@@ -541,7 +623,7 @@ begin
 end;
 
 -- ONE CLOCK CYCLE
-procedure cycle(victim_picks: boolean; var victim_slot: slot_t);
+procedure cycle(victim_picks: boolean; var victim_slot: slot_t; var arrival: front_t);
 var
   pick: issue_t;
   k_moves: boolean;
@@ -568,9 +650,14 @@ var
   l: line_t;
   found: boolean;
   operand: boolean;
+  next_pick: pick_t;
 begin
   pick := issue_choice();
+  next_pick := early_pick();
   k_moves := k_advances(pick);
+  if t_reg.valid & d_next.valid then
+    cover "D queue full" true;
+  endif;
   old_t := t_reg;
   old_k := k_reg;
   old_w := w_reg;
@@ -692,6 +779,20 @@ begin
 
   -- I: issue one operation or pseudo-operation
   clear_work(new_r);
+  if pick_reg.valid & pick.kind != ISSUE_FILL & pick.kind != ISSUE_REPLAY then
+    cover "pick refused at I" true;
+    if pick.kind = ISSUE_HIT then
+      cover "hit issues in place of a refused pick" true;
+    endif;
+  endif;
+  if next_pick.valid & (pick.kind = ISSUE_FILL | pick.kind = ISSUE_REPLAY) &
+     pick.tracker = next_pick.tracker then
+    if trk[pick.tracker].count > 1 then
+      cover "pick names the entry issuing, which has more" true;
+    else
+      cover "pick names the entry issuing its last operation" true;
+    endif;
+  endif;
   if pick.kind != ISSUE_HIT & i_reg.valid then
     cover "hit waits at I" true;
   endif;
@@ -726,7 +827,7 @@ begin
     new_r.tracker := t;
   case ISSUE_FILL:
     t := pick.tracker;
-    o := pop_head(t);
+    o := pop_head(t, pick.head);
     if o.kind = OP_WRITE_THROUGH then credits_taken := credits_taken + 1; endif;
     new_r.valid := true;
     new_r.kind := WORK_FILL;
@@ -739,7 +840,7 @@ begin
     slot[trk[t].slot].state := UNIQUE_CLEAN;
   case ISSUE_REPLAY:
     t := pick.tracker;
-    o := pop_head(t);
+    o := pop_head(t, pick.head);
     if o.kind = OP_WRITE_THROUGH then credits_taken := credits_taken + 1; endif;
     new_r.valid := true;
     new_r.kind := WORK_OP;
@@ -902,6 +1003,12 @@ begin
     k_reg := new_k;
   endif;
 
+  -- D queue moves up behind T
+  if !t_reg.valid & d_next.valid then
+    t_reg := d_next;
+    clear_front(d_next);
+  endif;
+
   -- tracker release once its list is empty
   for u: tracker_t do
     if trk[u].valid & trk[u].phase = TRK_OWNED & trk[u].count = 0 & !trk[u].parked then
@@ -932,6 +1039,28 @@ begin
   x2_reg := new_x2;
   w_reg := old_x2;
 
+  -- D accepts the operation offered in this cycle. Its older operations are counted after
+  -- the stages have moved, because the one leaving X1 has executed.
+  if arrival.valid then
+    arrival.op.older := unexecuted(arrival.op.line);
+    if !t_reg.valid then
+      t_reg := arrival;
+    else
+      assert !d_next.valid "D queue overflow";
+      d_next := arrival;
+      cover "operation waits in the second D queue entry" true;
+    endif;
+  endif;
+
+  -- A pick that the next cycle must refuse whatever arrives before it is dropped here, so
+  -- that it does not make states of its own.
+  if pick_refused(next_pick) then
+    cover "pick refused at I" true;
+    undefine next_pick;
+    next_pick.valid := false;
+  endif;
+  pick_reg := next_pick;
+
   -- IDLE SLOTS
   -- An invalid slot keeps its data only for a read still in flight or a dirty victim
   -- not yet read, and its tag only for its tracker entry. Anything else is undefined,
@@ -947,40 +1076,68 @@ begin
   endfor;
 end;
 
+-- D takes an operation while the D queue held fewer than two at the start of the cycle
+function may_accept(): boolean;
+begin
+  if ops_in_unit() >= OP_LIMIT then return false; endif;
+  if !D_READY_REGISTERED then return true; endif;
+  return !(t_reg.valid & d_next.valid);
+end;
+
 -- victim_slot stands for wherever the rotating order points
 rule "clock"
   !k_picks_victim()
 ==>
-var none: slot_t;
+var none: slot_t; idle: front_t;
 begin
   undefine none;
-  cycle(false, none);
+  clear_front(idle);
+  cycle(false, none, idle);
 end;
 
 ruleset victim_slot: slot_t do
   rule "clock with a victim"
     k_picks_victim() & victim_ok(victim_slot)
   ==>
-  var v: slot_t;
+  var v: slot_t; idle: front_t;
   begin
     v := victim_slot;
-    cycle(true, v);
+    clear_front(idle);
+    cycle(true, v, idle);
   end;
 endruleset;
 
--- DISPATCH INTO T
--- The dispatcher is not modelled. It puts an operation into T whenever T is free.
+-- DISPATCH INTO THE D QUEUE
 ruleset l: line_t; w: word_t; k: op_kind_t do
-  rule "dispatch"
-    !t_reg.valid & ops_in_unit() < OP_LIMIT
+  rule "clock with an arrival"
+    !k_picks_victim() & may_accept()
   ==>
+  var none: slot_t; arrival: front_t;
   begin
-    t_reg.op.older := unexecuted(l);
-    t_reg.valid := true;
-    t_reg.op.line := l;
-    t_reg.op.word := w;
-    t_reg.op.kind := k;
+    undefine none;
+    clear_front(arrival);
+    arrival.valid := true;
+    arrival.op.line := l;
+    arrival.op.word := w;
+    arrival.op.kind := k;
+    cycle(false, none, arrival);
   end;
+
+  ruleset victim_slot: slot_t do
+    rule "clock with a victim and an arrival"
+      k_picks_victim() & victim_ok(victim_slot) & may_accept()
+    ==>
+    var v: slot_t; arrival: front_t;
+    begin
+      v := victim_slot;
+      clear_front(arrival);
+      arrival.valid := true;
+      arrival.op.line := l;
+      arrival.op.word := w;
+      arrival.op.kind := k;
+      cycle(true, v, arrival);
+    end;
+  endruleset;
 endruleset;
 
 -- REQ HANDSHAKE
