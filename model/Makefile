@@ -10,7 +10,8 @@ MODELS := coh_messages mem_pipeline
 
 # Copies with one constant changed. Each must fail with the message given.
 VARIANTS := coh_messages_split mem_pipeline_dr04 mem_pipeline_dr05 mem_pipeline_dr07 \
-            mem_pipeline_fill_hold mem_pipeline_fill_after_hit mem_pipeline_witness_dr04 \
+            mem_pipeline_fill_hold mem_pipeline_fill_after_hit mem_pipeline_recheck \
+            mem_pipeline_head_at_pick mem_pipeline_d_ready mem_pipeline_witness_dr04 \
             mem_pipeline_witness_dr05 mem_pipeline_witness_dr07
 
 coh_messages_split_EDIT := s/SHARED_REQ_QUEUE: true;/SHARED_REQ_QUEUE: false;/
@@ -25,6 +26,12 @@ mem_pipeline_fill_hold_EDIT := s/FILL_HOLDS_LINE: true;/FILL_HOLDS_LINE: false;/
 mem_pipeline_fill_hold_EXPECT := operation reads a line before its fill
 mem_pipeline_fill_after_hit_EDIT := s/FILL_AFTER_HIT: true;/FILL_AFTER_HIT: false;/
 mem_pipeline_fill_after_hit_EXPECT := operation executes ahead of an older one of its line
+mem_pipeline_recheck_EDIT := s/RECHECK_AT_I: true;/RECHECK_AT_I: false;/
+mem_pipeline_recheck_EXPECT := RECHECK_PLACEHOLDER
+mem_pipeline_head_at_pick_EDIT := s/HEAD_AT_I: true;/HEAD_AT_I: false;/
+mem_pipeline_head_at_pick_EXPECT := HEAD_PLACEHOLDER
+mem_pipeline_d_ready_EDIT := s/D_READY_REGISTERED: true;/D_READY_REGISTERED: false;/
+mem_pipeline_d_ready_EXPECT := D queue overflow
 mem_pipeline_witness_dr04_EDIT := s/WITNESS: 0;/WITNESS: 4;/
 mem_pipeline_witness_dr04_EXPECT := witness case reached
 mem_pipeline_witness_dr05_EDIT := s/WITNESS: 0;/WITNESS: 5;/

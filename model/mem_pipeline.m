@@ -5,8 +5,7 @@ const
   SLOT_COUNT: 2;
   TRACKER_COUNT: 2;
   ENTRY_COUNT: 2;
-  OP_LIMIT: 3;                -- operations in the unit at once, D queue to W and the op table
-  D_DEPTH: 2;
+  OP_LIMIT: 3;                -- operations in the unit at once, T to W and the op table
   REQ_DEPTH: 2;
   WRITE_CLEAN_CREDITS: 1;
 
@@ -32,7 +31,7 @@ type
   slot_t: scalarset(SLOT_COUNT);
   tracker_t: scalarset(TRACKER_COUNT);
   entry_t: scalarset(ENTRY_COUNT);
-  older_t: 0..OP_LIMIT - 1;
+  older_t: 0..OP_LIMIT;
   op_count_t: 0..OP_LIMIT + 3;
   entry_count_t: 0..ENTRY_COUNT;
   req_index_t: 0..REQ_DEPTH - 1;
@@ -398,7 +397,8 @@ begin
       elsif replay_ready(t) then
         c.kind := ISSUE_REPLAY;
       endif;
-    elsif trk[t].valid & trk[t].count > 0 then
+    elsif trk[t].valid then
+      -- the pick is trusted, and an empty list still names the entry it popped last
       if pick_reg.fill then c.kind := ISSUE_FILL; else c.kind := ISSUE_REPLAY; endif;
     endif;
     if c.kind != ISSUE_NONE then
@@ -525,7 +525,7 @@ begin
   if trk[t].count > 1 then
     trk[t].head := entry[e].next;
   else
-    undefine trk[t].head;
+    if RECHECK_AT_I then undefine trk[t].head; endif;
     undefine trk[t].tail;
   endif;
   trk[t].count := trk[t].count - 1;
@@ -1041,14 +1041,16 @@ begin
 
   -- D accepts the operation offered in this cycle. Its older operations are counted after
   -- the stages have moved, because the one leaving X1 has executed.
+  -- An operation offered beyond OP_LIMIT is taken only into the second entry, and is
+  -- otherwise dropped, which repeats the edge without it.
   if arrival.valid then
     arrival.op.older := unexecuted(arrival.op.line);
-    if !t_reg.valid then
-      t_reg := arrival;
-    else
+    if t_reg.valid then
       assert !d_next.valid "D queue overflow";
       d_next := arrival;
       cover "operation waits in the second D queue entry" true;
+    elsif ops_in_unit() < OP_LIMIT then
+      t_reg := arrival;
     endif;
   endif;
 
@@ -1076,12 +1078,13 @@ begin
   endfor;
 end;
 
--- D takes an operation while the D queue held fewer than two at the start of the cycle
+-- D takes an operation while the D queue held fewer than two at the start of the cycle.
+-- The second entry may hold one operation beyond OP_LIMIT, so that the queue fills.
 function may_accept(): boolean;
 begin
-  if ops_in_unit() >= OP_LIMIT then return false; endif;
   if !D_READY_REGISTERED then return true; endif;
-  return !(t_reg.valid & d_next.valid);
+  if t_reg.valid & d_next.valid then return false; endif;
+  return ops_in_unit() < OP_LIMIT | (ops_in_unit() = OP_LIMIT & t_reg.valid);
 end;
 
 -- victim_slot stands for wherever the rotating order points
