@@ -27,9 +27,9 @@ mem_pipeline_fill_hold_EXPECT := operation reads a line before its fill
 mem_pipeline_fill_after_hit_EDIT := s/FILL_AFTER_HIT: true;/FILL_AFTER_HIT: false;/
 mem_pipeline_fill_after_hit_EXPECT := operation executes ahead of an older one of its line
 mem_pipeline_recheck_EDIT := s/RECHECK_AT_I: true;/RECHECK_AT_I: false;/
-mem_pipeline_recheck_EXPECT := RECHECK_PLACEHOLDER
+mem_pipeline_recheck_EXPECT := replay of a freed op-table entry
 mem_pipeline_head_at_pick_EDIT := s/HEAD_AT_I: true;/HEAD_AT_I: false;/
-mem_pipeline_head_at_pick_EXPECT := HEAD_PLACEHOLDER
+mem_pipeline_head_at_pick_EXPECT := replay of a freed op-table entry
 mem_pipeline_d_ready_EDIT := s/D_READY_REGISTERED: true;/D_READY_REGISTERED: false;/
 mem_pipeline_d_ready_EXPECT := D queue overflow
 mem_pipeline_witness_dr04_EDIT := s/WITNESS: 0;/WITNESS: 4;/

@@ -31,7 +31,7 @@ type
   slot_t: scalarset(SLOT_COUNT);
   tracker_t: scalarset(TRACKER_COUNT);
   entry_t: scalarset(ENTRY_COUNT);
-  older_t: 0..OP_LIMIT;
+  older_t: 0..OP_LIMIT + 1;   -- room for the copy without the D queue limit
   op_count_t: 0..OP_LIMIT + 3;
   entry_count_t: 0..ENTRY_COUNT;
   req_index_t: 0..REQ_DEPTH - 1;
