@@ -39,10 +39,16 @@ mem_pipeline_witness_dr05_EXPECT := witness case reached
 mem_pipeline_witness_dr07_EDIT := s/WITNESS: 0;/WITNESS: 7;/
 mem_pipeline_witness_dr07_EXPECT := witness case reached
 
-.PHONY: all clean
+.PHONY: all dqueue clean
 .SECONDARY:
 
 all: $(MODELS:%=$(BUILD)/%.passed) $(VARIANTS:%=$(BUILD)/%.failed)
+
+# The pipeline model with a fourth operation in the second D queue entry. It takes far
+# longer than the five minutes that a model may run, so it is not part of all.
+mem_pipeline_dqueue_EDIT := s/D_EXTRA: 0;/D_EXTRA: 1;/
+
+dqueue: $(BUILD)/mem_pipeline_dqueue.passed
 
 $(BUILD):
 	mkdir -p $@

@@ -6,6 +6,7 @@ const
   TRACKER_COUNT: 2;
   ENTRY_COUNT: 2;
   OP_LIMIT: 3;                -- operations in the unit at once, T to W and the op table
+  D_EXTRA: 0;                 -- 1 lets a fourth wait in the second D queue entry
   REQ_DEPTH: 2;
   WRITE_CLEAN_CREDITS: 1;
 
@@ -655,9 +656,8 @@ begin
   pick := issue_choice();
   next_pick := early_pick();
   k_moves := k_advances(pick);
-  if t_reg.valid & d_next.valid then
-    cover "D queue full" true;
-  endif;
+  -- Without D_EXTRA the second entry is never used, and these covers hold trivially.
+  cover "D queue full" D_EXTRA = 0 | (t_reg.valid & d_next.valid);
   old_t := t_reg;
   old_k := k_reg;
   old_w := w_reg;
@@ -1004,6 +1004,7 @@ begin
   endif;
 
   -- D queue moves up behind T
+  cover "operation waits in the second D queue entry" D_EXTRA = 0 | d_next.valid;
   if !t_reg.valid & d_next.valid then
     t_reg := d_next;
     clear_front(d_next);
@@ -1048,7 +1049,6 @@ begin
     if t_reg.valid then
       assert !d_next.valid "D queue overflow";
       d_next := arrival;
-      cover "operation waits in the second D queue entry" true;
     elsif ops_in_unit() < OP_LIMIT then
       t_reg := arrival;
     endif;
@@ -1079,12 +1079,13 @@ begin
 end;
 
 -- D takes an operation while the D queue held fewer than two at the start of the cycle.
--- The second entry may hold one operation beyond OP_LIMIT, so that the queue fills.
+-- With D_EXTRA the second entry may hold one operation beyond OP_LIMIT, so that the queue
+-- fills while K stalls.
 function may_accept(): boolean;
 begin
   if !D_READY_REGISTERED then return true; endif;
   if t_reg.valid & d_next.valid then return false; endif;
-  return ops_in_unit() < OP_LIMIT | (ops_in_unit() = OP_LIMIT & t_reg.valid);
+  return ops_in_unit() < OP_LIMIT | (D_EXTRA > 0 & ops_in_unit() = OP_LIMIT & t_reg.valid);
 end;
 
 -- victim_slot stands for wherever the rotating order points
