@@ -47,10 +47,14 @@ Formal proofs
 Models and coverage
 -------------------
 
-- The pipeline model picks fills and replays from the state at the start of the cycle, while the
-  RTL picks them a cycle ahead and checks the pick again at I. That check, and any issue order
-  that only the one-cycle-old pick gives, are covered by simulation alone. The D queue is not
-  modelled either (see Protocol models, Pipeline model).
+- The pipeline model has the fill and replay pick made a cycle ahead with its check at I, and the
+  D queue, but snoops still act between its edges without passing T and K, the ack credit of a
+  fill is left out, and the order among fills or replays is fixed (fills first, lower entry
+  first). Those cases are covered by simulation alone (see Protocol models, Pipeline model).
+- The specification does not say whether the hit in K may issue in a cycle whose pick is
+  refused at I, nor whether the pick looks at more than tracker state. The pipeline model lets
+  the hit issue and picks from tracker state only. ``top_last_replay_join`` drives the refused
+  pick at the ports.
 - Verilator puts no line point on a continuous assignment and measures no expressions or
   toggles, so the line and branch figures of ``make coverage`` say nothing about logic written
   as plain ``assign`` statements (about 560 of them in ``rtl/``).

@@ -62,13 +62,16 @@ The model leaves out:
 Pipeline model
 --------------
 
-Every rule fires at a clock edge, and the environment acts between edges. The
-model holds the T, K, I, R, A, X1, X2 and W registers, the tracker entries (line,
-slot, phase, list head and tail, victim, fill buffer, parked snoop), the op table
-with its linked lists, the slots (tag, state, snoop pending, data) and a req queue
-with one write-clean credit. T registers its tracker match, slot match and hit, and
-K decides from them. The issue stage picks snoop reads, then victim reads, fills,
-replays and the hit at I.
+Every rule fires at a clock edge. The operation that D accepts is chosen with the
+edge, and the home acts between edges (req handshakes, DATA_UNIQUE and snoops). The
+model holds
+the two-entry D queue, whose head is the operation that T compares, the K, I, R, A,
+X1, X2 and W registers, the pick register, the tracker entries (line, slot, phase,
+list head and tail, victim, fill buffer, parked snoop), the op table with its linked
+lists, the slots (tag, state, snoop pending, data) and a req queue with one
+write-clean credit. T registers its tracker match, slot match and hit, and
+K decides from them. The issue stage takes snoop reads, then victim reads, then the
+fill or replay picked in the previous cycle, and then the hit at I.
 
 The model has these stalls and bypasses and no others, apart from the rules decided
 below:
@@ -89,11 +92,31 @@ below:
   waits there while the credit is taken.
 - K stalls a primary miss without a free tracker entry or op-table entry, and a
   join without a free op-table entry.
+- D accepts at most one operation a cycle, and only while the D queue held fewer
+  than two at the start of the cycle. T takes the head of the queue when K is empty
+  or moves on in the same cycle.
+- A fill or replay is picked a cycle ahead from the tracker state at the start of
+  the cycle, fills first. I checks the picked entry again on the current state: it
+  must still be valid with a non-empty list, and hold its DATA_UNIQUE with the victim
+  read, or own its line without a parked snoop. The operation issued is the head
+  read at I, and the same-word and fill interlock, the write-clean credit and the
+  fill-after-hit rule apply to it there. An issue updates its entry at the end of the
+  cycle, so a pick made in that cycle may name the same entry, which then issues its
+  next operation or nothing.
+
+Where the specification leaves the issue pick open, the model takes these choices:
+
+- The pick looks at tracker state only. Everything that depends on the item in R,
+  on credits or on the hit at I is checked at I.
+- The pick names an entry, not a kind. I issues a fill or a replay according to the
+  entry's state at I.
+- A refused pick is not held over, and the hit in K issues in its place when its own
+  stalls allow.
 
 Sizes:
 
 - two lines of two words, two slots, two tracker entries, an op table of two
-  entries, and three operations in the unit at once
+  entries, and three operations in the unit at once, the D queue included
 - operations are reads, write-back writes and write-through writes, so the page
   attribute read at I can be anything
 - each data word is marked current or stale rather than holding a value, and an
@@ -106,6 +129,21 @@ These are the smallest sizes at which every fault copy below still fails. The
 fill-hold case needs two words of one line, the DR-04 case needs two tracker
 entries in use at once, and the DR-07 case needs a full op table with a join waiting
 in K, which makes three operations.
+
+At three operations the second D queue entry is never used, because K stalls only
+while another operation waits at I or in the op table. The constant ``D_EXTRA`` lets
+a fourth operation wait there, so that the queue fills while K stalls, and
+``make -C model dqueue`` runs the model that way. That run takes far longer than five
+minutes (see Results), so ``make model`` leaves it out.
+
+The operation that D accepts is chosen with the clock edge that ends its cycle, and
+goes to the tail of the D queue after T has moved on. As a rule of its own, the
+acceptance adds every state between it and the edge. With ``D_EXTRA`` that version had
+passed 16 million states when we stopped it, against 9.6 million in all for this one.
+
+A pick that I will refuse whatever the home does before the next edge (its entry is
+gone, its list is empty, its snoop is parked, or R holds its word or its fill) is
+cleared at the edge, because it cannot change what happens next.
 
 Every field that no valid item uses is undefined. This covers stage registers that
 hold no item, free tracker and op-table entries, the list head and tail of an empty
@@ -134,13 +172,12 @@ Checks:
 
 The model leaves out:
 
-- the dispatcher and the two-entry D queue (an operation enters T whenever T is
-  free)
-- the issue pick made a cycle ahead. The model picks from the state at the start of
-  the cycle. The RTL picks fills and replays from registered state and checks the
-  pick at I against the entry's current head, so the cycles in which that check
-  issues nothing, and an order among candidates that only a one-cycle-old pick can
-  give, are not checked here.
+- the dispatcher's age pick among the ports, which the D queue does not see
+- snoops passing through T and K. A snoop acts between edges and never holds T.
+- the ack credit of a fill (stall 6). The model has no ack channel, and a fill that
+  waits for its credit only loses issue cycles.
+- the order among candidates of one kind. The pick takes fills before replays and
+  the lower entry first, and the victim choice is free.
 - the ALU, the operand RAM, the response slots and the other two words of a line
 - the home's latency and the message order on rsp, snp and ack, which the message
   model covers
@@ -329,6 +366,19 @@ operations fill the op table and a third operation of B waits at K to join. The
 snoop read waits for the join, the join waits for an op-table entry, and nothing
 moves.
 
+Pick trusted at I (pipeline, check at I removed). A read of L misses and its
+DATA_UNIQUE arrives, so the pick names L's entry as a fill. A second read of L reaches
+K as the fill issues with the only queued operation, and joins. The pick made in the
+fill's cycle still names the entry as a fill, and without the check I issues it from
+a list that is empty at the start of the cycle. Its head still points at the entry
+that the fill freed, and that operation would run a second time.
+
+Head read at the pick (pipeline, head taken when the pick is made). Two reads of L
+wait on one entry when DATA_UNIQUE arrives. The pick names the entry and keeps its
+head in the cycle in which the fill issues with that head. At I the kept head is the
+op-table entry that the fill has just freed, so the first read would run again and
+the second would be skipped. The operation issued must be the head read at I.
+
 Directed tests
 --------------
 
@@ -347,6 +397,16 @@ waits in K, so no later operation of its line can miss and fill before it issues
 The third test therefore cannot make the fill overtake the read. Its case is the
 stimulus that would allow it: the read of the shared line accepted ahead of the
 write, held longer than an unloaded hit, and the write sending ACQUIRE_UNIQUE.
+
+The pick made a cycle ahead gave no counterexample in the full model. Its two fault
+copies show what the check at I and the head read at I guard against, and both cases
+need an entry whose list empties or moves on in the cycle the pick is made.
+``top_fill_replay_next_word`` drives the second one, a fill followed by a replay of
+the same entry. ``top_last_replay_join`` drives the first: a late operation joins in
+the cycle in which the last queued operation issues, as the fill or as a replay, or
+in the cycle after it, on that operation's word or on another. The test finds these
+rounds from the acceptance cycles and the W cycles at the two observation points,
+and fails when one of its eight cases is never reached.
 
 The specification leaves the choice of victim free. ``top_write_clean_victim``
 writes the held line whose ACQUIRE_UNIQUE is oldest and counts a round only when
@@ -370,15 +430,20 @@ the miss that follows really evicts that line.
      - Make L shared with SNP_SHARED, keep the issue stage busy with fills and
        replays of other lines, read L and then write L, and answer the acquire at
        once. A read accepted ahead of the write must return the old value.
-   * - ``pipe_victim_race``
+   * - ``top_victim_race``
      - With the store full so that the next victim is line V (shared, and in a
        second run dirty), miss on X and write V in the next cycle. Check that the
        write lands after the eviction and that V never has two slots.
-   * - ``pipe_release_join_race``
+   * - ``top_release_join_race``
      - Give an entry one queued operation and dispatch another operation to its
        line so that it is in T in the cycle that operation issues. Check that the
        second operation executes and gets its response.
-   * - ``pipe_parked_snoop_full_table``
+   * - ``top_snoop_hammer``
      - Snoop a line while all four ports send operations to it and the op table
        is full of its joins. The snoop must be answered with current data and every
        operation must complete.
+   * - ``top_last_replay_join``
+     - Queue two or three atomics on a missing line, and send a fourth to the line at
+       every offset around the fill, on the word of the last queued operation or on
+       another. Check every result, and count the rounds in which the fourth reaches K
+       in the cycle the last replay issues or in the cycle after it.
