@@ -51,6 +51,12 @@ Models and coverage
   D queue, but snoops still act between its edges without passing T and K, the ack credit of a
   fill is left out, and the order among fills or replays is fixed (fills first, lower entry
   first). Those cases are covered by simulation alone (see Protocol models, Pipeline model).
+- At the three operations of ``make model`` the second D queue entry is never filled. The run
+  with a fourth operation there found no error but took 48 minutes on a loaded machine, so it
+  was made once by hand and is not part of ``make model``.
+- ``make model`` was measured only at a load average near 40, where the pipeline model took
+  934 s. Whether it stays under five minutes on a quiet machine is estimated from its state
+  count, not measured.
 - The specification does not say whether the hit in K may issue in a cycle whose pick is
   refused at I, nor whether the pick looks at more than tracker state. The pipeline model lets
   the hit issue and picks from tracker state only. ``top_last_replay_join`` drives the refused

@@ -64,12 +64,11 @@ Pipeline model
 
 Every rule fires at a clock edge. The operation that D accepts is chosen with the
 edge, and the home acts between edges (req handshakes, DATA_UNIQUE and snoops). The
-model holds
-the two-entry D queue, whose head is the operation that T compares, the K, I, R, A,
-X1, X2 and W registers, the pick register, the tracker entries (line, slot, phase,
-list head and tail, victim, fill buffer, parked snoop), the op table with its linked
-lists, the slots (tag, state, snoop pending, data) and a req queue with one
-write-clean credit. T registers its tracker match, slot match and hit, and
+model holds the two-entry D queue, whose head is the operation that T compares, the
+K, I, R, A, X1, X2 and W registers, the pick register, the tracker entries (line,
+slot, phase, list head and tail, victim, fill buffer, parked snoop), the op table
+with its linked lists, the slots (tag, state, snoop pending, data) and a req queue
+with one write-clean credit. T registers its tracker match, slot match and hit, and
 K decides from them. The issue stage takes snoop reads, then victim reads, then the
 fill or replay picked in the previous cycle, and then the hit at I.
 
@@ -176,8 +175,9 @@ The model leaves out:
 - snoops passing through T and K. A snoop acts between edges and never holds T.
 - the ack credit of a fill (stall 6). The model has no ack channel, and a fill that
   waits for its credit only loses issue cycles.
-- the order among candidates of one kind. The pick takes fills before replays and
-  the lower entry first, and the victim choice is free.
+- any other order of the pick, which takes fills before replays and the lower entry
+  first
+- the second D queue entry, which three operations never fill (``D_EXTRA`` above)
 - the ALU, the operand RAM, the response slots and the other two words of a line
 - the home's latency and the message order on rsp, snp and ack, which the message
   model covers
@@ -189,9 +189,12 @@ Results
 -------
 
 Measured by ``make model`` with two checker threads, on a machine shared with other jobs
-(load average 4 to 9 on eight cores). Time is the checker's own wall time. Generating and
-compiling each checker takes under a minute more, so the pipeline model's target took 228 s
-in all. The message model's time comes from running its checker again at that load.
+(load average 34 to 42 on eight cores). Time is the checker's own wall time, and
+generating and compiling each checker takes a few minutes more at that load, so the whole
+target took 43 minutes. The five-minute limit could not be checked at that load. The pipeline model explores about 3% fewer states and fires 5% more
+rules than the version without the pick register and the D queue, which took 193 s at a load
+average of 4 to 9. Run by hand on the same machine, the two checkers took 558 s and 427 s of
+processor time.
 
 .. list-table::
    :header-rows: 1
@@ -205,12 +208,21 @@ in all. The message model's time comes from running its checker again at that lo
      - no error
      - 1,543,660
      - 7,213,356
-     - 124 s
+     - 209 s
    * - pipeline model
      - no error
-     - 7,130,616
-     - 20,630,042
-     - 193 s
+     - 6,950,831
+     - 21,752,376
+     - 934 s
+   * - pipeline model with ``D_EXTRA`` (``make -C model dqueue``)
+     - no error
+     - 9,579,148
+     - 65,528,127
+     - 2,865 s
+
+The ``D_EXTRA`` run was made once by hand, at a load average of 36 to 50, on a revision
+that differs from this one only in where two covers sit. ``make -C model dqueue`` has not
+been run, and ``make model`` leaves it out.
 
 Each of these copies changes one constant and must fail with the error given.
 The counterexample trace is kept in ``build/model``.
@@ -226,38 +238,53 @@ The counterexample trace is kept in ``build/model``.
    * - message model
      - WRITE_CLEAN and ACQUIRE_UNIQUE in separate queues
      - memory is current when the unit owns nothing
-     - 8,468
-     - 0 s
+     - 6,884
+     - 1 s
    * - pipeline model
      - DR-04 fix removed
      - primary miss keeps a slot that is no longer its line's
-     - 1,252,647
-     - 22 s
+     - 700,327
+     - 47 s
    * - pipeline model
      - DR-05 fix removed
      - every op-table entry is on its tracker's list
-     - 1,619
+     - 624
      - 0 s
    * - pipeline model
      - DR-07 fix removed
      - deadlock
-     - 410,421
-     - 7 s
+     - 212,836
+     - 13 s
    * - pipeline model
      - fill hold removed
      - operation reads a line before its fill
-     - 12,654
-     - 0 s
+     - 70,154
+     - 4 s
    * - pipeline model
      - fill after hit removed
      - operation executes ahead of an older one of its line
-     - 6,405,123
-     - 157 s
+     - 6,260,105
+     - 534 s
+   * - pipeline model
+     - check of the pick at I removed
+     - replay of a freed op-table entry
+     - 442
+     - 0 s
+   * - pipeline model
+     - head taken when the pick is made
+     - replay of a freed op-table entry
+     - 8,757
+     - 1 s
+   * - pipeline model
+     - D accepts whatever the D queue holds
+     - D queue overflow
+     - 74,179
+     - 11 s
    * - pipeline model
      - DR-04, DR-05 or DR-07 cover turned into an assertion
      - witness case reached (a trace of the case)
-     - up to 436,365
-     - 9 s
+     - up to 411,216
+     - 23 s
 
 Protocol rules the model fixed
 ------------------------------
@@ -366,18 +393,24 @@ operations fill the op table and a third operation of B waits at K to join. The
 snoop read waits for the join, the join waits for an op-table entry, and nothing
 moves.
 
-Pick trusted at I (pipeline, check at I removed). A read of L misses and its
-DATA_UNIQUE arrives, so the pick names L's entry as a fill. A second read of L reaches
-K as the fill issues with the only queued operation, and joins. The pick made in the
-fill's cycle still names the entry as a fill, and without the check I issues it from
-a list that is empty at the start of the cycle. Its head still points at the entry
-that the fill freed, and that operation would run a second time.
+Pick trusted at I (pipeline, check at I removed). A read and a write of L wait on one
+entry. The fill runs the read, and the replay of the write then issues as the last
+queued operation while a second read of L reaches K and joins. The pick made in that
+cycle names the entry, whose list is empty at the start of the next cycle. Without the
+check, I issues the entry anyway, and its head still points at the op-table entry
+that the write has just freed, so the write would run a second time.
 
-Head read at the pick (pipeline, head taken when the pick is made). Two reads of L
-wait on one entry when DATA_UNIQUE arrives. The pick names the entry and keeps its
-head in the cycle in which the fill issues with that head. At I the kept head is the
-op-table entry that the fill has just freed, so the first read would run again and
-the second would be skipped. The operation issued must be the head read at I.
+Head read at the pick (pipeline, head taken when the pick is made). A write and a
+read of L wait on one entry when DATA_UNIQUE arrives. The pick names the entry and
+keeps its head in the cycle in which the fill issues with that head. At I the kept
+head is the op-table entry that the fill has just freed, so the write would run again
+and the read would be skipped. The operation issued must be the head read at I.
+
+D queue overfilled (pipeline, D accepts whatever the queue holds). A WRITE_CLEAN of L
+waits in req, so a second write-through write of L waits at I for the credit. A read
+of L waits in K behind it, T and the second D queue entry hold two more reads, and D
+takes another operation into the full queue. With the limit in place D stops taking
+operations while the queue holds two, and ``req_ready_o`` falls.
 
 Directed tests
 --------------
