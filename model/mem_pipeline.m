@@ -5,7 +5,7 @@ const
   SLOT_COUNT: 2;
   TRACKER_COUNT: 2;
   ENTRY_COUNT: 2;
-  OP_LIMIT: 3;                -- operations in the unit at once, T to W and the op table
+  OP_LIMIT: 3;                -- operations in the unit at once, D queue to W and op table
   D_EXTRA: 0;                 -- 1 lets a fourth wait in the second D queue entry
   REQ_DEPTH: 2;
   WRITE_CLEAN_CREDITS: 1;
@@ -1041,9 +1041,9 @@ begin
   w_reg := old_x2;
 
   -- D accepts the operation offered in this cycle. Its older operations are counted after
-  -- the stages have moved, because the one leaving X1 has executed.
-  -- An operation offered beyond OP_LIMIT is taken only into the second entry, and is
-  -- otherwise dropped, which repeats the edge without it.
+  -- the stages have moved, because the one leaving X1 has executed. An operation offered
+  -- beyond OP_LIMIT is taken only into the second entry, and is otherwise dropped, which
+  -- repeats the edge without it.
   if arrival.valid then
     arrival.op.older := unexecuted(arrival.op.line);
     if t_reg.valid then
@@ -1057,7 +1057,7 @@ begin
   -- A pick that the next cycle must refuse whatever arrives before it is dropped here, so
   -- that it does not make states of its own.
   if pick_refused(next_pick) then
-    cover "pick refused at I" true;
+    cover "pick cleared at the edge" true;
     undefine next_pick;
     next_pick.valid := false;
   endif;
