@@ -221,7 +221,7 @@ processor time.
      - 2,865 s
 
 The ``D_EXTRA`` run was made once by hand, at a load average of 36 to 50, on a revision
-that differs from this one only in where two covers sit. ``make -C model dqueue`` has not
+that differs from this one only in its covers and comments. ``make -C model dqueue`` has not
 been run, and ``make model`` leaves it out.
 
 Each of these copies changes one constant and must fail with the error given.
