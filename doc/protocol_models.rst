@@ -431,8 +431,9 @@ The third test therefore cannot make the fill overtake the read. Its case is the
 stimulus that would allow it: the read of the shared line accepted ahead of the
 write, held longer than an unloaded hit, and the write sending ACQUIRE_UNIQUE.
 
-The pick made a cycle ahead gave no counterexample in the full model. Its two fault
-copies show what the check at I and the head read at I guard against, and both cases
+The pick made a cycle ahead and the D queue gave no counterexample in the full
+model. The D queue copy has no directed test, because its case needs D to accept an
+operation while the queue is full. The pick's two fault copies show what the check at I and the head read at I guard against, and both cases
 need an entry whose list empties or moves on in the cycle the pick is made.
 ``top_fill_replay_next_word`` drives the second one, a fill followed by a replay of
 the same entry. ``top_last_replay_join`` drives the first: a late operation joins in
