@@ -62,13 +62,15 @@ The model leaves out:
 Pipeline model
 --------------
 
-Every rule fires at a clock edge, and the environment acts between edges. The
-model holds the T, K, I, R, A, X1, X2 and W registers, the tracker entries (line,
+Every rule fires at a clock edge. The operation that D accepts is chosen with the
+edge, and the home acts between edges (req handshakes, DATA_UNIQUE and snoops). The
+model holds the two-entry D queue, whose head is the operation that T compares, the
+K, I, R, A, X1, X2 and W registers, the pick register, the tracker entries (line,
 slot, phase, list head and tail, victim, fill buffer, parked snoop), the op table
 with its linked lists, the slots (tag, state, snoop pending, data) and a req queue
 with one write-clean credit. T registers its tracker match, slot match and hit, and
-K decides from them. The issue stage picks snoop reads, then victim reads, fills,
-replays and the hit at I.
+K decides from them. The issue stage takes snoop reads, then victim reads, then the
+fill or replay picked in the previous cycle, and then the hit at I.
 
 The model has these stalls and bypasses and no others, apart from the rules decided
 below:
@@ -89,11 +91,31 @@ below:
   waits there while the credit is taken.
 - K stalls a primary miss without a free tracker entry or op-table entry, and a
   join without a free op-table entry.
+- D accepts at most one operation a cycle, and only while the D queue held fewer
+  than two at the start of the cycle. T takes the head of the queue when K is empty
+  or moves on in the same cycle.
+- A fill or replay is picked a cycle ahead from the tracker state at the start of
+  the cycle, fills first. I checks the picked entry again on the current state: it
+  must still be valid with a non-empty list, and hold its DATA_UNIQUE with the victim
+  read, or own its line without a parked snoop. The operation issued is the head
+  read at I, and the same-word and fill interlock, the write-clean credit and the
+  fill-after-hit rule apply to it there. An issue updates its entry at the end of the
+  cycle, so a pick made in that cycle may name the same entry, which then issues its
+  next operation or nothing.
+
+Where the specification leaves the issue pick open, the model takes these choices:
+
+- The pick looks at tracker state only. Everything that depends on the item in R,
+  on credits or on the hit at I is checked at I.
+- The pick names an entry, not a kind. I issues a fill or a replay according to the
+  entry's state at I.
+- A refused pick is not held over, and the hit in K issues in its place when its own
+  stalls allow.
 
 Sizes:
 
 - two lines of two words, two slots, two tracker entries, an op table of two
-  entries, and three operations in the unit at once
+  entries, and three operations in the unit at once, the D queue included
 - operations are reads, write-back writes and write-through writes, so the page
   attribute read at I can be anything
 - each data word is marked current or stale rather than holding a value, and an
@@ -106,6 +128,21 @@ These are the smallest sizes at which every fault copy below still fails. The
 fill-hold case needs two words of one line, the DR-04 case needs two tracker
 entries in use at once, and the DR-07 case needs a full op table with a join waiting
 in K, which makes three operations.
+
+At three operations the second D queue entry is never used, because K stalls only
+while another operation waits at I or in the op table. The constant ``D_EXTRA`` lets
+a fourth operation wait there, so that the queue fills while K stalls, and
+``make -C model dqueue`` runs the model that way. That run takes far longer than five
+minutes (see Results), so ``make model`` leaves it out.
+
+The operation that D accepts is chosen with the clock edge that ends its cycle, and
+goes to the tail of the D queue after T has moved on. As a rule of its own, the
+acceptance adds every state between it and the edge. With ``D_EXTRA`` that version had
+passed 16 million states when we stopped it, against 9.6 million in all for this one.
+
+A pick that I will refuse whatever the home does before the next edge (its entry is
+gone, its list is empty, its snoop is parked, or R holds its word or its fill) is
+cleared at the edge, because it cannot change what happens next.
 
 Every field that no valid item uses is undefined. This covers stage registers that
 hold no item, free tracker and op-table entries, the list head and tail of an empty
@@ -134,13 +171,13 @@ Checks:
 
 The model leaves out:
 
-- the dispatcher and the two-entry D queue (an operation enters T whenever T is
-  free)
-- the issue pick made a cycle ahead. The model picks from the state at the start of
-  the cycle. The RTL picks fills and replays from registered state and checks the
-  pick at I against the entry's current head, so the cycles in which that check
-  issues nothing, and an order among candidates that only a one-cycle-old pick can
-  give, are not checked here.
+- the dispatcher's age pick among the ports, which the D queue does not see
+- snoops passing through T and K. A snoop acts between edges and never holds T.
+- the ack credit of a fill (stall 6). The model has no ack channel, and a fill that
+  waits for its credit only loses issue cycles.
+- any other order of the pick, which takes fills before replays and the lower entry
+  first
+- the second D queue entry, which three operations never fill (``D_EXTRA`` above)
 - the ALU, the operand RAM, the response slots and the other two words of a line
 - the home's latency and the message order on rsp, snp and ack, which the message
   model covers
@@ -152,9 +189,12 @@ Results
 -------
 
 Measured by ``make model`` with two checker threads, on a machine shared with other jobs
-(load average 4 to 9 on eight cores). Time is the checker's own wall time. Generating and
-compiling each checker takes under a minute more, so the pipeline model's target took 228 s
-in all. The message model's time comes from running its checker again at that load.
+(load average 34 to 42 on eight cores). Time is the checker's own wall time, and
+generating and compiling each checker takes a few minutes more at that load, so the whole
+target took 43 minutes. The five-minute limit could not be checked at that load. The pipeline model explores about 3% fewer states and fires 5% more
+rules than the version without the pick register and the D queue, which took 193 s at a load
+average of 4 to 9. Run by hand on the same machine, the two checkers took 558 s and 427 s of
+processor time.
 
 .. list-table::
    :header-rows: 1
@@ -168,12 +208,21 @@ in all. The message model's time comes from running its checker again at that lo
      - no error
      - 1,543,660
      - 7,213,356
-     - 124 s
+     - 209 s
    * - pipeline model
      - no error
-     - 7,130,616
-     - 20,630,042
-     - 193 s
+     - 6,950,831
+     - 21,752,376
+     - 934 s
+   * - pipeline model with ``D_EXTRA`` (``make -C model dqueue``)
+     - no error
+     - 9,579,148
+     - 65,528,127
+     - 2,865 s
+
+The ``D_EXTRA`` run was made once by hand, at a load average of 36 to 50, on a revision
+that differs from this one only in its covers and comments. ``make -C model dqueue`` has not
+been run, and ``make model`` leaves it out.
 
 Each of these copies changes one constant and must fail with the error given.
 The counterexample trace is kept in ``build/model``.
@@ -189,38 +238,53 @@ The counterexample trace is kept in ``build/model``.
    * - message model
      - WRITE_CLEAN and ACQUIRE_UNIQUE in separate queues
      - memory is current when the unit owns nothing
-     - 8,468
-     - 0 s
+     - 6,884
+     - 1 s
    * - pipeline model
      - DR-04 fix removed
      - primary miss keeps a slot that is no longer its line's
-     - 1,252,647
-     - 22 s
+     - 700,327
+     - 47 s
    * - pipeline model
      - DR-05 fix removed
      - every op-table entry is on its tracker's list
-     - 1,619
+     - 624
      - 0 s
    * - pipeline model
      - DR-07 fix removed
      - deadlock
-     - 410,421
-     - 7 s
+     - 212,836
+     - 13 s
    * - pipeline model
      - fill hold removed
      - operation reads a line before its fill
-     - 12,654
-     - 0 s
+     - 70,154
+     - 4 s
    * - pipeline model
      - fill after hit removed
      - operation executes ahead of an older one of its line
-     - 6,405,123
-     - 157 s
+     - 6,260,105
+     - 534 s
+   * - pipeline model
+     - check of the pick at I removed
+     - replay of a freed op-table entry
+     - 442
+     - 0 s
+   * - pipeline model
+     - head taken when the pick is made
+     - replay of a freed op-table entry
+     - 8,757
+     - 1 s
+   * - pipeline model
+     - D accepts whatever the D queue holds
+     - D queue overflow
+     - 74,179
+     - 11 s
    * - pipeline model
      - DR-04, DR-05 or DR-07 cover turned into an assertion
      - witness case reached (a trace of the case)
-     - up to 436,365
-     - 9 s
+     - up to 411,216
+     - 23 s
 
 Protocol rules the model fixed
 ------------------------------
@@ -329,6 +393,25 @@ operations fill the op table and a third operation of B waits at K to join. The
 snoop read waits for the join, the join waits for an op-table entry, and nothing
 moves.
 
+Pick trusted at I (pipeline, check at I removed). A read and a write of L wait on one
+entry. The fill runs the read, and the replay of the write then issues as the last
+queued operation while a second read of L reaches K and joins. The pick made in that
+cycle names the entry, whose list is empty at the start of the next cycle. Without the
+check, I issues the entry anyway, and its head still points at the op-table entry
+that the write has just freed, so the write would run a second time.
+
+Head read at the pick (pipeline, head taken when the pick is made). A write and a
+read of L wait on one entry when DATA_UNIQUE arrives. The pick names the entry and
+keeps its head in the cycle in which the fill issues with that head. At I the kept
+head is the op-table entry that the fill has just freed, so the write would run again
+and the read would be skipped. The operation issued must be the head read at I.
+
+D queue overfilled (pipeline, D accepts whatever the queue holds). A WRITE_CLEAN of L
+waits in req, so a second write-through write of L waits at I for the credit. A read
+of L waits in K behind it, T and the second D queue entry hold two more reads, and D
+takes another operation into the full queue. With the limit in place D stops taking
+operations while the queue holds two, and ``req_ready_o`` falls.
+
 Directed tests
 --------------
 
@@ -347,6 +430,17 @@ waits in K, so no later operation of its line can miss and fill before it issues
 The third test therefore cannot make the fill overtake the read. Its case is the
 stimulus that would allow it: the read of the shared line accepted ahead of the
 write, held longer than an unloaded hit, and the write sending ACQUIRE_UNIQUE.
+
+The pick made a cycle ahead and the D queue gave no counterexample in the full
+model. The D queue copy has no directed test, because its case needs D to accept an
+operation while the queue is full. The pick's two fault copies show what the check at I and the head read at I guard against, and both cases
+need an entry whose list empties or moves on in the cycle the pick is made.
+``top_fill_replay_next_word`` drives the second one, a fill followed by a replay of
+the same entry. ``top_last_replay_join`` drives the first: a late operation joins in
+the cycle in which the last queued operation issues, as the fill or as a replay, or
+in the cycle after it, on that operation's word or on another. The test finds these
+rounds from the acceptance cycles and the W cycles at the two observation points,
+and fails when one of its eight cases is never reached.
 
 The specification leaves the choice of victim free. ``top_write_clean_victim``
 writes the held line whose ACQUIRE_UNIQUE is oldest and counts a round only when
@@ -370,15 +464,20 @@ the miss that follows really evicts that line.
      - Make L shared with SNP_SHARED, keep the issue stage busy with fills and
        replays of other lines, read L and then write L, and answer the acquire at
        once. A read accepted ahead of the write must return the old value.
-   * - ``pipe_victim_race``
+   * - ``top_victim_race``
      - With the store full so that the next victim is line V (shared, and in a
        second run dirty), miss on X and write V in the next cycle. Check that the
        write lands after the eviction and that V never has two slots.
-   * - ``pipe_release_join_race``
+   * - ``top_release_join_race``
      - Give an entry one queued operation and dispatch another operation to its
        line so that it is in T in the cycle that operation issues. Check that the
        second operation executes and gets its response.
-   * - ``pipe_parked_snoop_full_table``
+   * - ``top_snoop_hammer``
      - Snoop a line while all four ports send operations to it and the op table
        is full of its joins. The snoop must be answered with current data and every
        operation must complete.
+   * - ``top_last_replay_join``
+     - Queue two or three atomics on a missing line, and send a fourth to the line at
+       every offset around the fill, on the word of the last queued operation or on
+       another. Check every result, and count the rounds in which the fourth reaches K
+       in the cycle the last replay issues or in the cycle after it.
