@@ -103,12 +103,15 @@ below:
   cycle, so a pick made in that cycle may name the same entry, which then issues its
   next operation or nothing.
 
-Where the specification leaves the issue pick open, the model takes these choices:
+Where the model departs from the issue stage of the specification, or where the
+specification leaves the pick open, the model takes these choices:
 
 - The pick looks at tracker state only. Everything that depends on the item in R,
   on credits or on the hit at I is checked at I.
-- The pick names an entry, not a kind. I issues a fill or a replay according to the
-  entry's state at I.
+- The specification makes two picks, one among fills and one among replays. The model
+  keeps one pick register, which names an entry, and I issues a fill or a replay
+  according to the entry's state at I. A fill pick and a replay pick of two different
+  entries in one cycle are therefore left out.
 - A refused pick is not held over, and the hit in K issues in its place when its own
   stalls allow.
 
@@ -176,7 +179,7 @@ The model leaves out:
 - the ack credit of a fill (stall 6). The model has no ack channel, and a fill that
   waits for its credit only loses issue cycles.
 - any other order of the pick, which takes fills before replays and the lower entry
-  first
+  first, where the specification rotates each pick past the entry it named last
 - the second D queue entry, which three operations never fill (``D_EXTRA`` above)
 - the ALU, the operand RAM, the response slots and the other two words of a line
 - the home's latency and the message order on rsp, snp and ack, which the message
