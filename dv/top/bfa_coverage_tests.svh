@@ -336,6 +336,310 @@ class sync_error_collisions extends sync_test;
   endtask
 endclass
 
+// A timed barrier of one closes while APB writes its release time. The first access cycle of
+// the BarrierReleaseHigh write falls from several cycles before the closing ARRIVE's acceptance
+// to past its release, with the new time later than a + 3 and earlier than it.
+class sync_release_write_at_close extends sync_test;
+  int unsigned cases[string];
+
+  function new();
+    min_checks = 120;
+  endfunction
+
+  function void count_case(string name);
+    if (cases.exists(name)) cases[name]++;
+    else cases[name] = 1;
+  endfunction
+
+  function sync_time_t accepted_at(int thread, bfa_sync_kind_e kind, int index);
+    sync_time_t found = '1;
+    foreach (sync.model.accepted_log[position]) begin
+      sync_command command = sync.model.accepted_log[position];
+      if (command.thread == thread && command.kind == kind && command.index == index)
+        found = command.accept_time;
+    end
+    return found;
+  endfunction
+
+  virtual task body(bfa_env env);
+    string text = "";
+    exact_ports();
+    sync.model.keep_log = 1;
+    for (int later = 0; later < 2; later++) begin
+      for (int offset = -2; offset <= 9; offset++)
+      close_with_write(later * 12 + offset + 2, later, offset);
+    end
+    foreach (cases[name]) text = {text, $sformatf(" %s=%0d,", name, cases[name])};
+    bfa_report::figure($sformatf("release writes:%s", text));
+    bfa_report::check(cases.exists("written in the cycle before the closing ARRIVE"),
+                      "no release time written in the cycle before the closing ARRIVE");
+    bfa_report::check(cases.exists("refused by the closing ARRIVE"),
+                      "no release write refused by the closing ARRIVE");
+  endtask
+
+  task automatic close_with_write(int round, bit later, int offset);
+    int barrier = 20 + round;
+    int thread = 60 + round;
+    sync_time_t old_release;
+    sync_time_t new_release;
+    sync_time_t setup;
+    sync_time_t access;
+    sync_time_t arrival;
+    sync_time_t used;
+    sync_time_t due;
+    bfa_status_t value;
+    bit lost;
+    bit error;
+
+    // The outcome tells which R the episode used: a + 3 against a time well ahead
+    if (later) begin
+      old_release = 0;
+      new_release = now() + 120;
+    end else begin
+      old_release = now() + 120;
+      new_release = 16;
+    end
+    sync.set_barrier(barrier, 1, 1, 1, old_release, sync_time_t'(5 + round));
+    sync.apb_write(sync.barrier_reg(barrier, RegBarrierReleaseLow), new_release[31:0], error);
+    bfa_report::check(!error, $sformatf("barrier %0d: staging write refused", barrier));
+
+    @(negedge sync.probe.clk);
+    fork
+      begin
+        if (offset < 0) repeat (-offset) @(negedge sync.probe.clk);
+        sync.threads[thread].arrive(barrier, value, lost);
+      end
+      begin
+        if (offset > 0) repeat (offset) @(negedge sync.probe.clk);
+        setup = now();
+        sync.apb_write(sync.barrier_reg(barrier, RegBarrierReleaseHigh), new_release[63:32], error);
+      end
+    join
+
+    // The write takes effect at the end of its first access cycle, so an ARRIVE accepted from
+    // the next cycle on uses the new R. From its acceptance to the release the barrier is busy.
+    access = setup + 1;
+    arrival = accepted_at(thread, SyncArrive, barrier);
+    used = access < arrival ? new_release : old_release;
+    due = used > arrival + 3 ? used : arrival + 3;
+    bfa_report::check(
+        !lost && value.state == StatusReleased, $sformatf(
+        "thread %0d at barrier %0d: %s", thread, barrier, sync_model::status_text(value)));
+    bfa_report::check(sync.threads[thread].last_wake == due, $sformatf(
+                      "barrier %0d: wake at %0d, expected %0d (write access %0d, ARRIVE %0d)",
+                      barrier,
+                      sync.threads[thread].last_wake,
+                      due,
+                      access,
+                      arrival
+                      ));
+    bfa_report::check(error == (access >= arrival && access < due), $sformatf(
+                      "barrier %0d: release write at %0d %s, ARRIVE at %0d, release at %0d",
+                      barrier,
+                      access,
+                      choose(
+                          error, "refused", "taken"
+                      ),
+                      arrival,
+                      due
+                      ));
+    if (access + 1 == arrival && !error)
+      count_case("written in the cycle before the closing ARRIVE");
+    if (access == arrival && error) count_case("refused by the closing ARRIVE");
+    if (access < arrival && !error) count_case("written before the ARRIVE");
+    if (access > arrival && error) count_case("refused while the release is pending");
+    if (access >= due && !error) count_case("written from the release on");
+    sync.wait_settled();
+  endtask
+endclass
+
+// On a priority lock with expired nodes queued, a waiter is queued ahead of the node that a
+// running hand-off visits next, from the cycle of the walk's first visit to five visits later,
+// at the head or behind the expired nodes of a higher level
+class sync_walk_insert extends sync_test;
+  int unsigned gaps[int];
+
+  function new();
+    min_checks = 150;
+    required_races = '{"inserted_ahead_of_walk", "queued_during_walk"};
+  endfunction
+
+  virtual task body(bfa_env env);
+    string text = "";
+    exact_ports();
+    sync.model.keep_log = 1;
+    for (int middle = 0; middle < 2; middle++) begin
+      for (int delay = 0; delay <= 6; delay++)
+      insert_during_walk(middle * 7 + delay, middle, delay);
+    end
+    foreach (gaps[gap]) text = {text, $sformatf(" %0d=%0d,", gap, gaps[gap])};
+    bfa_report::figure($sformatf(
+                       "insertions by cycles from the release's acceptance to their S1:%s", text));
+    for (int gap = 2; gap <= 6; gap++)
+      bfa_report::check(gaps.exists(gap), $sformatf(
+                        "no insertion whose S1 came %0d cycles after the release", gap));
+  endtask
+
+  task automatic insert_during_walk(int round, bit middle, int delay);
+    int lock = 140 + round;
+    int inserted = 50;
+    bit [1:0] level = middle ? 2'd2 : 2'd3;
+    sync_time_t deadline;
+    sync_time_t release_time = '1;
+    sync_time_t acquire_time = '1;
+    bfa_axi_txn release_txn;
+
+    sync.set_lock_mode(lock, LockPriority);
+    acquire_check(40, lock, StatusGranted);
+    deadline = now() + 300;
+
+    // Six nodes that expire together, the first two a level above the new waiter in the middle
+    // case, and a live node behind them
+    for (int index = 0; index < 6; index++)
+      waiter(120 + index, lock, 0, deadline, (middle && index < 2) ? 2'd3 : 2'd1, 0);
+    waiter(127, lock, 0, NoDeadline, 0, 2);
+    unlinker_backlog(32, 41, 10, 30, deadline - 1);
+    wait_for_cycle(deadline + 2);
+
+    sync.threads[40].held_lock = -1;
+    sync.board.unclaim(40, lock);
+    release_txn = sync.post(40, SyncRelease, lock);
+    if (delay > 0) repeat (delay) @(negedge sync.probe.clk);
+    waiter(inserted, lock, 0, NoDeadline, level, 2);
+    wait_running();
+    expect_order($sformatf("lock %0d, insertion %0d cycles after the release", lock, delay),
+                 '{inserted, 127});
+
+    foreach (sync.model.accepted_log[position]) begin
+      sync_command command = sync.model.accepted_log[position];
+      if (command.txn == release_txn) release_time = command.accept_time;
+      if (command.thread == inserted && command.kind == SyncAcquire && command.index == lock)
+        acquire_time = command.accept_time;
+    end
+    if (release_time != '1 && acquire_time != '1) begin
+      int gap = int'(acquire_time + 1 - release_time);
+      if (gaps.exists(gap)) gaps[gap]++;
+      else gaps[gap] = 1;
+    end
+    sync.wait_settled();
+  endtask
+endclass
+
+// Sync design-review cases that random work reaches rarely: a reader's RELEASE in the cycle in
+// which a walk started by the unlinker stops at a writer (DR-30), BarrierState read in the cycle
+// after an ARRIVE and in its release cycle (DR-36), error registers read right after a refused
+// transfer (DR-37), and a barrier write whose first access cycle meets an ARRIVE held behind its
+// thread's acquire (DR-35)
+class sync_review_cases extends sync_test;
+  function new();
+    min_checks = 150;
+    required_races = '{
+        "release_as_walk_ended",
+        "barrier_state_read_after_arrive",
+        "barrier_state_read_at_release",
+        "error_read_after_refusal",
+        "held at S0 (own acquire in S1)",
+        "barrier_write_busy_by_held_arrive"
+    };
+  endfunction
+
+  virtual task body(bfa_env env);
+    int latency;
+    exact_ports();
+    measure_latency(5, 19, latency);
+    for (int offset = -2; offset <= 2; offset++) release_at_walk_end(offset, latency);
+    for (int phase = 0; phase < 3; phase++) state_reads(phase);
+    error_reads();
+    for (int delay = 2; delay <= 8; delay++) write_at_held_arrive(delay);
+  endtask
+
+  // Reader 70 holds the lock. The unlinker removes expired writer 71 from the head in cycle D and
+  // starts a walk, which skips expired reader 72 at D + 1 and stops at live writer 73 at D + 2.
+  // The reader's RELEASE reaches S1 from D + 1 to D + 5.
+  task automatic release_at_walk_end(int offset, int latency);
+    int lock = 152 + offset;
+    sync_time_t deadline;
+    sync.set_lock_mode(lock, LockReaderWriter);
+    acquire_check(70, lock, StatusGranted, 1);
+    deadline = now() + 200;
+    waiter(71, lock, 0, deadline, 0, 0);
+    waiter(72, lock, 1, deadline, 0, 0);
+    waiter(73, lock, 0, NoDeadline, 0, 2);
+    wait_for_cycle(deadline + 1 + sync_time_t'(offset) - sync_time_t'(latency));
+    sync.threads[70].held_lock = -1;
+    sync.board.unclaim(70, lock);
+    void'(sync.post(70, SyncRelease, lock));
+    wait_running();
+    sync.wait_settled();
+  endtask
+
+  // Back-to-back reads of BarrierState, one read every three cycles, started in three phases
+  // against a counting barrier of one
+  task automatic state_reads(int phase);
+    int barrier = 50 + phase;
+    int thread = 90 + phase;
+    sync.set_barrier(barrier, 1, 0, 1);
+    @(negedge sync.probe.clk);
+    fork
+      begin
+        bfa_status_t value;
+        bit lost;
+        sync.threads[thread].arrive(barrier, value, lost);
+        bfa_report::check(
+            !lost && value.state == StatusReleased, $sformatf(
+            "thread %0d at barrier %0d: %s", thread, barrier, sync_model::status_text(value)));
+      end
+      begin
+        bit [31:0] data;
+        bit error;
+        repeat (phase) @(negedge sync.probe.clk);
+        for (int read = 0; read < 4; read++)
+        sync.apb_read(sync.barrier_reg(barrier, RegBarrierState), data, error);
+      end
+    join
+    sync.wait_settled();
+  endtask
+
+  // Each error register read in the transfer right behind a refused write
+  task automatic error_reads();
+    bit [15:0] registers[3] = '{RegErrStatus, RegErrCount, RegErrInfo};
+    foreach (registers[index]) begin
+      bit [31:0] data;
+      bit error;
+      sync.apb_write(RegId, 32'h0, error);
+      bfa_report::check(error, "write of the ID register not refused");
+      sync.apb_read(registers[index], data, error);
+    end
+  endtask
+
+  // ACQUIRE and ARRIVE of one thread posted in one cycle, so the ARRIVE is held for a cycle at
+  // the barrier unit, and a BarrierConfig write whose first access cycle moves across the hold
+  task automatic write_at_held_arrive(int delay);
+    int lock = 160 + delay;
+    int barrier = 54 + delay;
+    int thread = 100 + delay;
+    sync.set_barrier(barrier, 1, 0, 1);
+    @(negedge sync.probe.clk);
+    fork
+      begin
+        bfa_axi_txn acquire = sync.post(thread, SyncAcquire, lock, NoDeadline, 0, 0, 0);
+        bfa_axi_txn arrive = sync.post(thread, SyncArrive, barrier, NoDeadline, 0, 0, 1);
+        sync.env.axi[0].wait_done(acquire);
+        sync.env.axi[1].wait_done(arrive);
+      end
+      begin
+        bit error;
+        repeat (delay) @(negedge sync.probe.clk);
+        sync.apb_write(sync.barrier_reg(barrier, RegBarrierConfig), sync_env::barrier_config(1, 0, 1
+                       ), error);
+      end
+    join
+    sync.wait_settled();
+    sync.raw_command(thread, SyncRelease, lock);
+    sync.wait_settled();
+  endtask
+endclass
+
 class bfa_coverage_tests;
   static function bfa_test create(string name);
     case (name)
@@ -361,6 +665,18 @@ class bfa_coverage_tests;
       end
       "sync_error_collisions": begin
         sync_error_collisions test = new();
+        return test;
+      end
+      "sync_release_write_at_close": begin
+        sync_release_write_at_close test = new();
+        return test;
+      end
+      "sync_walk_insert": begin
+        sync_walk_insert test = new();
+        return test;
+      end
+      "sync_review_cases": begin
+        sync_review_cases test = new();
         return test;
       end
       default: return null;

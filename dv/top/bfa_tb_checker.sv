@@ -187,6 +187,27 @@ module bfa_tb_checker
     end
   end
 
+  // W AFTER AW
+  // A port takes W beats only after their AW, and WREADY comes from a register, so every W
+  // handshake needs a beat owed by an AW taken in an earlier cycle. In particular no W is taken
+  // in the first two cycles after reset, because no AW can be taken before the end of the second.
+  int unsigned beats_owed[4];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      foreach (beats_owed[port]) beats_owed[port] = 0;
+    end else begin
+      for (int port = 0; port < 4; port++) begin
+        if (axi_req_i[port].w_valid && axi_rsp_i[port].w_ready) begin
+          if (beats_owed[port] == 0) bfa_report::fail($sformatf("port %0d: W beat taken before its AW", port));
+          else beats_owed[port]--;
+        end
+        if (axi_req_i[port].aw_valid && axi_rsp_i[port].aw_ready)
+          beats_owed[port] += int'(axi_req_i[port].aw.len) + 1;
+      end
+    end
+  end
+
   // DISPATCHER
   one_acceptance_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(accept_i))

@@ -14,7 +14,12 @@ typedef enum int {
   ReviewAcquireOfSharedLine,
   ReviewSnoopParkedOnQueuedOps,
   ReviewSameWordAtomicsInFlight,
-  ReviewTrackerReusedBeforeCompAck
+  ReviewTrackerReusedBeforeCompAck,
+  ReviewBurstToMissingLine,
+  ReviewSnoopDuringAckStall,
+  ReviewFillWithReplays,
+  ReviewAcquireAfterSnoopAnswer,
+  ReviewEvictionUnderHits
 } bfa_review_case_e;
 
 // One finished memory transaction, kept for a while to find overlaps
@@ -31,6 +36,8 @@ endclass
 class bfa_coverage extends bfa_axi_observer;
   localparam int unsigned RecentSpans = 64;
   localparam longint ReacquireWindow = 256;
+  localparam longint AnswerWindow = 16;
+  localparam int ReplayDepth = 3;
 
   int kind;  // 0 read, 1 write, 2 to 5 atomic store, load, swap, compare
   int size;
@@ -52,6 +59,10 @@ class bfa_coverage extends bfa_axi_observer;
   line_addr_t last_clean_line;
   line_mask_t last_clean_mask;
   longint last_clean_cycle = -100;
+  longint acquired_cycle[line_addr_t];
+  longint answered_cycle[line_addr_t];
+  int unsigned executed_before;
+  bit [3:0] executing;  // a cycle with an executed operation, newest in bit 0
 
   // AXI OPERATIONS
 
@@ -137,6 +148,11 @@ class bfa_coverage extends bfa_axi_observer;
       bins dr07_snoop_parked_on_queued_ops = {ReviewSnoopParkedOnQueuedOps};
       bins dr08_same_word_atomics_in_flight = {ReviewSameWordAtomicsInFlight};
       bins dr13_tracker_reused_before_comp_ack = {ReviewTrackerReusedBeforeCompAck};
+      bins dr20_burst_to_missing_line = {ReviewBurstToMissingLine};
+      bins dr21_snoop_during_ack_stall = {ReviewSnoopDuringAckStall};
+      bins dr22_fill_with_replays = {ReviewFillWithReplays};
+      bins dr23_acquire_after_snoop_answer = {ReviewAcquireAfterSnoopAnswer};
+      bins dr24_eviction_under_hits = {ReviewEvictionUnderHits};
     }
   endgroup
 
@@ -189,6 +205,21 @@ class bfa_coverage extends bfa_axi_observer;
       end
     endcase
     note_span(txn);
+    if (kind == 1) note_burst(txn);
+  endfunction
+
+  // The first two beats of a write burst on one line, their data taken in consecutive cycles,
+  // and the line acquired while the burst was open
+  function void note_burst(bfa_axi_txn txn);
+    bit [AddrWidth-1:0] beat_bytes = AddrWidth'(1) << txn.size;
+    bit [AddrWidth-1:0] second = (txn.addr & ~(beat_bytes - 1)) + beat_bytes;
+    line_addr_t line = txn.addr[AddrWidth-1:LineOffsetWidth];
+    if (txn.len == 0 || txn.burst != BurstIncr || txn.data_cycle.size() < 2) return;
+    if (second[AddrWidth-1:LineOffsetWidth] != line || txn.data_cycle[1] != txn.data_cycle[0] + 1)
+      return;
+    if (txn.data_cycle[0] < txn.addr_cycle || !acquired_cycle.exists(line)) return;
+    if (acquired_cycle[line] >= txn.addr_cycle && acquired_cycle[line] <= txn.b_cycle)
+      hit_review(ReviewBurstToMissingLine);
   endfunction
 
   // Two transactions are in flight together when their address phase and last response overlap
@@ -220,6 +251,12 @@ class bfa_coverage extends bfa_axi_observer;
   // Called by the home model in every cycle out of reset, before it handles the handshakes
   function void sample_home(bfa_home source);
     home = source;
+    executing = {executing[2:0], home.model.executed_count != executed_before};
+    executed_before = home.model.executed_count;
+    if (home.vif.snp_valid && home.vif.ack_valid && !home.vif.ack_ready)
+      hit_review(ReviewSnoopDuringAckStall);
+    if (home.vif.rsp_valid && home.vif.rsp_ready && home.answer_presented != null)
+      sample_fill(home.answer_presented.line);
     if (!home.vif.req_valid) return;
     if (!home.vif.req_ready) begin
       req_stalled_cycle = home.cycle;
@@ -229,8 +266,20 @@ class bfa_coverage extends bfa_axi_observer;
     else sample_write_clean(home.vif.req);
   endfunction
 
+  // A fill whose first operation is followed by at least two replays of the same entry
+  function void sample_fill(line_addr_t line);
+    bfa_line_record record;
+    if (!home.model.lines.exists(line)) return;
+    record = home.model.lines[line];
+    if (record.ops.size() - record.executed >= ReplayDepth) hit_review(ReviewFillWithReplays);
+  endfunction
+
   function void sample_acquire(bfa_coh_req_t message);
     line_addr_t line = message.line;
+    acquired_cycle[line] = home.cycle;
+    if (message.evict_valid && executing == '1) hit_review(ReviewEvictionUnderHits);
+    if (answered_cycle.exists(line) && home.cycle - answered_cycle[line] <= AnswerWindow)
+      hit_review(ReviewAcquireAfterSnoopAnswer);
     if (message.evict_valid && message.evict_dirty) hit_review(ReviewDirtyEvictionInAcquire);
     if (message.evict_valid) begin
       if (home.snoop_of_line.exists(
@@ -278,5 +327,8 @@ class bfa_coverage extends bfa_axi_observer;
     // The line's queued operations go on after a new ACQUIRE_UNIQUE, seen in sample_acquire
     if (answer inside {AckRspIData, AckRspSData} && snoop.ops_waiting)
       parked_cycle[snoop.line] = snoop.cycle;
+
+    // Operations waited behind the snoop, so the line's next ACQUIRE_UNIQUE follows the answer
+    if (snoop.ops_waiting) answered_cycle[snoop.line] = home.cycle;
   endfunction
 endclass

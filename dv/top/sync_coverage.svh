@@ -1,3 +1,18 @@
+// Design-review cases of the sync side, by bin of sync_review_cg
+typedef enum int {
+  ReviewQueuedExpiringWithinTwo,
+  ReviewReleaseBesideWalks,
+  ReviewUnlinkerTookHeldAcquireNode,
+  ReviewReaderRunWokenTogether,
+  ReviewReaderWriterReleaseRejected,
+  ReviewReleaseAsWalkEnded,
+  ReviewGrantedAfterInsertPastSkips,
+  ReviewArriveHeldBehindAcquire,
+  ReviewBarrierStateReadAfterArrive,
+  ReviewBarrierStateReadAtRelease,
+  ReviewErrorReadAfterRefusal
+} sync_review_case_e;
+
 class sync_coverage;
   int command_code;
   int error_code;
@@ -5,6 +20,7 @@ class sync_coverage;
   int skips;
   int by_unlinker;
   int race_index;
+  int review_index;
 
   // Lock mode by command kind and outcome. The outcome is 0 granted at once, 1 queued or
   // arrived, 2 refused at once (deadline passed), 3 released and 4 rejected.
@@ -127,11 +143,33 @@ class sync_coverage;
     }
   endgroup
 
+  covergroup sync_review_cg;
+    review_cp: coverpoint review_index {
+      bins dr09_queued_expiring_within_two = {ReviewQueuedExpiringWithinTwo};
+      bins dr10_release_beside_walks = {ReviewReleaseBesideWalks};
+      bins dr11_unlinker_took_held_acquire_node = {ReviewUnlinkerTookHeldAcquireNode};
+      bins dr12_reader_run_woken_together = {ReviewReaderRunWokenTogether};
+      bins dr14_reader_writer_release_rejected = {ReviewReaderWriterReleaseRejected};
+      bins dr30_release_as_walk_ended = {ReviewReleaseAsWalkEnded};
+      bins dr31_granted_after_insert_past_skips = {ReviewGrantedAfterInsertPastSkips};
+      bins dr35_arrive_held_behind_acquire = {ReviewArriveHeldBehindAcquire};
+      bins dr36_barrier_state_read_after_arrive = {ReviewBarrierStateReadAfterArrive};
+      bins dr36_barrier_state_read_at_release = {ReviewBarrierStateReadAtRelease};
+      bins dr37_error_read_after_refusal = {ReviewErrorReadAfterRefusal};
+    }
+  endgroup
+
   function new();
     command_cg = new();
     error_cg = new();
     handoff_cg = new();
     race_cg = new();
+    sync_review_cg = new();
+  endfunction
+
+  function void hit_review(sync_review_case_e name);
+    review_index = int'(name);
+    sync_review_cg.sample();
   endfunction
 
   function void sample_command(bfa_lock_mode_e lock_mode, bfa_sync_kind_e command_kind,
@@ -140,6 +178,8 @@ class sync_coverage;
     bfa_lock_mode_e counted = (command_kind == SyncArrive) ? LockFifo : lock_mode;
     command_code = (int'(counted) * 4 + int'(command_kind)) * 8 + command_outcome;
     command_cg.sample();
+    if (lock_mode == LockReaderWriter && command_kind == SyncRelease && command_outcome == 4)
+      hit_review(ReviewReaderWriterReleaseRejected);
   endfunction
 
   function void sample_error(bfa_sync_error_e code, bfa_sync_kind_e command_kind);
@@ -154,8 +194,10 @@ class sync_coverage;
     handoff_cg.sample();
   endfunction
 
-  // Races and settled cases that the tests must reach, by their bins in race_cg
+  // Races and settled cases that the tests must reach, by their bins in race_cg, and the
+  // design-review cases among them
   function void sample_race(string name);
+    sample_review(name);
     case (name)
       "release_at_head_deadline_minus_3": race_index = 0;
       "release_at_head_deadline_minus_2": race_index = 1;
@@ -195,5 +237,22 @@ class sync_coverage;
       default: return;
     endcase
     race_cg.sample();
+  endfunction
+
+  // Three walkers counted means a release in S1 while two hand-offs make visits
+  function void sample_review(string name);
+    case (name)
+      "queued_expiring_within_two": hit_review(ReviewQueuedExpiringWithinTwo);
+      "three_walkers_counted": hit_review(ReviewReleaseBesideWalks);
+      "unlinker_took_held_acquire_node": hit_review(ReviewUnlinkerTookHeldAcquireNode);
+      "reader_run_woken_together": hit_review(ReviewReaderRunWokenTogether);
+      "release_as_walk_ended": hit_review(ReviewReleaseAsWalkEnded);
+      "granted_after_insert_past_skips": hit_review(ReviewGrantedAfterInsertPastSkips);
+      "held at S0 (own acquire in S1)": hit_review(ReviewArriveHeldBehindAcquire);
+      "barrier_state_read_after_arrive": hit_review(ReviewBarrierStateReadAfterArrive);
+      "barrier_state_read_at_release": hit_review(ReviewBarrierStateReadAtRelease);
+      "error_read_after_refusal": hit_review(ReviewErrorReadAfterRefusal);
+      default: ;
+    endcase
   endfunction
 endclass

@@ -214,6 +214,7 @@ class sync_model;
   sync_time_t port_ready[NumPorts];
   sync_command lane_out;
   sync_command s1_cmd;
+  int held_arrive = -1;  // barrier of an ARRIVE held at the barrier unit in this cycle
   sync_command finished[$];  // accepted, waiting for B
   sync_command accepted_log[$];  // every accepted command, for directed tests
   bit keep_log;
@@ -306,9 +307,9 @@ class sync_model;
     return bar_pending[barrier][0] || bar_pending[barrier][1];
   endfunction
 
-  // Taken at the end of a cycle, so an ARRIVE of this cycle counts
+  // Taken at the end of a cycle, so an ARRIVE accepted or held in this cycle counts
   function bit barrier_busy(int barrier);
-    return bar_arrived[barrier] != 0 || release_pending(barrier) ||
+    return bar_arrived[barrier] != 0 || release_pending(barrier) || held_arrive == barrier ||
         (bar_accepted_at[barrier] != '1 && bar_accepted_at[barrier] + 1 >= now);
   endfunction
 
@@ -382,6 +383,7 @@ class sync_model;
       record_options.push_back(empty);
     end
     apb_phase = ApbIdle;
+    apb_refused_at = '1;
     s1_lock = -1;
     s1_acquirer = -1;
   endfunction
@@ -526,6 +528,7 @@ class sync_model;
     wake.skips = walk_skips[lock];
     plan.push_back(wake);
     timeout_armed[thread] = 0;
+    if (walk_skips[lock] > 0 && linked_from[thread] > walk_start[lock] + 1) race("granted_after_insert_past_skips");
     count_outcome(choose(shared, "granted by hand-off (reader)", "granted by hand-off"));
     if (coverage != null) coverage.sample_handoff(lock_mode[lock], walk_skips[lock], walk_by_unlinker[lock]);
   endfunction
@@ -698,6 +701,8 @@ class sync_model;
       end
       SyncRelease: begin
         bit reader = readers[lock][thread];
+        bit walk_ended = walk_at_start[lock] && !walking[lock];
+        if (walk_ended) race("release_as_walk_ended");
         if (reader) begin
           readers[lock][thread] = 0;
           if (readers[lock] == 0 && !walking[lock] && queue[lock].size() != 0) start_walk(lock, command.accept_time, 0);
@@ -966,6 +971,7 @@ class sync_model;
     end
 
     // Holds
+    held_arrive = (presented != null && !to_lock && !ready) ? presented.index : -1;
     if (presented != null) begin
       string reason = "";
       // The barrier unit holds an ARRIVE only while an acquire of its thread is in S1
@@ -1209,6 +1215,7 @@ class sync_model;
   string apb_reason;
   bit apb_lock_busy;
   bit apb_setup_busy;  // the written lock or barrier was already busy in the setup cycle
+  sync_time_t apb_refused_at = '1;  // completion of the last refused transfer
 
   function sync_time_t shown_release(int barrier);
     return now < bar_release_from[barrier] ? bar_release_before[barrier] : bar_release[barrier];
@@ -1315,8 +1322,14 @@ class sync_model;
       3: apb_read_value = page_reg[index];
       4: apb_read_value = {30'b0, lock_mode[index]};
       5: apb_read_value = status[index];
-      default: apb_read_value = barrier_read(index, offset);
+      default: begin
+        apb_read_value = barrier_read(index, offset);
+        if (offset == int'(RegBarrierState) && bar_accepted_at[index] != '1 && bar_accepted_at[index] + 1 == now)
+          race("barrier_state_read_after_arrive");
+        if (offset == int'(RegBarrierState) && bar_released_at[index] == now) race("barrier_state_read_at_release");
+      end
     endcase
+    if (kind == 2 && apb_refused_at != '1 && apb_refused_at + 2 == now) race("error_read_after_refusal");
   endfunction
 
   // Busy state of a lock in a cycle of a LockMode write, taken before the unlinker
@@ -1361,6 +1374,7 @@ class sync_model;
       apb_reason = $sformatf("barrier %0d busy", index);
       race("barrier_write_busy");
       if (!apb_setup_busy) race("barrier_write_busy_at_access");
+      if (held_arrive == index) race("barrier_write_busy_by_held_arrive");
     end else if (req.pstrb != '1) begin
       apb_refusal = ConfigErrValue;
       apb_reason = "partial strobes";
@@ -1432,6 +1446,7 @@ class sync_model;
       bfa_report::check(rsp.prdata == 0, $sformatf("%s: PRDATA %08h on a write", what, rsp.prdata));
     end
     if (apb_refusal != 0) begin
+      apb_refused_at = now;
       log_window(ErrClassConfig, apb_refusal, 8'd0, 44'(req.paddr), now + 1, now + 1);
       count_outcome({"register access refused: ", apb_reason});
     end

@@ -113,6 +113,14 @@ module tb_bfa_tb_checker;
     axi_req[port].aw_valid = 1'b0;
   endtask
 
+  task automatic write_beat(int port);
+    axi_req[port].w_valid = 1'b1;
+    axi_rsp[port].w_ready = 1'b1;
+    @(negedge clk);
+    axi_req[port].w_valid = 1'b0;
+    axi_rsp[port].w_ready = 1'b0;
+  endtask
+
   task automatic read_address(int port, bit [IdWidth-1:0] id);
     axi_req[port].ar_valid = 1'b1;
     axi_req[port].ar.id = id;
@@ -240,6 +248,23 @@ module tb_bfa_tb_checker;
     read_beat(0, 8'h0A, 1'b1);
     write_response(0, 8'h0A);
     expect_flags("R of a plain write", 1);
+
+    // W beats only after their AW: a beat with none owed fails, as does one taken in the cycle
+    // of its own AW, and one owed by an earlier AW passes
+    apply_reset();
+    @(negedge clk);
+    mark = bfa_report::captured;
+    write_beat(2);
+    expect_flags("W beat before any AW", 1);
+    write_address(2, 8'h04, 6'h00);
+    write_beat(2);
+    expect_flags("W beat after its AW", 0);
+    axi_rsp[2].w_ready = 1'b1;
+    axi_req[2].w_valid = 1'b1;
+    write_address(2, 8'h05, 6'h00);
+    axi_rsp[2].w_ready = 1'b0;
+    axi_req[2].w_valid = 1'b0;
+    expect_flags("W beat in the cycle of its AW", 1);
 
     bfa_report::capture = 0;
     void'(bfa_report::verdict());
