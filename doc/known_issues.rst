@@ -60,11 +60,13 @@ Models and coverage
   from a register write in the same cycle (``bfa_barrier``), and a walker applying S1's insertion
   ahead of its own position (``bfa_lock_walker``). Both are counted as missed (``make coverage``,
   99.8% of branches).
-- Two cover points judge their case from the ports. A snoop between two queued operations of
-  one line is counted when a snoop is answered with data while the reference model still holds
-  operations to that line and the line is acquired again within 256 cycles. Two atomics on one
-  word count when both are in flight together. DR-05 has no cover point, because the ports do
-  not show it.
+- Several cover points judge their case from the ports. A snoop between two queued operations
+  of one line is counted when a snoop is answered with data while the reference model still
+  holds operations to that line and the line is acquired again within 256 cycles. Two atomics on
+  one word count when both are in flight together. The bins of DR-20 to DR-24 stand in the same
+  way for cases inside the memory pipeline (see Verification, Cover points). DR-05 has no cover
+  point, because the ports do not show it, and DR-32 and DR-38 have none, because they need a
+  timebase that wraps.
 
 Mutants
 -------
@@ -85,7 +87,8 @@ Testbench
   arrival gives, and it checks ``irq_o`` only in cycles in which every error is known to be
   visible or not.
 - WREADY after reset is not checked for its first rising cycle, because the specification says
-  only that it rises after AW has been taken.
+  only that it rises after AW has been taken. The protocol checker fails a W handshake that no
+  AW taken in an earlier cycle owes a beat to, which covers the first two cycles after reset.
 - ``top_write_clean_victim`` needs its miss to evict the line it has just written, and the
   specification leaves the victim free. The test writes the held line whose ACQUIRE_UNIQUE is
   oldest, which the present victim order evicts in every round. Another order would leave the

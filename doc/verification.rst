@@ -138,8 +138,13 @@ where all its combinations are legal. The check reads the bins from the merged d
        ACQUIRE_UNIQUE (DR-01), two partial WRITE_CLEANs of one line within four cycles (DR-02), a
        WRITE_CLEAN right after req was held back (DR-03), a line acquired again soon after its
        eviction (DR-04), an ACQUIRE_UNIQUE for a line the home records as shared (DR-06), a snoop
-       parked on queued operations (DR-07), two atomics to one word in flight (DR-08) and a
-       tracker number reused before the COMP_ACK of its previous use (DR-13).
+       parked on queued operations (DR-07), two atomics to one word in flight (DR-08), a
+       tracker number reused before the COMP_ACK of its previous use (DR-13), a write burst whose
+       first two beats reach a line in consecutive cycles while that line is acquired (DR-20), a
+       snoop offered while ack is held back (DR-21), a fill whose line has at least three
+       operations waiting (DR-22), an ACQUIRE_UNIQUE within 16 cycles of a snoop answered while
+       operations waited on its line (DR-23), and an eviction sent while operations executed in
+       each of the four cycles before (DR-24).
    * - ``command_cg``
      - Lock mode by command kind and outcome (granted at once, queued, refused by its deadline,
        released, rejected), with only the legal combinations, and ARRIVE accepted or rejected.
@@ -152,13 +157,28 @@ where all its combinations are legal. The check reads the bins from the merged d
    * - ``race_cg``
      - The sync races by name, among them a release accepted 3 or 2 cycles before, in, and 2
        cycles after the head waiter's deadline cycle, all 128 threads expiring in one cycle,
-       a reset while threads wait, and the sync-side design-review cases (DR-09 to DR-12 and
-       the second round's cases 1 and 6).
+       a reset while threads wait, and the second round's cases 1 and 6.
+   * - ``sync_review_cg``
+     - The sync-side design-review cases: an acquire queued with its deadline at most two cycles
+       after S1 (DR-09), a RELEASE in S1 while two hand-offs make visits (DR-10), the unlinker
+       removing the node of an acquire held at S0 (DR-11), a reader run woken together (DR-12),
+       a rejected RELEASE on a reader-writer lock (DR-14), a RELEASE in the cycle of a walk's
+       last visit (DR-30), a node queued during a walk and granted after expired visits (DR-31),
+       an ARRIVE held behind its thread's acquire (DR-35), BarrierState read in the cycle after
+       an ARRIVE and in the cycle of its release (DR-36), and an error register read in the
+       transfer right behind a refused one (DR-37).
 
-DR-05 (an operation in T while its entry releases) depends on the internal T and K timing and
-has no effect that the ports show, so no covergroup observes it. ``top_release_join_race``, the
-memory pipeline bench and the pipeline model cover it. DR-14 is the ``reader_writer_release_rejected``
-bin of ``command_cg``. AXI5 gives AtomicCompare no endianness, so the race of a two-beat
+Every design-review case has a bin apart from three. DR-05 (an operation in T while its entry
+releases) depends on the internal T and K timing and has no effect that the ports show, so no
+covergroup observes it. ``top_release_join_race``, the memory pipeline bench and the pipeline
+model cover it. DR-32 and DR-38 need a timebase that wraps, which the specification forbids
+while the unit is out of reset, so no legal stimulus reaches them. The deadline scheduler's
+assertion ``a_timebase_counts`` checks that rule in every test.
+
+Bins judged from the ports stand for their case without proving it. DR-20 counts a burst, not
+the two dispatcher acceptances, DR-23 and DR-07 can be hit by the same snoop, and DR-24 counts
+an eviction under a full pipeline, not the victim choice itself, which the ports do not show.
+AXI5 gives AtomicCompare no endianness, so the race of a two-beat
 AtomicCompare with a plain write is covered in both placements of the compare value (INCR and
 WRAP), and the endianness of the other atomics is covered by ``atomic_cg``.
 
@@ -192,6 +212,20 @@ checked by the reference models like every other top-level test.
    * - ``sync_error_collisions``
      - APB transfers at offsets that are not word aligned, and a rejected sync command whose
        error capture meets that of a refused APB transfer.
+   * - ``sync_release_write_at_close``
+     - A timed barrier of one closes while APB writes its release time. The write's first access
+       cycle runs from six cycles before the closing ARRIVE's acceptance to five cycles after
+       it, with the new time later and earlier than a + 3. Besides the model, the test checks the
+       wake cycle and PSLVERR against the rules for a register write meeting a barrier command.
+   * - ``sync_walk_insert``
+     - A priority waiter queued ahead of the next node of a running hand-off, with its S1 from
+       the walk's first visit to five visits later, at the head of the queue and behind expired
+       nodes of a higher level.
+   * - ``sync_review_cases``
+     - A reader's RELEASE around the last visit of a walk that the unlinker started (DR-30),
+       BarrierState reads around an ARRIVE and its release (DR-36), error registers read right
+       after a refused write (DR-37), and a BarrierConfig write whose first access cycle moves
+       across an ARRIVE held behind its thread's acquire (DR-35).
 
 Mutants
 =======
