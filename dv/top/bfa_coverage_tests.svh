@@ -377,7 +377,7 @@ class sync_release_write_at_close extends sync_test;
                       "no release write refused by the closing ARRIVE");
   endtask
 
-  task automatic close_with_write(int round, bit later, int offset);
+  task automatic close_with_write(int round, int later, int offset);
     int barrier = 20 + round;
     int thread = 60 + round;
     sync_time_t old_release;
@@ -392,14 +392,14 @@ class sync_release_write_at_close extends sync_test;
     bit error;
 
     // The outcome tells which R the episode used: a + 3 against a time well ahead
-    if (later) begin
+    if (later != 0) begin
       old_release = 0;
       new_release = now() + 120;
     end else begin
       old_release = now() + 120;
       new_release = 16;
     end
-    sync.set_barrier(barrier, 1, 1, 1, old_release, sync_time_t'(5 + round));
+    sync.set_barrier(barrier, 1, 1, 1, old_release, sync_time_t'(round) + 5);
     sync.apb_write(sync.barrier_reg(barrier, RegBarrierReleaseLow), new_release[31:0], error);
     bfa_report::check(!error, $sformatf("barrier %0d: staging write refused", barrier));
 
@@ -480,10 +480,10 @@ class sync_walk_insert extends sync_test;
                         "no insertion whose S1 came %0d cycles after the release", gap));
   endtask
 
-  task automatic insert_during_walk(int round, bit middle, int delay);
+  task automatic insert_during_walk(int round, int middle, int delay);
     int lock = 140 + round;
     int inserted = 50;
-    bit [1:0] level = middle ? 2'd2 : 2'd3;
+    bit [1:0] level = middle != 0 ? 2'd2 : 2'd3;
     sync_time_t deadline;
     sync_time_t release_time = '1;
     sync_time_t acquire_time = '1;
@@ -496,7 +496,7 @@ class sync_walk_insert extends sync_test;
     // Six nodes that expire together, the first two a level above the new waiter in the middle
     // case, and a live node behind them
     for (int index = 0; index < 6; index++)
-      waiter(120 + index, lock, 0, deadline, (middle && index < 2) ? 2'd3 : 2'd1, 0);
+      waiter(120 + index, lock, 0, deadline, (middle != 0 && index < 2) ? 2'd3 : 2'd1, 0);
     waiter(127, lock, 0, NoDeadline, 0, 2);
     unlinker_backlog(32, 41, 10, 30, deadline - 1);
     wait_for_cycle(deadline + 2);
