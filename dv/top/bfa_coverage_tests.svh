@@ -164,6 +164,43 @@ class bfa_tracker_reuse extends bfa_mem_test;
   endtask
 endclass
 
+// Write bursts to lines the unit does not hold, with their W beats back to back, so two beats
+// of one line reach the dispatcher in consecutive cycles. They make one primary miss and one
+// join, so the home sees exactly one ACQUIRE_UNIQUE for each burst.
+class bfa_burst_to_missing_line extends bfa_mem_test;
+  function new();
+    min_checks = 100;
+  endfunction
+
+  virtual task run(bfa_env env);
+    env.set_backpressure(100, 0);
+    for (int round = 0; round < 24; round++) begin
+      int port = round % 4;
+      int beats = 2 + round % 3;
+      bit [AddrWidth-1:0] line_addr = atomic_address('hF_0000 + 64 * round);
+      bit [AddrWidth-1:0] start = line_addr + AddrWidth'(16 * (round / 3 % (5 - beats)));
+      beat_data_t data[$];
+      bit [1:0] resp;
+      int unsigned acquires = env.home.acquires;
+      bfa_axi_txn txn;
+      for (int beat = 0; beat < beats; beat++) data.push_back(bfa_traffic::random_beat());
+      txn = env.axi[port].make_write(start, data);
+      txn.addr_delay = 0;
+      txn.data_delay = '{};
+      for (int beat = 0; beat < beats; beat++) txn.data_delay.push_back(0);
+      env.axi[port].send(txn);
+      env.axi[port].wait_done(txn);
+      bfa_report::check(env.home.acquires == acquires + 1, $sformatf(
+                        "burst of %0d beats to missing line %011h: %0d ACQUIRE_UNIQUE, expected 1",
+                        beats,
+                        line_addr,
+                        env.home.acquires - acquires
+                        ));
+    end
+    env.finish();
+  endtask
+endclass
+
 // Sync cases that random work rarely reaches: commands from a thread asleep on a barrier,
 // hand-offs past two or three expired nodes in every mode, acquires and releases while expired
 // nodes are still linked, and a rejected command whose status write meets a TIMEOUT wake
@@ -338,7 +375,9 @@ endclass
 
 // A timed barrier of one closes while APB writes its release time. The first access cycle of
 // the BarrierReleaseHigh write falls from several cycles before the closing ARRIVE's acceptance
-// to past its release, with the new time later than a + 3 and earlier than it.
+// to past its release, with the new time later than a + 3 and earlier than it. Then two episodes
+// of a timed barrier of one close in consecutive cycles or a few apart, so the second uses the
+// release time that the first advanced by P.
 class sync_release_write_at_close extends sync_test;
   int unsigned cases[string];
 
@@ -369,12 +408,59 @@ class sync_release_write_at_close extends sync_test;
       for (int offset = -2; offset <= 9; offset++)
       close_with_write(later * 12 + offset + 2, later, offset);
     end
+    for (int ahead = 0; ahead < 2; ahead++) begin
+      for (int gap = 0; gap < 4; gap++) consecutive_closes(ahead * 4 + gap, ahead, gap);
+    end
     foreach (cases[name]) text = {text, $sformatf(" %s=%0d,", name, cases[name])};
     bfa_report::figure($sformatf("release writes:%s", text));
     bfa_report::check(cases.exists("written in the cycle before the closing ARRIVE"),
                       "no release time written in the cycle before the closing ARRIVE");
     bfa_report::check(cases.exists("refused by the closing ARRIVE"),
                       "no release write refused by the closing ARRIVE");
+    bfa_report::check(cases.exists("closes in consecutive cycles"),
+                      "no two episodes closed in consecutive cycles");
+  endtask
+
+  // Two threads arrive with senses 0 and 1 from ports 0 and 1, the second `gap` cycles later
+  task automatic consecutive_closes(int round, int ahead, int gap);
+    int barrier = 44 + round;
+    int first = 84 + 2 * round;
+    int second = 85 + 2 * round;
+    sync_time_t release_time = ahead != 0 ? now() + 100 : 0;
+    sync_time_t period = ahead != 0 ? sync_time_t'(round) + 3 : 0;
+    sync_time_t first_arrival;
+    sync_time_t second_arrival;
+    sync_time_t first_due;
+    sync_time_t second_due;
+    bfa_axi_txn first_txn;
+    bfa_axi_txn second_txn;
+
+    sync.set_barrier(barrier, 1, 1, 1, release_time, period);
+    @(negedge sync.probe.clk);
+    first_txn = sync.post(first, SyncArrive, barrier, NoDeadline, 0, 0, 0);
+    if (gap > 0) repeat (gap) @(negedge sync.probe.clk);
+    second_txn = sync.post(second, SyncArrive, barrier, NoDeadline, 0, 1, 1);
+    sync.env.axi[0].wait_done(first_txn);
+    sync.env.axi[1].wait_done(second_txn);
+    sync.wait_settled();
+
+    first_arrival = accepted_at(first, SyncArrive, barrier);
+    second_arrival = accepted_at(second, SyncArrive, barrier);
+    first_due = release_time > first_arrival + 3 ? release_time : first_arrival + 3;
+    second_due = release_time + period > second_arrival + 3 ? release_time + period : second_arrival + 3;
+    bfa_report::check(sync.threads[first].last_wake == first_due, $sformatf(
+                      "barrier %0d: first episode woke at %0d, expected %0d",
+                      barrier,
+                      sync.threads[first].last_wake,
+                      first_due
+                      ));
+    bfa_report::check(sync.threads[second].last_wake == second_due, $sformatf(
+                      "barrier %0d: second episode woke at %0d, expected %0d",
+                      barrier,
+                      sync.threads[second].last_wake,
+                      second_due
+                      ));
+    if (second_arrival == first_arrival + 1) count_case("closes in consecutive cycles");
   endtask
 
   task automatic close_with_write(int round, int later, int offset);
@@ -455,9 +541,12 @@ endclass
 
 // On a priority lock with expired nodes queued, a waiter is queued ahead of the node that a
 // running hand-off visits next, from the cycle of the walk's first visit to five visits later,
-// at the head or behind the expired nodes of a higher level
+// at the head or behind the expired nodes of a higher level. Random rounds then vary the queue,
+// the mode, the number and timing of the waiters that join during the walk, and a second walk
+// on another lock.
 class sync_walk_insert extends sync_test;
   int unsigned gaps[int];
+  int rounds = 32;
 
   function new();
     min_checks = 150;
@@ -478,6 +567,54 @@ class sync_walk_insert extends sync_test;
     for (int gap = 2; gap <= 6; gap++)
       bfa_report::check(gaps.exists(gap), $sformatf(
                         "no insertion whose S1 came %0d cycles after the release", gap));
+    void'($value$plusargs("rounds=%d", rounds));
+    for (int round = 0; round < rounds; round++) random_walk(round);
+  endtask
+
+  // Expired nodes 112 to 119 of random levels and kinds, perhaps a live node, a release, and up
+  // to three waiters queued from the release's first visit on, the order left to the model
+  task automatic random_walk(int round);
+    int lock = 180 + round;
+    int other = 240 + round % 8;
+    int expired_count = $urandom_range(8, 1);
+    int joining = $urandom_range(3, 1);
+    bit second_walk = $urandom_range(1) == 1;
+    bfa_lock_mode_e mode;
+    sync_time_t deadline;
+    int pick = $urandom_range(5);
+    mode = pick < 4 ? LockPriority : (pick == 4 ? LockFifo : LockReaderWriter);
+
+    if (mode != LockFifo) sync.set_lock_mode(lock, mode);
+    acquire_check(40, lock, StatusGranted);
+    if (second_walk) acquire_check(42, other, StatusGranted);
+    deadline = now() + 200;
+    for (int index = 0; index < expired_count; index++)
+      waiter(112 + index, lock, mode == LockReaderWriter && $urandom_range(1) == 1, deadline,
+             2'($urandom_range(3)), 0);
+    if ($urandom_range(3) != 0)
+      waiter(127, lock, mode == LockReaderWriter && $urandom_range(1) == 1, NoDeadline,
+             2'($urandom_range(3)), 2);
+    if (second_walk)
+      for (int index = 0; index < 4; index++) waiter(100 + index, other, 0, deadline, 0, 0);
+    unlinker_backlog(32, 41, 10, 24, deadline - 1);
+    wait_for_cycle(deadline + 2);
+
+    sync.threads[40].held_lock = -1;
+    sync.board.unclaim(40, lock);
+    void'(sync.post(40, SyncRelease, lock));
+    if (second_walk) begin
+      sync.threads[42].held_lock = -1;
+      sync.board.unclaim(42, other);
+      void'(sync.post(42, SyncRelease, other));
+    end
+    for (int index = 0; index < joining; index++) begin
+      repeat ($urandom_range(3)) @(negedge sync.probe.clk);
+      waiter_async(50 + index, lock, mode == LockReaderWriter && $urandom_range(1) == 1, NoDeadline,
+                   2'($urandom_range(3)), 2);
+    end
+    wait_running();
+    sync.wait_settled();
+    order.delete();
   endtask
 
   task automatic insert_during_walk(int round, int middle, int delay);
@@ -657,6 +794,10 @@ class bfa_coverage_tests;
       end
       "top_tracker_reuse": begin
         bfa_tracker_reuse test = new();
+        return test;
+      end
+      "top_burst_to_missing_line": begin
+        bfa_burst_to_missing_line test = new();
         return test;
       end
       "sync_cover_cases": begin
