@@ -547,7 +547,7 @@ endclass
 // on another lock.
 class sync_walk_insert extends sync_test;
   int unsigned gaps[int];
-  int rounds = 32;
+  int rounds = 16;
 
   function new();
     min_checks = 150;
@@ -568,8 +568,34 @@ class sync_walk_insert extends sync_test;
     for (int gap = 2; gap <= 6; gap++)
       bfa_report::check(gaps.exists(gap), $sformatf(
                         "no insertion whose S1 came %0d cycles after the release", gap));
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int delay = 0; delay <= 5; delay++) join_at_tail(mode * 6 + delay, mode, delay);
+    end
     void'($value$plusargs("rounds=%d", rounds));
     for (int round = 0; round < rounds; round++) random_walk(round);
+  endtask
+
+  // Every queued node has expired, so the walk would end at the tail, and a waiter joins at the
+  // tail (at level 0 on a priority lock) from the first visit to after the last
+  task automatic join_at_tail(int round, int mode_index, int delay);
+    bfa_lock_mode_e modes[3] = '{LockFifo, LockPriority, LockReaderWriter};
+    bfa_lock_mode_e mode = modes[mode_index];
+    int lock = 120 + round;
+    sync_time_t deadline;
+    if (mode != LockFifo) sync.set_lock_mode(lock, mode);
+    acquire_check(40, lock, StatusGranted);
+    deadline = now() + 200;
+    for (int index = 0; index < 3; index++) waiter(112 + index, lock, 0, deadline, 2'd1, 0);
+    unlinker_backlog(32, 41, 10, 24, deadline - 1);
+    wait_for_cycle(deadline + 2);
+    sync.threads[40].held_lock = -1;
+    sync.board.unclaim(40, lock);
+    void'(sync.post(40, SyncRelease, lock));
+    if (delay > 0) repeat (delay) @(negedge sync.probe.clk);
+    waiter_async(50, lock, 0, NoDeadline, 2'd0, 2);
+    wait_running();
+    sync.wait_settled();
+    order.delete();
   endtask
 
   // Expired nodes 112 to 119 of random levels and kinds, perhaps a live node, a release, and up

@@ -193,11 +193,23 @@ module bfa_tb_checker
   // in the first two cycles after reset, because no AW can be taken before the end of the second.
   int unsigned beats_owed[4];
 
+  // The stimulus that lets this check fail: a W beat offered while no AW owes one, alone or in
+  // the cycle of its own AW handshake
+  int w_offer;
+  covergroup w_offer_cg;
+    w_offer_cp: coverpoint w_offer {bins ahead_of_aw = {1}; bins with_aw = {2};}
+  endgroup
+  w_offer_cg w_offer_cover = new();
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       foreach (beats_owed[port]) beats_owed[port] = 0;
     end else begin
       for (int port = 0; port < 4; port++) begin
+        if (axi_req_i[port].w_valid && beats_owed[port] == 0) begin
+          w_offer = axi_req_i[port].aw_valid && axi_rsp_i[port].aw_ready ? 2 : 1;
+          w_offer_cover.sample();
+        end
         if (axi_req_i[port].w_valid && axi_rsp_i[port].w_ready) begin
           if (beats_owed[port] == 0) bfa_report::fail($sformatf("port %0d: W beat taken before its AW", port));
           else beats_owed[port]--;
