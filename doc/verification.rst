@@ -102,8 +102,8 @@ and checks in about 5 s.
 Cover points
 ============
 
-The covergroups sit in the top-level testbench (``dv/top/bfa_tb_coverage.svh`` and
-``dv/top/sync_coverage.svh``). Verilator 5.052 ignores ``binsof`` and returns 0 from
+The covergroups sit in the top-level testbench (``dv/top/bfa_tb_coverage.svh``,
+``dv/top/sync_coverage.svh`` and the protocol checker ``dv/top/bfa_tb_checker.sv``). Verilator 5.052 ignores ``binsof`` and returns 0 from
 ``get_coverage()``, so every bin is a legal case written out by name, and a cross is used only
 where all its combinations are legal. The check reads the bins from the merged data file.
 
@@ -145,6 +145,10 @@ where all its combinations are legal. The check reads the bins from the merged d
        operations waiting (DR-22), an ACQUIRE_UNIQUE within 16 cycles of a snoop answered while
        operations waited on its line (DR-23), and an eviction sent while operations executed in
        each of the four cycles before (DR-24).
+   * - ``w_offer_cg``
+     - A W beat offered while no AW owes one, alone and in the cycle of its own AW handshake.
+       The checker fails a port that takes such a beat, because a port takes W beats only in a
+       cycle after their AW, and these bins show that the stimulus gives it the chance.
    * - ``command_cg``
      - Lock mode by command kind and outcome (granted at once, queued, refused by its deadline,
        released, rejected), with only the legal combinations, and ARRIVE accepted or rejected.
@@ -215,12 +219,19 @@ checked by the reference models like every other top-level test.
    * - ``sync_release_write_at_close``
      - A timed barrier of one closes while APB writes its release time. The write's first access
        cycle runs from six cycles before the closing ARRIVE's acceptance to five cycles after
-       it, with the new time later and earlier than a + 3. Besides the model, the test checks the
-       wake cycle and PSLVERR against the rules for a register write meeting a barrier command.
+       it, with the new time later and earlier than a + 3. Then two episodes of a timed barrier
+       of one close in consecutive cycles or up to three apart, so the second uses R as the
+       first advanced it. Besides the model, the test checks the wake cycles and PSLVERR against
+       the rules for a register write meeting a barrier command.
    * - ``sync_walk_insert``
      - A priority waiter queued ahead of the next node of a running hand-off, with its S1 from
        the walk's first visit to five visits later, at the head of the queue and behind expired
-       nodes of a higher level.
+       nodes of a higher level. A waiter joining at the tail of a queue of expired nodes in
+       every mode, from the first visit to after the last. Random rounds vary the queue, the
+       mode, up to three waiters joining during the walk and a second walk on another lock.
+   * - ``top_burst_to_missing_line``
+     - Write bursts of two to four beats to lines the unit does not hold, their W beats back to
+       back. The test checks that each burst makes exactly one ACQUIRE_UNIQUE (DR-20).
    * - ``sync_review_cases``
      - A reader's RELEASE around the last visit of a walk that the unlinker started (DR-30),
        BarrierState reads around an ARRIVE and its release (DR-36), error registers read right
