@@ -542,12 +542,10 @@ endclass
 
 // On a priority lock with expired nodes queued, a waiter is queued ahead of the node that a
 // running hand-off visits next, from the cycle of the walk's first visit to five visits later,
-// at the head or behind the expired nodes of a higher level. Random rounds then vary the queue,
-// the mode, the number and timing of the waiters that join during the walk, and a second walk
-// on another lock.
+// at the head or behind the expired nodes of a higher level. Then two waiters are queued ahead
+// of the walk in consecutive cycles.
 class sync_walk_insert extends sync_test;
   int unsigned gaps[int];
-  int rounds = 16;
 
   function new();
     min_checks = 150;
@@ -568,11 +566,127 @@ class sync_walk_insert extends sync_test;
     for (int gap = 2; gap <= 6; gap++)
       bfa_report::check(gaps.exists(gap), $sformatf(
                         "no insertion whose S1 came %0d cycles after the release", gap));
+    for (int pattern = 0; pattern < 3; pattern++) begin
+      for (int delay = 0; delay <= 4; delay++) double_insert(pattern * 5 + delay, pattern, delay);
+    end
+  endtask
+
+  task automatic insert_during_walk(int round, int middle, int delay);
+    int lock = 140 + round;
+    int inserted = 50;
+    bit [1:0] level = middle != 0 ? 2'd2 : 2'd3;
+    sync_time_t deadline;
+    sync_time_t release_time = '1;
+    sync_time_t acquire_time = '1;
+    bfa_axi_txn release_txn;
+
+    sync.set_lock_mode(lock, LockPriority);
+    acquire_check(40, lock, StatusGranted);
+    deadline = now() + 300;
+
+    // Six nodes that expire together, the first two a level above the new waiter in the middle
+    // case, and a live node behind them
+    for (int index = 0; index < 6; index++)
+      waiter(120 + index, lock, 0, deadline, (middle != 0 && index < 2) ? 2'd3 : 2'd1, 0);
+    waiter(127, lock, 0, NoDeadline, 0, 2);
+    unlinker_backlog(32, 41, 10, 30, deadline - 1);
+    wait_for_cycle(deadline + 2);
+
+    sync.threads[40].held_lock = -1;
+    sync.board.unclaim(40, lock);
+    release_txn = sync.post(40, SyncRelease, lock);
+    if (delay > 0) repeat (delay) @(negedge sync.probe.clk);
+    waiter(inserted, lock, 0, NoDeadline, level, 2);
+    wait_running();
+    expect_order($sformatf("lock %0d, insertion %0d cycles after the release", lock, delay),
+                 '{inserted, 127});
+
+    foreach (sync.model.accepted_log[position]) begin
+      sync_command command = sync.model.accepted_log[position];
+      if (command.txn == release_txn) release_time = command.accept_time;
+      if (command.thread == inserted && command.kind == SyncAcquire && command.index == lock)
+        acquire_time = command.accept_time;
+    end
+    if (release_time != '1 && acquire_time != '1) begin
+      int gap = int'(acquire_time + 1 - release_time);
+      if (gaps.exists(gap)) gaps[gap]++;
+      else gaps[gap] = 1;
+    end
+    sync.wait_settled();
+  endtask
+
+  // Two waiters queued ahead of a running walk by S1 in consecutive cycles, the second behind
+  // the first or ahead of it
+  task automatic double_insert(int round, int pattern, int delay);
+    bit [1:0] first_level[3] = '{2'd3, 2'd3, 2'd2};
+    bit [1:0] second_level[3] = '{2'd3, 2'd2, 2'd3};
+    int lock = 160 + round;
+    sync_time_t deadline;
+    sync.set_lock_mode(lock, LockPriority);
+    acquire_check(40, lock, StatusGranted);
+    deadline = now() + 300;
+    for (int index = 0; index < 6; index++) waiter(120 + index, lock, 0, deadline, 2'd1, 0);
+    waiter(127, lock, 0, NoDeadline, 0, 2);
+    unlinker_backlog(32, 41, 10, 30, deadline - 1);
+    wait_for_cycle(deadline + 2);
+    sync.threads[40].held_lock = -1;
+    sync.board.unclaim(40, lock);
+    void'(sync.post(40, SyncRelease, lock));
+    if (delay > 0) repeat (delay) @(negedge sync.probe.clk);
+    waiter_async(50, lock, 0, NoDeadline, first_level[pattern], 2);
+    waiter_async(51, lock, 0, NoDeadline, second_level[pattern], 2);
+    wait_running();
+    sync.wait_settled();
+    order.delete();
+  endtask
+endclass
+
+// Waiters that join a running walk elsewhere than ahead of it: at the tail of a queue of
+// expired nodes in every mode, at the tail of a walk that the unlinker started, and in random
+// rounds that vary the queue, the mode, up to three joining waiters and a second walk on
+// another lock
+class sync_walk_join extends sync_walk_insert;
+  int rounds = 16;
+
+  function new();
+    min_checks = 150;
+    required_races = '{"queued_during_walk", "unlinker_started_handoff"};
+  endfunction
+
+  virtual task body(bfa_env env);
+    int latency;
+    exact_ports();
+    sync.model.keep_log = 1;
     for (int mode = 0; mode < 3; mode++) begin
       for (int delay = 0; delay <= 5; delay++) join_at_tail(mode * 6 + delay, mode, delay);
     end
+    measure_latency(5, 19, latency);
+    for (int reader = 0; reader < 2; reader++) begin
+      for (int offset = -2; offset <= 4; offset++)
+      join_unlinker_walk(reader * 7 + offset + 2, reader, offset, latency);
+    end
     void'($value$plusargs("rounds=%d", rounds));
     for (int round = 0; round < rounds; round++) random_walk(round);
+  endtask
+
+  // Reader 70 holds a reader-writer lock. In cycle D the unlinker removes expired writer 71 from
+  // the head and starts a walk, whose first visit skips expired reader 72 at D + 1. A writer or
+  // a reader joins at the tail with its S1 from D - 2 to D + 4.
+  task automatic join_unlinker_walk(int round, int reader, int offset, int latency);
+    int lock = 200 + round;
+    sync_time_t deadline;
+    sync.set_lock_mode(lock, LockReaderWriter);
+    acquire_check(70, lock, StatusGranted, 1);
+    deadline = now() + 200;
+    waiter(71, lock, 0, deadline, 0, 0);
+    waiter(72, lock, 1, deadline, 0, 0);
+    wait_for_cycle(deadline + sync_time_t'(offset) - sync_time_t'(latency) - 1);
+    waiter_async(74, lock, reader != 0, NoDeadline, 0, 2);
+    wait_for_cycle(deadline + 12);
+    release_thread(70);
+    wait_running();
+    sync.wait_settled();
+    order.delete();
   endtask
 
   // Every queued node has expired, so the walk would end at the tail, and a waiter joins at the
@@ -642,50 +756,6 @@ class sync_walk_insert extends sync_test;
     wait_running();
     sync.wait_settled();
     order.delete();
-  endtask
-
-  task automatic insert_during_walk(int round, int middle, int delay);
-    int lock = 140 + round;
-    int inserted = 50;
-    bit [1:0] level = middle != 0 ? 2'd2 : 2'd3;
-    sync_time_t deadline;
-    sync_time_t release_time = '1;
-    sync_time_t acquire_time = '1;
-    bfa_axi_txn release_txn;
-
-    sync.set_lock_mode(lock, LockPriority);
-    acquire_check(40, lock, StatusGranted);
-    deadline = now() + 300;
-
-    // Six nodes that expire together, the first two a level above the new waiter in the middle
-    // case, and a live node behind them
-    for (int index = 0; index < 6; index++)
-      waiter(120 + index, lock, 0, deadline, (middle != 0 && index < 2) ? 2'd3 : 2'd1, 0);
-    waiter(127, lock, 0, NoDeadline, 0, 2);
-    unlinker_backlog(32, 41, 10, 30, deadline - 1);
-    wait_for_cycle(deadline + 2);
-
-    sync.threads[40].held_lock = -1;
-    sync.board.unclaim(40, lock);
-    release_txn = sync.post(40, SyncRelease, lock);
-    if (delay > 0) repeat (delay) @(negedge sync.probe.clk);
-    waiter(inserted, lock, 0, NoDeadline, level, 2);
-    wait_running();
-    expect_order($sformatf("lock %0d, insertion %0d cycles after the release", lock, delay),
-                 '{inserted, 127});
-
-    foreach (sync.model.accepted_log[position]) begin
-      sync_command command = sync.model.accepted_log[position];
-      if (command.txn == release_txn) release_time = command.accept_time;
-      if (command.thread == inserted && command.kind == SyncAcquire && command.index == lock)
-        acquire_time = command.accept_time;
-    end
-    if (release_time != '1 && acquire_time != '1) begin
-      int gap = int'(acquire_time + 1 - release_time);
-      if (gaps.exists(gap)) gaps[gap]++;
-      else gaps[gap] = 1;
-    end
-    sync.wait_settled();
   endtask
 endclass
 
@@ -841,6 +911,10 @@ class bfa_coverage_tests;
       end
       "sync_walk_insert": begin
         sync_walk_insert test = new();
+        return test;
+      end
+      "sync_walk_join": begin
+        sync_walk_join test = new();
         return test;
       end
       "sync_review_cases": begin
