@@ -226,9 +226,12 @@ checked by the reference models like every other top-level test.
    * - ``sync_walk_insert``
      - A priority waiter queued ahead of the next node of a running hand-off, with its S1 from
        the walk's first visit to five visits later, at the head of the queue and behind expired
-       nodes of a higher level. A waiter joining at the tail of a queue of expired nodes in
-       every mode, from the first visit to after the last. Random rounds vary the queue, the
-       mode, up to three waiters joining during the walk and a second walk on another lock.
+       nodes of a higher level, and two waiters queued ahead of the walk in consecutive cycles.
+   * - ``sync_walk_join``
+     - A waiter joining at the tail of a queue of expired nodes in every mode, from the first
+       visit to after the last, and at the tail of a walk that the unlinker started. Random
+       rounds vary the queue, the mode, up to three waiters joining during the walk and a second
+       walk on another lock.
    * - ``top_burst_to_missing_line``
      - Write bursts of two to four beats to lines the unit does not hold, their W beats back to
        back. The test checks that each burst makes exactly one ACQUIRE_UNIQUE (DR-20).
