@@ -646,7 +646,7 @@ endclass
 // rounds that vary the queue, the mode, up to three joining waiters and a second walk on
 // another lock
 class sync_walk_join extends sync_walk_insert;
-  int rounds = 16;
+  int rounds = 8;
 
   function new();
     min_checks = 150;
@@ -657,7 +657,7 @@ class sync_walk_join extends sync_walk_insert;
     int latency;
     exact_ports();
     sync.model.keep_log = 1;
-    for (int mode = 0; mode < 3; mode++) begin
+    for (int mode = 0; mode < 4; mode++) begin
       for (int delay = 0; delay <= 5; delay++) join_at_tail(mode * 6 + delay, mode, delay);
     end
     measure_latency(5, 19, latency);
@@ -677,7 +677,7 @@ class sync_walk_join extends sync_walk_insert;
     sync_time_t deadline;
     sync.set_lock_mode(lock, LockReaderWriter);
     acquire_check(70, lock, StatusGranted, 1);
-    deadline = now() + 200;
+    deadline = now() + 120;
     waiter(71, lock, 0, deadline, 0, 0);
     waiter(72, lock, 1, deadline, 0, 0);
     wait_for_cycle(deadline + sync_time_t'(offset) - sync_time_t'(latency) - 1);
@@ -690,15 +690,17 @@ class sync_walk_join extends sync_walk_insert;
   endtask
 
   // Every queued node has expired, so the walk would end at the tail, and a waiter joins at the
-  // tail (at level 0 on a priority lock) from the first visit to after the last
+  // tail (at level 0 on a priority lock) from the first visit to after the last. The fourth kind
+  // joins a priority lock at the head instead.
   task automatic join_at_tail(int round, int mode_index, int delay);
-    bfa_lock_mode_e modes[3] = '{LockFifo, LockPriority, LockReaderWriter};
+    bfa_lock_mode_e modes[4] = '{LockFifo, LockPriority, LockReaderWriter, LockPriority};
     bfa_lock_mode_e mode = modes[mode_index];
+    bit [1:0] level = mode_index == 3 ? 2'd3 : 2'd0;
     int lock = 120 + round;
     sync_time_t deadline;
     if (mode != LockFifo) sync.set_lock_mode(lock, mode);
     acquire_check(40, lock, StatusGranted);
-    deadline = now() + 200;
+    deadline = now() + 120;
     for (int index = 0; index < 3; index++) waiter(112 + index, lock, 0, deadline, 2'd1, 0);
     unlinker_backlog(32, 41, 10, 24, deadline - 1);
     wait_for_cycle(deadline + 2);
@@ -706,7 +708,7 @@ class sync_walk_join extends sync_walk_insert;
     sync.board.unclaim(40, lock);
     void'(sync.post(40, SyncRelease, lock));
     if (delay > 0) repeat (delay) @(negedge sync.probe.clk);
-    waiter_async(50, lock, 0, NoDeadline, 2'd0, 2);
+    waiter_async(50, lock, 0, NoDeadline, level, 2);
     wait_running();
     sync.wait_settled();
     order.delete();
