@@ -84,11 +84,25 @@ contributed data.
      - 305 of 305
      - ``make coverage``
 
-The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The two missed
-branches are a closing ARRIVE whose release time comes forwarded from a register write in the
-same cycle (``bfa_barrier``, the ``release_forward`` arm), and a walker applying S1's insertion
-ahead of its own position (``bfa_lock_walker``, the ``insert_ahead`` arm). No test reaches either
-yet. The missed lines and branches are listed in ``build/coverage/missed.txt`` after each run.
+The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The missed lines
+and branches are listed in ``build/coverage/missed.txt`` after each run.
+
+The run above missed two branches. Since then ``sync_release_write_at_close`` takes the first,
+a closing ARRIVE whose release time is forwarded from a write in the same cycle (``bfa_barrier``,
+the ``release_forward`` arm). It is taken when two episodes of a timed barrier of one close in
+consecutive cycles, so the second uses R as the first close advanced it by P. A
+BarrierReleaseHigh write next to a closing ARRIVE never takes it, because the Busy rule refuses
+every such write from the ARRIVE's acceptance to its release. The second, a walker applying S1's
+insertion ahead of its own position (``bfa_lock_walker``, the ``insert_ahead`` arm), is still
+not taken, although ``sync_walk_insert`` and ``sync_walk_join`` queue waiters ahead of and
+behind running walks in every mode, from the first visit to after the last, in consecutive
+cycles and beside a second walk.
+
+The covergroups now hold 323 bins, 18 more than in the run above (``design_review_cg``,
+``sync_review_cg`` and ``w_offer_cg``). We read these results from the coverage data of single
+Verilator runs of the tests concerned, with every new bin hit by at least one of them.
+``make coverage`` has not been run over the whole suite since the new tests and bins were added,
+so the table still gives the figures of the run above.
 
 Cost
 ----
