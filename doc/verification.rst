@@ -117,9 +117,10 @@ Cover points
 ============
 
 The covergroups sit in the top-level testbench (``dv/top/bfa_tb_coverage.svh``,
-``dv/top/sync_coverage.svh`` and the protocol checker ``dv/top/bfa_tb_checker.sv``). Verilator 5.052 ignores ``binsof`` and returns 0 from
-``get_coverage()``, so every bin is a legal case written out by name, and a cross is used only
-where all its combinations are legal. The check reads the bins from the merged data file.
+``dv/top/sync_coverage.svh`` and the protocol checker ``dv/top/bfa_tb_checker.sv``). Verilator
+5.052 ignores ``binsof`` and returns 0 from ``get_coverage()``, so every bin is a legal case
+written out by name, and a cross is used only where all its combinations are legal. The check
+reads the bins from the merged data file.
 
 .. list-table:: Covergroups
    :header-rows: 1
@@ -196,9 +197,10 @@ assertion ``a_timebase_counts`` checks that rule in every test.
 Bins judged from the ports stand for their case without proving it. DR-20 counts a burst, not
 the two dispatcher acceptances, DR-23 and DR-07 can be hit by the same snoop, and DR-24 counts
 an eviction under a full pipeline, not the victim choice itself, which the ports do not show.
-AXI5 gives AtomicCompare no endianness, so the race of a two-beat
-AtomicCompare with a plain write is covered in both placements of the compare value (INCR and
-WRAP), and the endianness of the other atomics is covered by ``atomic_cg``.
+
+AXI5 gives AtomicCompare no endianness, so the race of a two-beat AtomicCompare with a plain
+write is covered in both placements of the compare value (INCR and WRAP), and the endianness of
+the other atomics is covered by ``atomic_cg``.
 
 Directed tests for cover points
 -------------------------------
