@@ -248,6 +248,10 @@ checked by the reference models like every other top-level test.
        visit to after the last, and at the tail of a walk that the unlinker started. Random
        rounds vary the queue, the mode, up to three waiters joining during the walk and a second
        walk on another lock.
+   * - ``sync_walk_end``
+     - Waiters queued around the visit that ends a walk with a grant, at the head of a priority
+       lock from three visits before the granting one to two after it, and at the tail in every
+       mode.
    * - ``top_burst_to_missing_line``
      - Write bursts of two to four beats to lines the unit does not hold, their W beats back to
        back. The test checks that each burst makes exactly one ACQUIRE_UNIQUE (DR-20).

@@ -761,6 +761,51 @@ class sync_walk_join extends sync_walk_insert;
   endtask
 endclass
 
+// Waiters queued around the visit that ends a walk with a grant: at the head of a priority lock
+// from three visits before the granting one to two after it, and at the tail in every mode from
+// the first visit to two after the grant
+class sync_walk_end extends sync_test;
+  function new();
+    min_checks = 150;
+    required_races = '{"inserted_ahead_of_walk", "queued_during_walk"};
+  endfunction
+
+  virtual task body(bfa_env env);
+    exact_ports();
+    for (int delay = 4; delay <= 9; delay++) join_near_grant(delay - 4, 3, delay);
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int delay = 1; delay <= 6; delay++) join_near_grant(6 + mode * 6 + delay, mode, delay);
+    end
+  endtask
+
+  // Expired nodes 112 onwards and live node 127 behind them, so the walk grants 127 at its last
+  // visit. Kind 3 joins a priority lock at the head behind six expired nodes, the others join
+  // at the tail behind three.
+  task automatic join_near_grant(int round, int kind, int delay);
+    bfa_lock_mode_e modes[4] = '{LockFifo, LockPriority, LockReaderWriter, LockPriority};
+    bfa_lock_mode_e mode = modes[kind];
+    int expired_count = kind == 3 ? 6 : 3;
+    int lock = 100 + round;
+    sync_time_t deadline;
+    if (mode != LockFifo) sync.set_lock_mode(lock, mode);
+    acquire_check(40, lock, StatusGranted);
+    deadline = now() + 200;
+    for (int index = 0; index < expired_count; index++)
+      waiter(112 + index, lock, 0, deadline, 2'd1, 0);
+    waiter(127, lock, 0, NoDeadline, 2'd1, 2);
+    unlinker_backlog(32, 41, 10, 24, deadline - 1);
+    wait_for_cycle(deadline + 2);
+    sync.threads[40].held_lock = -1;
+    sync.board.unclaim(40, lock);
+    void'(sync.post(40, SyncRelease, lock));
+    if (delay > 0) repeat (delay) @(negedge sync.probe.clk);
+    waiter_async(50, lock, 0, NoDeadline, kind == 3 ? 2'd3 : 2'd0, 2);
+    wait_running();
+    sync.wait_settled();
+    order.delete();
+  endtask
+endclass
+
 // Sync design-review cases that random work reaches rarely: a reader's RELEASE in the cycle in
 // which a walk started by the unlinker stops at a writer (DR-30), BarrierState read in the cycle
 // after an ARRIVE and in its release cycle (DR-36), error registers read right after a refused
@@ -917,6 +962,10 @@ class bfa_coverage_tests;
       end
       "sync_walk_join": begin
         sync_walk_join test = new();
+        return test;
+      end
+      "sync_walk_end": begin
+        sync_walk_end test = new();
         return test;
       end
       "sync_review_cases": begin
