@@ -94,9 +94,9 @@ consecutive cycles, so the second uses R as the first close advanced it by P. A
 BarrierReleaseHigh write next to a closing ARRIVE never takes it, because the Busy rule refuses
 every such write from the ARRIVE's acceptance to its release. The second, a walker applying S1's
 insertion ahead of its own position (``bfa_lock_walker``, the ``insert_ahead`` arm), is still
-not taken, although ``sync_walk_insert`` and ``sync_walk_join`` queue waiters ahead of and
-behind running walks in every mode, from the first visit to after the last, in consecutive
-cycles and beside a second walk.
+not taken, although ``sync_walk_insert``, ``sync_walk_join`` and ``sync_walk_end`` queue
+waiters ahead of and behind running walks in every mode, from the first visit to after the last
+and around a granting visit, in consecutive cycles and beside a second walk.
 
 The covergroups now hold 323 bins, 18 more than in the run above (``design_review_cg``,
 ``sync_review_cg`` and ``w_offer_cg``). We read these results from the coverage data of single
