@@ -84,11 +84,25 @@ contributed data.
      - 305 of 305
      - ``make coverage``
 
-The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The two missed
-branches are a closing ARRIVE whose release time comes forwarded from a register write in the
-same cycle (``bfa_barrier``, the ``release_forward`` arm), and a walker applying S1's insertion
-ahead of its own position (``bfa_lock_walker``, the ``insert_ahead`` arm). No test reaches either
-yet. The missed lines and branches are listed in ``build/coverage/missed.txt`` after each run.
+The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The missed lines
+and branches are listed in ``build/coverage/missed.txt`` after each run.
+
+The run above missed two branches. Since then ``sync_release_write_at_close`` takes the first,
+a closing ARRIVE whose release time is forwarded from a write in the same cycle (``bfa_barrier``,
+the ``release_forward`` arm). It is taken when two episodes of a timed barrier of one close in
+consecutive cycles, so the second uses R as the first close advanced it by P. A
+BarrierReleaseHigh write next to a closing ARRIVE never takes it, because the Busy rule refuses
+every such write from the ARRIVE's acceptance to its release. The second, a walker applying S1's
+insertion ahead of its own position (``bfa_lock_walker``, the ``insert_ahead`` arm), is still
+not taken, although ``sync_walk_insert``, ``sync_walk_join`` and ``sync_walk_end`` queue
+waiters ahead of and behind running walks in every mode, from the first visit to after the last
+and around a granting visit, in consecutive cycles and beside a second walk.
+
+The covergroups now hold 323 bins, 18 more than in the run above (``design_review_cg``,
+``sync_review_cg`` and ``w_offer_cg``). We read these results from the coverage data of single
+Verilator runs of the tests concerned, with every new bin hit by at least one of them.
+``make coverage`` has not been run over the whole suite since the new tests and bins were added,
+so the table still gives the figures of the run above.
 
 Cost
 ----
@@ -102,10 +116,11 @@ and checks in about 5 s.
 Cover points
 ============
 
-The covergroups sit in the top-level testbench (``dv/top/bfa_tb_coverage.svh`` and
-``dv/top/sync_coverage.svh``). Verilator 5.052 ignores ``binsof`` and returns 0 from
-``get_coverage()``, so every bin is a legal case written out by name, and a cross is used only
-where all its combinations are legal. The check reads the bins from the merged data file.
+The covergroups sit in the top-level testbench (``dv/top/bfa_tb_coverage.svh``,
+``dv/top/sync_coverage.svh`` and the protocol checker ``dv/top/bfa_tb_checker.sv``). Verilator
+5.052 ignores ``binsof`` and returns 0 from ``get_coverage()``, so every bin is a legal case
+written out by name, and a cross is used only where all its combinations are legal. The check
+reads the bins from the merged data file.
 
 .. list-table:: Covergroups
    :header-rows: 1
@@ -138,8 +153,17 @@ where all its combinations are legal. The check reads the bins from the merged d
        ACQUIRE_UNIQUE (DR-01), two partial WRITE_CLEANs of one line within four cycles (DR-02), a
        WRITE_CLEAN right after req was held back (DR-03), a line acquired again soon after its
        eviction (DR-04), an ACQUIRE_UNIQUE for a line the home records as shared (DR-06), a snoop
-       parked on queued operations (DR-07), two atomics to one word in flight (DR-08) and a
-       tracker number reused before the COMP_ACK of its previous use (DR-13).
+       parked on queued operations (DR-07), two atomics to one word in flight (DR-08), a
+       tracker number reused before the COMP_ACK of its previous use (DR-13), a write burst whose
+       first two beats reach a line in consecutive cycles while that line is acquired (DR-20), a
+       snoop offered while ack is held back (DR-21), a fill whose line has at least three
+       operations waiting (DR-22), an ACQUIRE_UNIQUE within 16 cycles of a snoop answered while
+       operations waited on its line (DR-23), and an eviction sent while operations executed in
+       each of the four cycles before (DR-24).
+   * - ``w_offer_cg``
+     - A W beat offered while no AW owes one, alone and in the cycle of its own AW handshake.
+       The checker fails a port that takes such a beat, because a port takes W beats only in a
+       cycle after their AW, and these bins show that the stimulus gives it the chance.
    * - ``command_cg``
      - Lock mode by command kind and outcome (granted at once, queued, refused by its deadline,
        released, rejected), with only the legal combinations, and ARRIVE accepted or rejected.
@@ -152,15 +176,31 @@ where all its combinations are legal. The check reads the bins from the merged d
    * - ``race_cg``
      - The sync races by name, among them a release accepted 3 or 2 cycles before, in, and 2
        cycles after the head waiter's deadline cycle, all 128 threads expiring in one cycle,
-       a reset while threads wait, and the sync-side design-review cases (DR-09 to DR-12 and
-       the second round's cases 1 and 6).
+       a reset while threads wait, and the second round's cases 1 and 6.
+   * - ``sync_review_cg``
+     - The sync-side design-review cases: an acquire queued with its deadline at most two cycles
+       after S1 (DR-09), a RELEASE in S1 while two hand-offs make visits (DR-10), the unlinker
+       removing the node of an acquire held at S0 (DR-11), a reader run woken together (DR-12),
+       a rejected RELEASE on a reader-writer lock (DR-14), a RELEASE in the cycle of a walk's
+       last visit (DR-30), a node queued during a walk and granted after expired visits (DR-31),
+       an ARRIVE held behind its thread's acquire (DR-35), BarrierState read in the cycle after
+       an ARRIVE and in the cycle of its release (DR-36), and an error register read in the
+       transfer right behind a refused one (DR-37).
 
-DR-05 (an operation in T while its entry releases) depends on the internal T and K timing and
-has no effect that the ports show, so no covergroup observes it. ``top_release_join_race``, the
-memory pipeline bench and the pipeline model cover it. DR-14 is the ``reader_writer_release_rejected``
-bin of ``command_cg``. AXI5 gives AtomicCompare no endianness, so the race of a two-beat
-AtomicCompare with a plain write is covered in both placements of the compare value (INCR and
-WRAP), and the endianness of the other atomics is covered by ``atomic_cg``.
+Every design-review case has a bin apart from three. DR-05 (an operation in T while its entry
+releases) depends on the internal T and K timing and has no effect that the ports show, so no
+covergroup observes it. ``top_release_join_race``, the memory pipeline bench and the pipeline
+model cover it. DR-32 and DR-38 need a timebase that wraps, which the specification forbids
+while the unit is out of reset, so no legal stimulus reaches them. The deadline scheduler's
+assertion ``a_timebase_counts`` checks that rule in every test.
+
+Bins judged from the ports stand for their case without proving it. DR-20 counts a burst, not
+the two dispatcher acceptances, DR-23 and DR-07 can be hit by the same snoop, and DR-24 counts
+an eviction under a full pipeline, not the victim choice itself, which the ports do not show.
+
+AXI5 gives AtomicCompare no endianness, so the race of a two-beat AtomicCompare with a plain
+write is covered in both placements of the compare value (INCR and WRAP), and the endianness of
+the other atomics is covered by ``atomic_cg``.
 
 Directed tests for cover points
 -------------------------------
@@ -192,6 +232,34 @@ checked by the reference models like every other top-level test.
    * - ``sync_error_collisions``
      - APB transfers at offsets that are not word aligned, and a rejected sync command whose
        error capture meets that of a refused APB transfer.
+   * - ``sync_release_write_at_close``
+     - A timed barrier of one closes while APB writes its release time. The write's first access
+       cycle runs from six cycles before the closing ARRIVE's acceptance to five cycles after
+       it, with the new time later and earlier than a + 3. Then two episodes of a timed barrier
+       of one close in consecutive cycles or up to three apart, so the second uses R as the
+       first advanced it. Besides the model, the test checks the wake cycles and PSLVERR against
+       the rules for a register write meeting a barrier command.
+   * - ``sync_walk_insert``
+     - A priority waiter queued ahead of the next node of a running hand-off, with its S1 from
+       the walk's first visit to five visits later, at the head of the queue and behind expired
+       nodes of a higher level, and two waiters queued ahead of the walk in consecutive cycles.
+   * - ``sync_walk_join``
+     - A waiter joining at the tail of a queue of expired nodes in every mode, from the first
+       visit to after the last, and at the tail of a walk that the unlinker started. Random
+       rounds vary the queue, the mode, up to three waiters joining during the walk and a second
+       walk on another lock.
+   * - ``sync_walk_end``
+     - Waiters queued around the visit that ends a walk with a grant, at the head of a priority
+       lock from three visits before the granting one to two after it, and at the tail in every
+       mode.
+   * - ``top_burst_to_missing_line``
+     - Write bursts of two to four beats to lines the unit does not hold, their W beats back to
+       back. The test checks that each burst makes exactly one ACQUIRE_UNIQUE (DR-20).
+   * - ``sync_review_cases``
+     - A reader's RELEASE around the last visit of a walk that the unlinker started (DR-30),
+       BarrierState reads around an ARRIVE and its release (DR-36), error registers read right
+       after a refused write (DR-37), and a BarrierConfig write whose first access cycle moves
+       across an ARRIVE held behind its thread's acquire (DR-35).
 
 Mutants
 =======
