@@ -215,6 +215,7 @@ class sync_model;
   sync_command lane_out;
   sync_command s1_cmd;
   sync_command finished[$];  // accepted, waiting for B
+  int presented_barrier = -1;  // barrier of the ARRIVE at the barrier unit's input, or -1
   sync_command accepted_log[$];  // every accepted command, for directed tests
   bit keep_log;
 
@@ -306,9 +307,9 @@ class sync_model;
     return bar_pending[barrier][0] || bar_pending[barrier][1];
   endfunction
 
-  // Taken at the end of a cycle, so an ARRIVE of this cycle counts
+  // Taken at the end of a cycle, so an ARRIVE of this cycle counts, held or accepted
   function bit barrier_busy(int barrier);
-    return bar_arrived[barrier] != 0 || release_pending(barrier) ||
+    return bar_arrived[barrier] != 0 || release_pending(barrier) || barrier == presented_barrier ||
         (bar_accepted_at[barrier] != '1 && bar_accepted_at[barrier] + 1 >= now);
   endfunction
 
@@ -1476,6 +1477,7 @@ class sync_model;
       foreach (history[thread]) history[thread][0].from = reset_end;
     end
     first_cycle = now == reset_end;
+    presented_barrier = sample.barrier_valid ? int'(sample.barrier_cmd.index) : -1;
     s1_lock = -1;
     s1_release = 0;
     s1_acquirer = -1;

@@ -1,0 +1,521 @@
+// Long random lock and barrier work with deadlines bunched on one cycle, memory traffic on every
+// port, status reads of other threads and mode writes to busy and idle locks
+class sync_storm extends sync_test;
+  int rounds = 4;
+  int locks[$] = '{20, 21, 22, 23, 24, 25};
+  int barrier_groups[2] = '{5, 6};
+  int workers = 112;
+  bit group_sense[2];  // each round closes one episode of each barrier
+  bit storming;
+
+  function new();
+    min_checks = 6000;
+    required_races = '{
+        "lock_mode_write_busy",
+        "held at S0 (own node)",
+        "unlinker_with_several_candidates",
+        "reader_run_woken_together",
+        "runs_merged",
+        "unlinker_started_handoff"
+    };
+  endfunction
+
+  // Deadlines mostly within three cycles of the cluster, so walks meet expiring nodes at every
+  // queue position
+  function sync_time_t storm_deadline(sync_time_t cluster);
+    int draw = $urandom_range(99);
+    if (draw < 70) return cluster + sync_time_t'($urandom_range(6)) - 3;
+    if (draw < 80) return NoDeadline;
+    if (draw < 95) return cluster + sync_time_t'($urandom_range(80, 20));
+    return now() - sync_time_t'($urandom_range(5));
+  endfunction
+
+  // One round of one thread: an acquire, a retry after a timeout, and a release aimed near the
+  // cluster
+  task automatic storm_worker(int thread, sync_time_t cluster);
+    running++;
+    fork
+      begin
+        sync_thread worker = sync.threads[thread];
+        bfa_status_t value;
+        bit lost;
+        bit [1:0] resp;
+        repeat ($urandom_range(40)) @(posedge sync.probe.clk);
+        for (int attempt = 0; attempt < 2; attempt++) begin
+          int lock = locks[$urandom_range(locks.size()-1)];
+          bit shared = sync.model.lock_mode[lock] == LockReaderWriter && $urandom_range(1) == 1;
+          sync_time_t deadline = attempt == 0 ? storm_deadline(
+              cluster
+          ) : now() + sync_time_t'($urandom_range(
+              60, 1
+          ));
+          if ($urandom_range(99) < 3) begin
+            worker.command(SyncRelease, lock, NoDeadline, 0, 0, resp, lost);
+            if (!lost) worker.outcome(value, lost);
+          end
+          worker.acquire(lock, shared, deadline, 2'($urandom), value, lost);
+          if (lost) break;
+          if (worker.held_lock >= 0) begin
+            sync_time_t hold_end = cluster + sync_time_t'($urandom_range(20)) - 4;
+            if (hold_end <= now()) hold_end = now() + sync_time_t'($urandom_range(12, 1));
+            while (now() < hold_end) @(posedge sync.probe.clk);
+            worker.release_lock(value, lost);
+            break;
+          end
+          if (value.state != StatusTimeout) break;
+        end
+        running--;
+      end
+    join_none
+  endtask
+
+  // Status reads of random threads at the sync aperture, on every port, which often meet a wake
+  task automatic status_poller(int port);
+    running++;
+    fork
+      begin
+        bfa_axi_manager manager = sync.env.axi[port];
+        while (storming) begin
+          bfa_axi_txn txn = new();
+          txn.addr = sync.cfg.sync_base + AddrWidth'($urandom_range(16'hFFFF));
+          txn.size = 3'($urandom_range(4, 2));
+          txn.user = UserWidth'($urandom_range(127));
+          txn.addr_delay = $urandom_range(3);
+          manager.run(txn);
+        end
+        running--;
+      end
+    join_none
+  endtask
+
+  // Mode writes of any value to the storm's locks, which busy locks refuse, status reads over
+  // APB and barrier state reads
+  task automatic register_poker();
+    running++;
+    fork
+      begin
+        bit [31:0] data;
+        bit error;
+        while (storming) begin
+          int lock = locks[$urandom_range(locks.size()-1)];
+          repeat ($urandom_range(12, 1)) @(posedge sync.probe.clk);
+          case ($urandom_range(
+              5
+          ))
+            0, 1: sync.apb_write(16'(RegLockModeBase + 4 * lock), 32'($urandom_range(3)), error);
+            2:
+            sync.apb_read(sync.barrier_reg(barrier_groups[$urandom_range(1)], RegBarrierState),
+                          data, error);
+            default: sync.apb_read(16'(RegStatusBase + 4 * $urandom_range(127)), data, error);
+          endcase
+        end
+        running--;
+      end
+    join_none
+  endtask
+
+  // Each round the two barriers take a new type, count, release time and period, and only as
+  // many threads as the count arrive
+  task automatic barrier_round(sync_time_t cluster);
+    foreach (barrier_groups[group]) begin
+      int barrier = barrier_groups[group];
+      int count = $urandom_range(8, 1);
+      bit timed = $urandom_range(1);
+      sync_time_t release_time = cluster + sync_time_t'($urandom_range(10)) - 5;
+      sync.set_barrier(barrier, 1, timed, count, release_time, sync_time_t'($urandom_range(200)));
+      for (int member = 0; member < count; member++) begin
+        sync.threads[workers+8*group+member].sense[barrier] = group_sense[group];
+        barrier_worker(workers + 8 * group + member, barrier, 1, $urandom_range(120));
+      end
+      group_sense[group] = !group_sense[group];
+    end
+  endtask
+
+  virtual task body(bfa_env env);
+    void'($value$plusargs("rounds=%d", rounds));
+    sync.model.keep_log = 1;
+    foreach (locks[index]) sync.set_lock_mode(locks[index], bfa_lock_mode_e'(index / 2));
+    start_traffic(env, 0, 8);
+    sync.wait_cycles(100);
+    for (int round = 0; round < rounds; round++) begin
+      sync_time_t cluster = now() + 160;
+      storming = 1;
+      foreach (sync.env.axi[port]) status_poller(port);
+      register_poker();
+      barrier_round(cluster);
+      for (int thread = 0; thread < workers; thread++) storm_worker(thread, cluster);
+      while (now() < cluster + 120) @(posedge sync.probe.clk);
+      storming = 0;
+      wait_running();
+      sync.wait_settled();
+    end
+    traffic_stop = 1;
+    while (traffic_running != 0) @(posedge sync.probe.clk);
+    begin
+      longint port_wait = 0;
+      longint lane_wait = 0;
+      longint worst = 0;
+      foreach (sync.model.accepted_log[index]) begin
+        sync_command command = sync.model.accepted_log[index];
+        longint wait_cycles = command.txn.addr_cycle - command.txn.issue_cycle;
+        port_wait += wait_cycles;
+        lane_wait += longint'(command.accept_time - command.data_time);
+        if (wait_cycles > worst) worst = wait_cycles;
+      end
+      bfa_report::figure($sformatf(
+                         "sync_storm: %0d commands, %0d cycles on average from issue to AW (at most %0d), %0d from data to acceptance",
+                         sync.model.accepted_log.size(),
+                         port_wait / sync.model.accepted_log.size(),
+                         worst,
+                         lane_wait / sync.model.accepted_log.size()
+                         ));
+    end
+    bfa_report::figure($sformatf("sync_storm: %0d memory transactions alongside", traffic_sent));
+    bfa_report::check(sync.board.longest_skip >= 3, $sformatf(
+                      "longest skip only %0d nodes", sync.board.longest_skip));
+  endtask
+endclass
+
+// Releases whose walk reaches a waiter at, just before or just after its deadline, with the
+// waiter at each queue position and in each mode, and priority waiters queued ahead of a walk at
+// each of its visits
+class sync_walk_positions extends sync_test;
+  localparam int Holder = 50;
+  localparam int Target = 80;
+  localparam int Tail = 81;
+  localparam int Inserted = 91;
+
+  function new();
+    min_checks = 800;
+    required_races = '{
+        "inserted_ahead_of_walk",
+        "expired_reader_left_with_run",
+        "queued_expiring_within_two",
+        "queued_during_walk",
+        "reader_run_woken_together"
+    };
+  endfunction
+
+  task automatic release_at(int lock, sync_time_t accept, int latency);
+    wait_for_cycle(accept - sync_time_t'(latency));
+    sync.threads[Holder].held_lock = -1;
+    sync.board.unclaim(Holder, lock);
+    void'(sync.post(Holder, SyncRelease, lock));
+  endtask
+
+  // Nodes ahead of the target expire in the cycle of the release's S1, so the unlinker, which
+  // leaves a lock alone while it is in S1 or walking, never takes them before the walk skips
+  // them. The target has deadline D and the walk visits it at D + offset. A live tail follows.
+  task automatic position_case(bfa_lock_mode_e mode, int position, int offset, int latency);
+    int lock = 140 + int'(mode);
+    bit target_reader = mode == LockReaderWriter && position % 2 == 0;
+    sync_time_t accept;
+    int expected[$];
+    acquire_check(Holder, lock, StatusGranted);
+    accept = now() + 80;
+    for (int index = 0; index < position; index++) waiter(60 + index, lock, 0, accept + 1, 1, 0);
+    waiter(Target, lock, target_reader, accept + sync_time_t'(2 + position - offset), 1, 3);
+    waiter(Tail, lock, mode == LockReaderWriter, NoDeadline, 0, 3);
+    release_at(lock, accept, latency);
+    wait_running();
+    if (offset < 0) expected = '{Target, Tail};
+    else expected = '{Tail};
+    expect_order(
+        $sformatf(
+        "%s lock, target at position %0d visited %0d cycles from D", mode.name(), position, offset),
+        expected);
+    sync.wait_settled();
+  endtask
+
+  // Six level-2 nodes that expire as above and a live level-0 tail on a priority lock. An
+  // acquire at `level` reaches S1 in the cycle of the walk's visit `step`.
+  task automatic insert_case(int level, int step, bit expiring, int latency);
+    int lock = 144;
+    sync_time_t accept;
+    sync_time_t deadline = NoDeadline;
+    acquire_check(Holder, lock, StatusGranted);
+    accept = now() + 80;
+    for (int thread = 60; thread < 66; thread++) waiter(thread, lock, 0, accept + 1, 2, 0);
+    waiter(Tail, lock, 0, NoDeadline, 0, 3);
+    release_at(lock, accept, latency);
+    wait_for_cycle(accept + sync_time_t'(step) - sync_time_t'(latency));
+    // An expiring insert has its deadline on the cycle after its S1, where the walk would visit it
+    if (expiring) deadline = accept + sync_time_t'(step + 2);
+    waiter_async(Inserted, lock, 0, deadline, 2'(level), 3);
+    wait_running();
+    order.delete();
+    sync.wait_settled();
+  endtask
+
+  // Acquires whose deadline is at, below or just above the timebase of their S1, on a lock
+  // that a writer holds
+  task automatic try_lock_case(bfa_lock_mode_e mode, bit shared, int ahead, int latency);
+    int lock = 145 + int'(mode);
+    sync_time_t posted;
+    acquire_check(Holder, lock, StatusGranted);
+    @(negedge sync.probe.clk);
+    posted = now();
+    waiter_async(Inserted, lock, shared, posted + sync_time_t'(latency + 1 + ahead), 0, 0);
+    wait_running();
+    release_thread(Holder);
+    sync.wait_settled();
+  endtask
+
+  virtual task body(bfa_env env);
+    int latency;
+    bfa_lock_mode_e modes[3] = '{LockFifo, LockPriority, LockReaderWriter};
+    exact_ports();
+    measure_latency(10, 139, latency);
+    sync.set_lock_mode(141, LockPriority);
+    sync.set_lock_mode(142, LockReaderWriter);
+    sync.set_lock_mode(144, LockPriority);
+    sync.set_lock_mode(146, LockPriority);
+    sync.set_lock_mode(147, LockReaderWriter);
+
+    foreach (modes[index]) begin
+      for (int position = 0; position <= 5; position++) begin
+        if (position == 4) continue;
+        for (int offset = -1; offset <= 1; offset++)
+        position_case(modes[index], position, offset, latency);
+      end
+    end
+
+    for (int level = 3; level >= 0; level--)
+      for (int step = 1; step <= 7; step++) if (level != 1) insert_case(level, step, 0, latency);
+    for (int step = 1; step <= 6; step++) insert_case(3, step, 1, latency);
+
+    foreach (modes[index])
+      for (int ahead = -1; ahead <= 3; ahead++) try_lock_case(modes[index], 0, ahead, latency);
+    for (int ahead = -1; ahead <= 3; ahead++) try_lock_case(LockReaderWriter, 1, ahead, latency);
+  endtask
+endclass
+
+// Barrier configuration changed between episodes, release times at the edges of a + 3, a period
+// that moves R back, and barrier writes that meet an ARRIVE at the barrier unit
+class sync_barrier_phases extends bfa_directed_test;
+  function new();
+    min_checks = 300;
+    required_cases = '{
+        "closing ARRIVE in the second access cycle of a release time write",
+        "barrier write refused by a held ARRIVE"
+    };
+    required_races = '{
+        "timed_release_at_r",
+        "timed_release_at_arrival",
+        "sense_release_still_pending"
+    };
+  endfunction
+
+  task automatic arrive_check(int thread, int barrier, bfa_status_state_e state);
+    bfa_status_t value;
+    bit lost;
+    sync.threads[thread].arrive(barrier, value, lost);
+    bfa_report::check(!lost && value.state == state, $sformatf(
+                      "thread %0d at barrier %0d: %s, expected %s",
+                      thread,
+                      barrier,
+                      sync_model::status_text(
+                          value
+                      ),
+                      state.name()
+                      ));
+  endtask
+
+  task automatic arrive_async(int thread, int barrier);
+    running++;
+    fork
+      begin
+        arrive_check(thread, barrier, StatusReleased);
+        running--;
+      end
+    join_none
+  endtask
+
+  task automatic read_barrier(int barrier);
+    bit [31:0] data;
+    bit error;
+    for (int offset = 0; offset < 24; offset += 4)
+      sync.apb_read(sync.barrier_reg(barrier, 5'(offset)), data, error);
+  endtask
+
+  // One barrier through counting, timed, disabled and counting again. Its sense carries over
+  // every change, and so does each thread's.
+  task automatic reconfigure();
+    int barrier = 30;
+    bit error;
+    sync.set_barrier(barrier, 1, 0, 3);
+    for (int thread = 100; thread < 103; thread++) arrive_async(thread, barrier);
+    wait_running();
+    read_barrier(barrier);
+
+    sync.set_barrier(barrier, 1, 1, 2, now() + 80, 50);
+    arrive_async(100, barrier);
+    arrive_async(101, barrier);
+    wait_running();
+    read_barrier(barrier);
+
+    sync.set_barrier(barrier, 0, 1, 2, now(), 50);
+    arrive_check(102, barrier, StatusError);
+    sync.set_barrier(barrier, 1, 0, 1);
+    arrive_check(102, barrier, StatusError);
+    sync.threads[102].sense[barrier] = 0;
+    arrive_check(102, barrier, StatusReleased);
+    read_barrier(barrier);
+    sync.apb_write(sync.barrier_reg(barrier, RegBarrierConfig), sync_env::barrier_config(1, 0, 2),
+                   error);
+    sync.threads[100].sense[barrier] = 1;
+    arrive_async(100, barrier);
+    arrive_async(102, barrier);
+    wait_running();
+    sync.wait_settled();
+  endtask
+
+  // A period of all ones moves R back by one as each episode closes, and one of 2^63 moves it
+  // far ahead
+  task automatic wrapping_period();
+    int barrier = 31;
+    sync.set_barrier(barrier, 1, 1, 1, now() + 40, '1);
+    arrive_check(103, barrier, StatusReleased);
+    read_barrier(barrier);
+    arrive_check(103, barrier, StatusReleased);
+    read_barrier(barrier);
+    sync.set_barrier(barrier, 1, 1, 1, now() + 30, 64'h8000_0000_0000_0000);
+    arrive_check(103, barrier, StatusReleased);
+    read_barrier(barrier);
+    sync.set_barrier(barrier, 1, 1, 1, now() + 30, 64'h0000_0001_0000_0000);
+    arrive_check(103, barrier, StatusReleased);
+    read_barrier(barrier);
+    sync.wait_settled();
+  endtask
+
+  // Timed barriers of one with R from a + 1 to a + 5
+  task automatic release_edges(int latency);
+    for (int ahead = 1; ahead <= 5; ahead++) begin
+      int barrier = 32 + ahead;
+      int thread = 104 + ahead;
+      sync_time_t release_time = now() + 100;
+      sync.set_barrier(barrier, 1, 1, 1, release_time, 0);
+      wait_for_cycle(release_time - sync_time_t'(latency + ahead));
+      arrive_check(thread, barrier, StatusReleased);
+      sync.wait_settled();
+    end
+  endtask
+
+  // A BarrierReleaseHigh write whose access cycles meet a closing ARRIVE. The old R is long
+  // past and the new one 60 cycles ahead, so the wake shows which one the ARRIVE used.
+  task automatic release_write_meets_arrive();
+    for (int offset = -3; offset <= 5; offset++) begin
+      int barrier = 40 + offset + 3;
+      int thread = 20 + offset + 3;
+      sync_time_t setup;
+      sync_time_t release_time;
+      bit error;
+      sync.set_barrier(barrier, 1, 1, 1, 0, 0);
+      release_time = now() + 60;
+      sync.apb_write(sync.barrier_reg(barrier, RegBarrierReleaseLow), release_time[31:0], error);
+      @(negedge sync.probe.clk);
+      fork
+        begin
+          if (offset < 0) repeat (-offset) @(negedge sync.probe.clk);
+          arrive_check(thread, barrier, StatusReleased);
+        end
+        begin
+          if (offset > 0) repeat (offset) @(negedge sync.probe.clk);
+          setup = now();
+          sync.apb_write(sync.barrier_reg(barrier, RegBarrierReleaseHigh), release_time[63:32],
+                         error);
+        end
+      join
+      if (!error && sync_accepted(thread, SyncArrive, barrier) == setup + 2)
+        reach("closing ARRIVE in the second access cycle of a release time write");
+      sync.wait_settled();
+    end
+  endtask
+
+  // ACQUIRE and ARRIVE of one thread posted together, so the ARRIVE is held for a cycle at the
+  // barrier unit, and a configuration write whose first access cycle is near that cycle
+  task automatic held_arrive_meets_write();
+    for (int offset = 0; offset <= 5; offset++) begin
+      int barrier = 50 + offset;
+      int thread = 60 + 4 * offset;
+      int lock = 150 + offset;
+      sync_time_t setup;
+      bfa_axi_txn acquire;
+      bfa_axi_txn arrive;
+      bit error;
+      sync.set_barrier(barrier, 1, 0, 1);
+      @(negedge sync.probe.clk);
+      fork
+        begin
+          acquire = sync.post(thread, SyncAcquire, lock, NoDeadline, 0, 0, 0);
+          arrive  = sync.post(thread, SyncArrive, barrier, NoDeadline, 0, 0, 1);
+          sync.env.axi[0].wait_done(acquire);
+          sync.env.axi[1].wait_done(arrive);
+        end
+        begin
+          if (offset > 0) repeat (offset) @(negedge sync.probe.clk);
+          setup = now();
+          sync.apb_write(sync.barrier_reg(barrier, RegBarrierConfig), sync_env::barrier_config(
+                         1, 0, 1), error);
+        end
+      join
+      sync.wait_settled();
+      if (error && sync_accepted(
+              thread, SyncArrive, barrier
+          ) == setup + 2 && sync_accepted(
+              thread, SyncAcquire, lock
+          ) == setup)
+        reach("barrier write refused by a held ARRIVE");
+      sync.raw_command(thread, SyncRelease, lock);
+      sync.wait_settled();
+    end
+  endtask
+
+  // Two closed episodes wait for R, and an ARRIVE of the first sense is refused
+  task automatic pending_sense();
+    int barrier = 32;
+    sync.set_barrier(barrier, 1, 1, 1, now() + 100, 30);
+    arrive_async(110, barrier);
+    while (!sync.model.bar_pending[barrier][0]) @(posedge sync.probe.clk);
+    sync.threads[111].sense[barrier] = 1;
+    arrive_async(111, barrier);
+    while (!sync.model.bar_pending[barrier][1]) @(posedge sync.probe.clk);
+    sync.raw_command(112, SyncArrive, barrier, NoDeadline, 0, 0);
+    sync.raw_command(113, SyncArrive, barrier, NoDeadline, 0, 1);
+    wait_running();
+    read_barrier(barrier);
+    sync.wait_settled();
+  endtask
+
+  virtual task scenario(bfa_env env);
+    int latency;
+    exact_ports();
+    measure_latency(10, 139, latency);
+    reconfigure();
+    wrapping_period();
+    release_edges(latency);
+    pending_sense();
+    release_write_meets_arrive();
+    held_arrive_meets_write();
+  endtask
+endclass
+
+class sync_stress_tests;
+  static function bfa_test create(string name);
+    case (name)
+      "sync_storm": begin
+        sync_storm test = new();
+        return test;
+      end
+      "sync_walk_positions": begin
+        sync_walk_positions test = new();
+        return test;
+      end
+      "sync_barrier_phases": begin
+        sync_barrier_phases test = new();
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass
