@@ -120,7 +120,7 @@ class sync_storm extends sync_test;
     foreach (barrier_groups[group]) begin
       int barrier = barrier_groups[group];
       int count = $urandom_range(8, 1);
-      bit timed = $urandom_range(1);
+      bit timed = 1'($urandom_range(1));
       sync_time_t release_time = cluster + sync_time_t'($urandom_range(10)) - 5;
       sync.set_barrier(barrier, 1, timed, count, release_time, sync_time_t'($urandom_range(200)));
       for (int member = 0; member < count; member++) begin
@@ -165,9 +165,9 @@ class sync_storm extends sync_test;
       bfa_report::figure($sformatf(
                          "sync_storm: %0d commands, %0d cycles on average from issue to AW (at most %0d), %0d from data to acceptance",
                          sync.model.accepted_log.size(),
-                         port_wait / sync.model.accepted_log.size(),
+                         port_wait / longint'(sync.model.accepted_log.size()),
                          worst,
-                         lane_wait / sync.model.accepted_log.size()
+                         lane_wait / longint'(sync.model.accepted_log.size())
                          ));
     end
     bfa_report::figure($sformatf("sync_storm: %0d memory transactions alongside", traffic_sent));
@@ -214,7 +214,8 @@ class sync_walk_positions extends sync_test;
     acquire_check(Holder, lock, StatusGranted);
     accept = now() + 80;
     for (int index = 0; index < position; index++) waiter(60 + index, lock, 0, accept + 1, 1, 0);
-    waiter(Target, lock, target_reader, accept + sync_time_t'(2 + position - offset), 1, 3);
+    waiter(Target, lock, target_reader, accept + sync_time_t'(position) + 2 - sync_time_t'(offset),
+           1, 3);
     waiter(Tail, lock, mode == LockReaderWriter, NoDeadline, 0, 3);
     release_at(lock, accept, latency);
     wait_running();
@@ -240,7 +241,7 @@ class sync_walk_positions extends sync_test;
     release_at(lock, accept, latency);
     wait_for_cycle(accept + sync_time_t'(step) - sync_time_t'(latency));
     // An expiring insert has its deadline on the cycle after its S1, where the walk would visit it
-    if (expiring) deadline = accept + sync_time_t'(step + 2);
+    if (expiring) deadline = accept + sync_time_t'(step) + 2;
     waiter_async(Inserted, lock, 0, deadline, 2'(level), 3);
     wait_running();
     order.delete();
@@ -255,7 +256,8 @@ class sync_walk_positions extends sync_test;
     acquire_check(Holder, lock, StatusGranted);
     @(negedge sync.probe.clk);
     posted = now();
-    waiter_async(Inserted, lock, shared, posted + sync_time_t'(latency + 1 + ahead), 0, 0);
+    waiter_async(Inserted, lock, shared, posted + sync_time_t'(latency) + 1 + sync_time_t'(ahead),
+                 0, 0);
     wait_running();
     release_thread(Holder);
     sync.wait_settled();
@@ -290,14 +292,28 @@ class sync_walk_positions extends sync_test;
   endtask
 endclass
 
+// Directed sync tests that judge their cases by acceptance cycles
+class sync_edge_test extends bfa_directed_test;
+  // Acceptance cycle of the latest such command, or all ones
+  function sync_time_t last_accepted(int thread, bfa_sync_kind_e kind, int index);
+    for (int position = sync_seen.size() - 1; position >= 0; position--)
+    if (int'(sync_seen[position].command.thread) == thread && sync_seen[position].command.kind == kind &&
+          int'(sync_seen[position].command.index) == index)
+      return sync_seen[position].cycle;
+    return '1;
+  endfunction
+
+endclass
+
 // Barrier configuration changed between episodes, release times at the edges of a + 3, a period
 // that moves R back, and barrier writes that meet an ARRIVE at the barrier unit
-class sync_barrier_phases extends bfa_directed_test;
+class sync_barrier_phases extends sync_edge_test;
   function new();
     min_checks = 300;
     required_cases = '{
         "closing ARRIVE in the second access cycle of a release time write",
-        "barrier write refused by a held ARRIVE"
+        "barrier write refused by a held ARRIVE",
+        "ARRIVE accepted in the release cycle of its sense"
     };
     required_races = '{
         "timed_release_at_r",
@@ -395,7 +411,7 @@ class sync_barrier_phases extends bfa_directed_test;
       int thread = 104 + ahead;
       sync_time_t release_time = now() + 100;
       sync.set_barrier(barrier, 1, 1, 1, release_time, 0);
-      wait_for_cycle(release_time - sync_time_t'(latency + ahead));
+      wait_for_cycle(release_time - sync_time_t'(latency) - sync_time_t'(ahead));
       arrive_check(thread, barrier, StatusReleased);
       sync.wait_settled();
     end
@@ -487,16 +503,238 @@ class sync_barrier_phases extends bfa_directed_test;
     sync.wait_settled();
   endtask
 
+  // Two closed episodes of a timed barrier of one wait for R and R + 10. An ARRIVE of the first
+  // sense lands in the cycle before, in or after the first release, and only from that cycle on
+  // is its sense free again.
+  task automatic sense_edge(int offset, int latency);
+    int barrier = 24 + offset + 2;
+    sync_time_t release_time = now() + 100;
+    bfa_axi_txn txns[$];
+    sync.set_barrier(barrier, 1, 1, 1, release_time, 10);
+    txns.push_back(sync.post(114, SyncArrive, barrier, NoDeadline, 0, 0));
+    sync.wait_cycles(8);
+    txns.push_back(sync.post(115, SyncArrive, barrier, NoDeadline, 0, 1));
+    wait_for_cycle(release_time + sync_time_t'(offset) - sync_time_t'(latency));
+    txns.push_back(sync.post(116, SyncArrive, barrier, NoDeadline, 0, 0));
+    wait_txns(txns);
+    sync.wait_settled();
+    if (last_accepted(116, SyncArrive, barrier) == release_time)
+      reach("ARRIVE accepted in the release cycle of its sense");
+  endtask
+
   virtual task scenario(bfa_env env);
     int latency;
     exact_ports();
     measure_latency(10, 139, latency);
+    for (int offset = -2; offset <= 2; offset++) sense_edge(offset, latency);
     reconfigure();
     wrapping_period();
     release_edges(latency);
     pending_sense();
     release_write_meets_arrive();
     held_arrive_meets_write();
+  endtask
+endclass
+
+// Busy checks at their edges: a LockMode write just after the unlinker takes the last node of a
+// free lock, one whose lock is named by an acquire held at S0, and barrier writes and reads
+// around the cycle of a pending release
+class sync_busy_edges extends sync_edge_test;
+  function new();
+    min_checks = 200;
+    required_cases = '{
+        "LockMode write refused by the last linked node",
+        "LockMode write accepted after the last unlink",
+        "LockMode write refused by a held acquire",
+        "barrier write accepted in the release cycle",
+        "barrier write refused in the cycle before the release"
+    };
+    required_races = '{"held at S0 (own node)"};
+  endfunction
+
+  function bit [15:0] mode_reg(int lock);
+    return 16'(RegLockModeBase + 4 * lock);
+  endfunction
+
+  // Three expired nodes stay linked on a free lock while lower-numbered nodes keep the unlinker
+  // busy. A mode write is set up `offset` cycles after the unlinker has taken the first one.
+  task automatic last_unlink(int offset);
+    int lock = 160;
+    sync_time_t expiry;
+    sync_time_t setup;
+    bit error;
+    acquire_check(50, lock, StatusGranted);
+    expiry = now() + 100;
+    unlinker_backlog(161, 2, 3, 30, expiry - 1);
+    for (int thread = 60; thread < 63; thread++) waiter(thread, lock, 0, expiry, 0, 0);
+    wait_for_cycle(expiry + 4);
+    release_thread(50);
+    while (sync.model.linked[60]) @(posedge sync.probe.clk);
+    repeat (offset) @(posedge sync.probe.clk);
+    @(negedge sync.probe.clk);
+    setup = now();
+    sync.apb_write(mode_reg(lock), {30'b0, LockReaderWriter}, error);
+    if (error) reach("LockMode write refused by the last linked node");
+    if (!error) begin
+      reach("LockMode write accepted after the last unlink");
+      wait_running();
+      sync.set_lock_mode(lock, LockFifo);
+    end
+    wait_running();
+    sync.wait_settled();
+  endtask
+
+  // A thread reads TIMEOUT while its node is still linked and acquires another lock at once,
+  // so the acquire is held at S0 for the cycle in which the unlinker takes that node. A mode
+  // write of the second lock has its first access cycle near that cycle.
+  task automatic held_acquire(int offset, int latency);
+    int lock = 162;
+    int target = 163;
+    int thread = 70;
+    sync_time_t expiry;
+    sync_time_t setup;
+    bit error;
+    bfa_status_t value;
+    bit lost;
+    acquire_check(51, lock, StatusGranted);
+    expiry = now() + 100;
+    unlinker_backlog(161, 2, 3, 60, expiry - 1);
+    waiter(thread, lock, 0, expiry, 0, 0);
+    wait_for_cycle(expiry + 2);
+    while (sync.threads[thread].busy) @(posedge sync.probe.clk);
+    @(negedge sync.probe.clk);
+    fork
+      begin
+        sync.threads[thread].acquire(target, 0, NoDeadline, 0, value, lost);
+        bfa_report::check(
+            !lost && value.state == StatusGranted, $sformatf(
+            "thread %0d acquire after its timeout: %s", thread, sync_model::status_text(value)));
+      end
+      begin
+        repeat (latency + offset) @(negedge sync.probe.clk);
+        setup = now();
+        sync.apb_write(mode_reg(target), {30'b0, LockPriority}, error);
+      end
+    join
+    if (error && last_accepted(thread, SyncAcquire, target) == setup + 2)
+      reach("LockMode write refused by a held acquire");
+    release_thread(thread);
+    release_thread(51);
+    wait_running();
+    sync.wait_settled();
+    sync.set_lock_mode(target, LockFifo);
+  endtask
+
+  // A timed barrier of one releases at R. A configuration write or a state read has its first
+  // access cycle at R - 1, R or R + 1.
+  task automatic release_cycle(bit write, int offset);
+    int barrier = 56;
+    sync_time_t release_time;
+    sync_time_t setup;
+    bit [31:0] data;
+    bit error;
+    release_time = now() + 80;
+    sync.set_barrier(barrier, 1, 1, 1, release_time, 0);
+    running++;
+    fork
+      begin
+        bfa_status_t value;
+        bit lost;
+        sync.threads[71].arrive(barrier, value, lost);
+        running--;
+      end
+    join_none
+    wait_for_cycle(release_time - 2 + sync_time_t'(offset));
+    setup = now();
+    if (write) begin
+      sync.apb_write(sync.barrier_reg(barrier, RegBarrierConfig), sync_env::barrier_config(1, 1, 1),
+                     error);
+      if (!error && setup + 1 == release_time) reach("barrier write accepted in the release cycle");
+      if (error && setup + 2 == release_time)
+        reach("barrier write refused in the cycle before the release");
+    end else begin
+      sync.apb_read(sync.barrier_reg(barrier, RegBarrierState), data, error);
+    end
+    wait_running();
+    sync.wait_settled();
+  endtask
+
+  virtual task scenario(bfa_env env);
+    int latency;
+    exact_ports();
+    measure_latency(10, 139, latency);
+    for (int offset = 0; offset < 4; offset++) last_unlink(offset);
+    for (int offset = -2; offset <= 2; offset++) held_acquire(offset, latency);
+    for (int offset = 0; offset < 3; offset++) begin
+      release_cycle(1, offset);
+      release_cycle(0, offset);
+    end
+  endtask
+endclass
+
+// Commands that meet a hand-off or a wake in the same cycle: the last reader's RELEASE around a
+// walk that the unlinker started, and a second ARRIVE of a thread that has just arrived
+class sync_same_cycle extends sync_edge_test;
+  function new();
+    min_checks = 150;
+    required_cases = '{
+        "last reader released in the cycle of the walk's last visit",
+        "second ARRIVE rejected with its status under the release"
+    };
+    required_races = '{"unlinker_started_handoff", "writer_blocked_by_readers", "wake_over_write"};
+  endfunction
+
+  // One reader holds. Behind it wait an expiring writer, an expiring reader and a live writer.
+  // The unlinker takes the writer at E and starts a walk that skips the reader at E + 1 and stops
+  // at the live writer at E + 2. The reader's RELEASE reaches S1 from E - 1 to E + 4.
+  task automatic reader_release(int offset, int latency);
+    int lock = 148;
+    sync_time_t expiry;
+    sync_time_t accept;
+    acquire_check(84, lock, StatusGranted, 1);
+    expiry = now() + 80;
+    waiter(85, lock, 0, expiry, 0, 0);
+    waiter(86, lock, 1, expiry, 0, 0);
+    waiter(87, lock, 0, NoDeadline, 0, 2);
+    accept = expiry - 2 + sync_time_t'(offset);
+    wait_for_cycle(accept - sync_time_t'(latency));
+    sync.threads[84].held_lock = -1;
+    sync.board.unclaim(84, lock);
+    void'(sync.post(84, SyncRelease, lock));
+    wait_running();
+    if (last_accepted(84, SyncRelease, lock) == expiry + 1)
+      reach("last reader released in the cycle of the walk's last visit");
+    sync.wait_settled();
+  endtask
+
+  // ARRIVE at a counting barrier of one, and the same thread's second ARRIVE `gap` cycles later
+  // on another port. Up to the wake the thread is waiting, and a rejection two cycles before the
+  // wake writes its status in the wake's cycle.
+  task automatic second_arrive(int gap);
+    int barrier = 57 + gap;
+    int thread = 72;
+    sync_time_t first;
+    sync_time_t second;
+    bfa_axi_txn txns[$];
+    sync.set_barrier(barrier, 1, 0, 1);
+    @(negedge sync.probe.clk);
+    txns.push_back(sync.post(thread, SyncArrive, barrier, NoDeadline, 0, 0, 0));
+    repeat (gap) @(negedge sync.probe.clk);
+    txns.push_back(sync.post(thread, SyncArrive, barrier, NoDeadline, 0, 1, 1));
+    wait_txns(txns);
+    sync.wait_settled();
+    first  = sync_accepted(thread, SyncArrive, barrier);
+    second = last_accepted(thread, SyncArrive, barrier);
+    if (second == first + 1) reach("second ARRIVE rejected with its status under the release");
+  endtask
+
+  virtual task scenario(bfa_env env);
+    int latency;
+    exact_ports();
+    measure_latency(10, 139, latency);
+    sync.set_lock_mode(148, LockReaderWriter);
+    for (int offset = 0; offset <= 5; offset++) reader_release(offset, latency);
+    for (int gap = 0; gap <= 4; gap++) second_arrive(gap);
   endtask
 endclass
 
@@ -513,6 +751,14 @@ class sync_stress_tests;
       end
       "sync_barrier_phases": begin
         sync_barrier_phases test = new();
+        return test;
+      end
+      "sync_busy_edges": begin
+        sync_busy_edges test = new();
+        return test;
+      end
+      "sync_same_cycle": begin
+        sync_same_cycle test = new();
         return test;
       end
       default: return null;
