@@ -679,7 +679,10 @@ class sync_same_cycle extends sync_edge_test;
     min_checks = 150;
     required_cases = '{
         "last reader released in the cycle of the walk's last visit",
-        "second ARRIVE rejected with its status under the release"
+        "second ARRIVE rejected with its status under the release",
+        "RELEASE held behind a refused RELEASE",
+        "RELEASE held behind a reader's RELEASE",
+        "acquire held at S0 for a whole walk"
     };
     required_races = '{"unlinker_started_handoff", "writer_blocked_by_readers", "wake_over_write"};
   endfunction
@@ -728,6 +731,82 @@ class sync_same_cycle extends sync_edge_test;
     if (second == first + 1) reach("second ARRIVE rejected with its status under the release");
   endtask
 
+  // Two walks visit while a RELEASE that starts none is in S1, so the RELEASE behind it waits a
+  // cycle at S0. The one in S1 is refused (not the holder) or is a reader leaving a set of two.
+  task automatic walker_count(bit reader, int latency);
+    int locks[2] = '{164, 165};
+    int spare = 166;
+    int last = 167;
+    int members[$];
+    sync_time_t expiry;
+    bfa_axi_txn txns[$];
+    if (reader) begin
+      acquire_check(54, spare, StatusGranted, 1);
+      acquire_check(57, spare, StatusGranted, 1);
+    end
+    acquire_check(52, locks[0], StatusGranted);
+    acquire_check(53, locks[1], StatusGranted);
+    acquire_check(55, last, StatusGranted);
+    expiry = now() + 100;
+    for (int thread = 100; thread < 124; thread++) begin
+      waiter_async(thread, locks[thread%2], 0, expiry, 0, 0);
+      members.push_back(thread);
+    end
+    wait_all_queued(members);
+    wait_for_cycle(expiry + 1 - sync_time_t'(latency));
+    txns.push_back(sync.post(52, SyncRelease, locks[0]));
+    txns.push_back(sync.post(53, SyncRelease, locks[1]));
+    txns.push_back(sync.post(54, SyncRelease, spare));
+    txns.push_back(sync.post(55, SyncRelease, last));
+    foreach (locks[index]) begin
+      sync.threads[52+index].held_lock = -1;
+      sync.board.unclaim(52 + index, locks[index]);
+    end
+    sync.threads[55].held_lock = -1;
+    sync.board.unclaim(55, last);
+    if (reader) begin
+      sync.threads[54].held_lock = -1;
+      sync.board.unclaim(54, spare);
+    end
+    wait_txns(txns);
+    wait_running();
+    if (last_accepted(55, SyncRelease, last) == last_accepted(54, SyncRelease, spare) + 2)
+      reach($sformatf("RELEASE held behind a %s", reader ? "reader's RELEASE" : "refused RELEASE"));
+    if (reader) release_thread(57);
+    sync.wait_settled();
+  endtask
+
+  // A thread reads TIMEOUT and acquires another lock while a walk passes over its expired node.
+  // The unlinker leaves a walking lock alone, so the acquire waits at S0 for the whole walk while
+  // the unlinker takes other nodes, and then the thread's node goes first.
+  task automatic held_behind_walk(int latency);
+    int lock = 168;
+    int other = 169;
+    int thread = 75;
+    int members[$];
+    sync_time_t expiry;
+    acquire_check(56, lock, StatusGranted);
+    expiry = now() + 120;
+    unlinker_backlog(161, 2, 3, 40, expiry - 1);
+    for (int member = thread; member < thread + 13; member++) begin
+      waiter_async(member, lock, 0, expiry, 0, 0);
+      members.push_back(member);
+    end
+    wait_all_queued(members);
+    waiter(88, lock, 0, NoDeadline, 0, 2);
+    wait_for_cycle(expiry + 10 - sync_time_t'(latency));
+    sync.threads[56].held_lock = -1;
+    sync.board.unclaim(56, lock);
+    void'(sync.post(56, SyncRelease, lock));
+    wait_for_cycle(expiry + 13);
+    acquire_check(thread, other, StatusGranted);
+    if (last_accepted(thread, SyncAcquire, other) >= expiry + 24)
+      reach("acquire held at S0 for a whole walk");
+    release_thread(thread);
+    wait_running();
+    sync.wait_settled();
+  endtask
+
   virtual task scenario(bfa_env env);
     int latency;
     exact_ports();
@@ -735,6 +814,10 @@ class sync_same_cycle extends sync_edge_test;
     sync.set_lock_mode(148, LockReaderWriter);
     for (int offset = 0; offset <= 5; offset++) reader_release(offset, latency);
     for (int gap = 0; gap <= 4; gap++) second_arrive(gap);
+    sync.set_lock_mode(166, LockReaderWriter);
+    walker_count(0, latency);
+    walker_count(1, latency);
+    held_behind_walk(latency);
   endtask
 endclass
 
