@@ -659,10 +659,70 @@ class sync_busy_edges extends sync_edge_test;
     sync.wait_settled();
   endtask
 
+  // An APB read whose first access cycle is `cycle`
+  task automatic read_at(bit [15:0] addr, sync_time_t cycle);
+    bit [31:0] data;
+    bit error;
+    wait_for_cycle(cycle - 1);
+    sync.apb_read(addr, data, error);
+  endtask
+
+  function bit [15:0] status_reg(int thread);
+    return 16'(RegStatusBase + 4 * thread);
+  endfunction
+
+  // Status, BarrierState and release time reads whose first access cycle falls from one cycle
+  // before to one after the cycle in which the value changes
+  task automatic read_edges(int offset, int latency);
+    int lock = 170;
+    int barrier = 58;
+    sync_time_t posted;
+    sync_time_t deadline;
+    bfa_axi_txn txn;
+
+    // Immediate grant, visible from S1 + 1
+    @(negedge sync.probe.clk);
+    posted = now();
+    txn = sync.post(90, SyncAcquire, lock);
+    read_at(status_reg(90), posted + sync_time_t'(latency) + 1 + sync_time_t'(offset));
+    sync.env.axi[txn.port].wait_done(txn);
+
+    // Hand-off wake at t + 4, to a holder that keeps the lock past the next waiter's timeout
+    waiter(91, lock, 0, NoDeadline, 0, 80);
+    wait_for_cycle(now() + 5);
+    posted = now();
+    txn = sync.post(90, SyncRelease, lock);
+    read_at(status_reg(91), posted + sync_time_t'(latency) + 3 + sync_time_t'(offset));
+    sync.env.axi[txn.port].wait_done(txn);
+
+    // Timeout wake at D + 2
+    deadline = now() + 40;
+    waiter(92, lock, 0, deadline, 0, 0);
+    read_at(status_reg(92), deadline + 1 + sync_time_t'(offset));
+    wait_running();
+
+    // Arrival count from a + 1, and R from a + 2 after a timed episode closes
+    sync.set_barrier(barrier, 1, 1, 2, now() + 300, 77);
+    @(negedge sync.probe.clk);
+    posted = now();
+    txn = sync.post(93, SyncArrive, barrier);
+    read_at(sync.barrier_reg(barrier, RegBarrierState),
+            posted + sync_time_t'(latency) + sync_time_t'(offset));
+    sync.env.axi[txn.port].wait_done(txn);
+    @(negedge sync.probe.clk);
+    posted = now();
+    txn = sync.post(94, SyncArrive, barrier);
+    read_at(sync.barrier_reg(barrier, RegBarrierReleaseLow),
+            posted + sync_time_t'(latency) + 1 + sync_time_t'(offset));
+    sync.env.axi[txn.port].wait_done(txn);
+    sync.wait_settled();
+  endtask
+
   virtual task scenario(bfa_env env);
     int latency;
     exact_ports();
     measure_latency(10, 139, latency);
+    for (int offset = -1; offset <= 1; offset++) read_edges(offset, latency);
     for (int offset = 0; offset < 4; offset++) last_unlink(offset);
     for (int offset = -2; offset <= 2; offset++) held_acquire(offset, latency);
     for (int offset = 0; offset < 3; offset++) begin
