@@ -193,6 +193,54 @@ checked by the reference models like every other top-level test.
      - APB transfers at offsets that are not word aligned, and a rejected sync command whose
        error capture meets that of a refused APB transfer.
 
+Sync tests from the specification
+---------------------------------
+
+These tests aim at sync rules of the interface specification that the other tests reach rarely
+or only in one mode. They were written from the specification alone, and the sync reference
+model checks every wake, status read, response, register read and hold at S0 in them. Where a
+test must reach a case, it fails when the case was not reached.
+
+.. list-table:: Sync tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus
+   * - ``sync_storm``
+     - Four rounds on six locks (two in each mode) and two barriers, with full memory traffic on
+       all four ports. In each round 112 threads acquire with deadlines bunched within three
+       cycles of one cycle and release near it, and retry at once after a timeout. Status reads
+       of random threads run on every port, and APB writes any mode value to the storm's locks,
+       busy or idle. Each barrier gets a new type, count, release time and period between rounds.
+   * - ``sync_walk_positions``
+     - A release whose walk reaches a waiter one cycle before, in, or one cycle after its
+       deadline, with the waiter at queue positions 0 to 5 in every mode (a reader run in
+       reader-writer mode). Priority waiters queued at each level while a walk visits its first
+       to seventh node, some of them expiring in the cycle of their visit. Acquires and
+       ACQUIRE_SHARED with deadlines from one below to three above the timebase of their S1.
+   * - ``sync_barrier_phases``
+     - A barrier taken through counting, timed, disabled and counting again with its sense kept,
+       a period of all ones and of 2^63, timed releases at a + 1 to a + 5, two closed episodes
+       with an ARRIVE of the first sense just before, in and after the first release, a closing
+       ARRIVE around a BarrierReleaseHigh write, and a configuration write while an ARRIVE is
+       held behind its thread's acquire.
+   * - ``sync_busy_edges``
+     - APB reads of status words, BarrierState and the release time from one cycle before to
+       one after the cycle in which each changes. A LockMode write around the unlinker's removal
+       of the last node of a free lock, and one while an acquire of that lock is held at S0.
+       Barrier writes in the cycles before, in and after a pending release.
+   * - ``sync_same_cycle``
+     - The last reader's RELEASE in each cycle around a walk that the unlinker started, a second
+       ARRIVE of a thread up to four cycles after its first, a RELEASE held at S0 behind a
+       refused RELEASE or a reader's RELEASE while two walks visit, and an acquire held at S0
+       while a walk passes over its thread's expired node.
+   * - ``sync_walk_positions_high_timebase``, ``sync_timeout_high_timebase``
+     - The same tests with the timebase starting just below 2^63, so deadlines and their
+       comparisons cross bit 63 during the run.
+   * - ``sync_busy_edges_random_start``
+     - ``sync_busy_edges`` from a random start state of every flop of ``bfa_top``.
+
 Mutants
 =======
 

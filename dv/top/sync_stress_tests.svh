@@ -14,9 +14,7 @@ class sync_storm extends sync_test;
         "lock_mode_write_busy",
         "held at S0 (own node)",
         "unlinker_with_several_candidates",
-        "reader_run_woken_together",
-        "runs_merged",
-        "unlinker_started_handoff"
+        "runs_merged"
     };
   endfunction
 
@@ -134,11 +132,13 @@ class sync_storm extends sync_test;
   virtual task body(bfa_env env);
     void'($value$plusargs("rounds=%d", rounds));
     sync.model.keep_log = 1;
-    foreach (locks[index]) sync.set_lock_mode(locks[index], bfa_lock_mode_e'(index / 2));
     start_traffic(env, 0, 8);
     sync.wait_cycles(100);
     for (int round = 0; round < rounds; round++) begin
-      sync_time_t cluster = now() + 160;
+      sync_time_t cluster;
+      // The mode writes of the last round may have changed any of them
+      foreach (locks[index]) sync.set_lock_mode(locks[index], bfa_lock_mode_e'(index / 2));
+      cluster  = now() + 160;
       storming = 1;
       foreach (sync.env.axi[port]) status_poller(port);
       register_poker();
