@@ -867,6 +867,45 @@ class sync_same_cycle extends sync_edge_test;
     sync.wait_settled();
   endtask
 
+  // A rejected command, and the status word it leaves, read over APB
+  task automatic rejected(int thread, bfa_sync_kind_e kind, int index);
+    bfa_status_t value;
+    sync.raw_command(thread, kind, index);
+    sync.read_status_reg(thread, value);
+  endtask
+
+  // Commands that more than one check refuses take the code of the first check in the
+  // specification's order. A thread that holds one lock and waits for another is refused
+  // everything, the RELEASE of the lock it holds included.
+  task automatic rejection_order();
+    int held = 171;
+    int wanted = 172;
+    int shared_lock = 173;
+    acquire_check(95, held, StatusGranted);
+    acquire_check(96, wanted, StatusGranted);
+    waiter(95, wanted, 0, NoDeadline, 0, 0);
+    sync.threads[95].held_lock = held;
+    rejected(95, SyncRelease, held);
+    rejected(95, SyncAcquireShared, held);
+    rejected(95, SyncAcquire, held);
+    rejected(95, SyncArrive, 59);
+    release_thread(96);
+    wait_running();
+    rejected(95, SyncAcquireShared, held);
+    rejected(95, SyncAcquire, held);
+    rejected(97, SyncRelease, held);
+    sync.raw_command(95, SyncRelease, held);
+    acquire_check(95, shared_lock, StatusGranted);
+    rejected(95, SyncAcquireShared, shared_lock);
+    rejected(95, SyncAcquire, shared_lock);
+    release_thread(95);
+    acquire_check(95, shared_lock, StatusGranted, 1);
+    rejected(95, SyncAcquire, shared_lock);
+    rejected(97, SyncRelease, shared_lock);
+    release_thread(95);
+    sync.wait_settled();
+  endtask
+
   virtual task scenario(bfa_env env);
     int latency;
     exact_ports();
@@ -878,6 +917,8 @@ class sync_same_cycle extends sync_edge_test;
     walker_count(0, latency);
     walker_count(1, latency);
     held_behind_walk(latency);
+    sync.set_lock_mode(173, LockReaderWriter);
+    rejection_order();
   endtask
 endclass
 
