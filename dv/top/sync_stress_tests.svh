@@ -922,6 +922,124 @@ class sync_same_cycle extends sync_edge_test;
   endtask
 endclass
 
+// Random queues on one lock per round, with deadlines, releases, late acquires, status reads
+// and mode writes all placed within a few cycles of one pivot cycle, on exact ports so that
+// the offsets hold
+class sync_pivot_random extends sync_test;
+  int rounds = 30;
+  int locks[3] = '{174, 175, 176};
+
+  function new();
+    min_checks = 3000;
+    required_races = '{
+        "lock_mode_write_busy",
+        "unlinker_with_several_candidates",
+        "reader_run_woken_together"
+    };
+  endfunction
+
+  function sync_time_t pivot_deadline(sync_time_t pivot);
+    int draw = $urandom_range(99);
+    if (draw < 60) return pivot + sync_time_t'($urandom_range(4)) - 2;
+    if (draw < 85) return NoDeadline;
+    return pivot + sync_time_t'($urandom_range(20, 4));
+  endfunction
+
+  // A command posted in the middle of cycle `cycle`, in the background
+  task automatic post_at(sync_time_t cycle, int thread, bfa_sync_kind_e kind, int lock);
+    running++;
+    fork
+      begin
+        bfa_axi_txn txn;
+        wait_for_cycle(cycle);
+        txn = sync.post(thread, kind, lock);
+        sync.env.axi[txn.port].wait_done(txn);
+        running--;
+      end
+    join_none
+  endtask
+
+  task automatic late_acquire(sync_time_t cycle, int thread, int lock, bit shared,
+                              sync_time_t pivot);
+    running++;
+    fork
+      begin
+        wait_for_cycle(cycle);
+        waiter_async(thread, lock, shared, pivot_deadline(pivot), 2'($urandom), $urandom_range(3));
+        running--;
+      end
+    join_none
+  endtask
+
+  task automatic apb_at(sync_time_t cycle, bit [15:0] addr, bit write, bit [31:0] data);
+    running++;
+    fork
+      begin
+        bit [31:0] seen;
+        bit error;
+        wait_for_cycle(cycle);
+        if (write) sync.apb_write(addr, data, error);
+        else sync.apb_read(addr, seen, error);
+        running--;
+      end
+    join_none
+  endtask
+
+  task automatic round(int latency);
+    int threads[$];
+    int lock = locks[$urandom_range(2)];
+    bfa_lock_mode_e mode = sync.model.lock_mode[lock];
+    int holders = mode == LockReaderWriter ? $urandom_range(2, 1) : 1;
+    bit holder_shared = mode == LockReaderWriter && (holders == 2 || $urandom_range(1));
+    int waiting = $urandom_range(10, 3);
+    int late = $urandom_range(2);
+    sync_time_t pivot;
+    for (int thread = 0; thread < 128; thread++) threads.push_back(thread);
+    threads.shuffle();
+
+    for (int index = 0; index < holders; index++)
+      acquire_check(threads[index], lock, StatusGranted, holder_shared);
+    pivot = now() + 70;
+    // A reader may be granted at once, so each waiter is only waited for until it has queued or
+    // its acquire has finished
+    for (int index = holders; index < holders + waiting; index++) begin
+      int thread = threads[index];
+      waiter_async(thread, lock, mode == LockReaderWriter && $urandom_range(1), pivot_deadline(pivot
+                   ), 2'($urandom), $urandom_range(3));
+      @(posedge sync.probe.clk);
+      while (!sync.model.linked[thread] && sync.threads[thread].busy) @(posedge sync.probe.clk);
+    end
+
+    for (int index = 0; index < holders; index++) begin
+      sync.threads[threads[index]].held_lock = -1;
+      sync.board.unclaim(threads[index], lock);
+      post_at(pivot + sync_time_t'($urandom_range(6)) - 3 - sync_time_t'(latency), threads[index],
+              SyncRelease, lock);
+    end
+    for (int index = 0; index < late; index++)
+      late_acquire(pivot + sync_time_t'($urandom_range(7)) - 1 - sync_time_t'(latency),
+                   threads[holders+waiting+index], lock, mode == LockReaderWriter && $urandom_range(
+                   1), pivot);
+    apb_at(pivot + sync_time_t'($urandom_range(8)) - 2,
+           16'(RegStatusBase + 4 * threads[$urandom_range(holders+waiting)]), 0, 0);
+    apb_at(pivot + sync_time_t'($urandom_range(12)) - 2, 16'(RegLockModeBase + 4 * lock), 1, {
+           30'b0, mode});
+    wait_running();
+    order.delete();
+    sync.wait_settled();
+  endtask
+
+  virtual task body(bfa_env env);
+    int latency;
+    void'($value$plusargs("rounds=%d", rounds));
+    exact_ports();
+    measure_latency(10, 139, latency);
+    sync.set_lock_mode(175, LockPriority);
+    sync.set_lock_mode(176, LockReaderWriter);
+    for (int index = 0; index < rounds; index++) round(latency);
+  endtask
+endclass
+
 class sync_stress_tests;
   static function bfa_test create(string name);
     case (name)
@@ -943,6 +1061,10 @@ class sync_stress_tests;
       end
       "sync_same_cycle": begin
         sync_same_cycle test = new();
+        return test;
+      end
+      "sync_pivot_random": begin
+        sync_pivot_random test = new();
         return test;
       end
       default: return null;
