@@ -113,6 +113,11 @@ Weaknesses
   is the deepest path left in the port adapter.
 - R beats pass a read stage and a register slice, so they leave one cycle later than before. The
   64 response slots hide that from the throughput targets.
+- A sync command shares its port's AW channel with memory traffic. Under full traffic on all
+  four ports in ``sync_storm``, a command took about 40 cycles on average and up to 180 from
+  the testbench's issue to its AW handshake, against 3 from its data handshake to acceptance.
+  The first figure includes the wait behind earlier bursts of the same manager. An acquire
+  whose deadline is a few dozen cycles ahead can therefore be refused as a failed try-lock.
 - An acquire held at S0 (its thread's expired node still linked) holds the whole sync lane,
   barrier commands included, until the unlinker removes that node.
 - An ARRIVE that follows an ACQUIRE or ACQUIRE_SHARED of the same thread by one cycle is held

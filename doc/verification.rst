@@ -235,6 +235,10 @@ test must reach a case, it fails when the case was not reached.
        ARRIVE of a thread up to four cycles after its first, a RELEASE held at S0 behind a
        refused RELEASE or a reader's RELEASE while two walks visit, and an acquire held at S0
        while a walk passes over its thread's expired node.
+   * - ``sync_pivot_random``
+     - Thirty rounds on one lock of a random mode, each with one or two holders, three to ten
+       waiters of random kind and priority, and deadlines, releases, late acquires, a status
+       read and a LockMode write placed at random within a few cycles of one pivot cycle.
    * - ``sync_walk_positions_high_timebase``, ``sync_timeout_high_timebase``
      - The same tests with the timebase starting just below 2^63, so deadlines and their
        comparisons cross bit 63 during the run.
