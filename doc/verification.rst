@@ -239,6 +239,10 @@ test must reach a case, it fails when the case was not reached.
      - Thirty rounds on one lock of a random mode, each with one or two holders, three to ten
        waiters of random kind and priority, and deadlines, releases, late acquires, a status
        read and a LockMode write placed at random within a few cycles of one pivot cycle.
+   * - ``sync_reset_sweep``
+     - Reset asserted in each cycle from one before a RELEASE's acceptance to seven after it,
+       while its walk passes six expired nodes in each mode and a timed barrier release is
+       pending, and the same lock and barrier used again after the reset.
    * - ``sync_walk_positions_high_timebase``, ``sync_timeout_high_timebase``
      - The same tests with the timebase starting just below 2^63, so deadlines and their
        comparisons cross bit 63 during the run.

@@ -1040,6 +1040,58 @@ class sync_pivot_random extends sync_test;
   endtask
 endclass
 
+// Reset asserted in each cycle of a hand-off that walks past expired nodes while a timed barrier
+// release is pending, with the same lock and barrier used again right after
+class sync_reset_sweep extends sync_test;
+  function new();
+    min_checks = 300;
+    required_races = '{"reset_with_threads_waiting"};
+  endfunction
+
+  task automatic sweep_case(bfa_env env, int offset, int latency);
+    int lock = 177;
+    int barrier = 60;
+    sync_time_t accept;
+    sync.set_lock_mode(lock, bfa_lock_mode_e'(offset % 3));
+    sync.set_barrier(barrier, 1, 1, 2, now() + 200, 5);
+    acquire_check(0, lock, StatusGranted);
+    accept = now() + 70;
+    for (int thread = 1; thread < 7; thread++) waiter(thread, lock, 0, accept + 1, 0, 0);
+    waiter(7, lock, offset % 3 == 2, NoDeadline, 0, 2);
+    waiter(8, lock, 0, NoDeadline, 0, 2);
+    // The episode after the last reset flipped the barrier's sense
+    sync.threads[9].sense[barrier]  = offset > 0;
+    sync.threads[10].sense[barrier] = offset > 0;
+    barrier_worker(9, barrier, 1, 0);
+    barrier_worker(10, barrier, 1, 0);
+    wait_for_cycle(accept - sync_time_t'(latency));
+    sync.threads[0].held_lock = -1;
+    sync.board.unclaim(0, lock);
+    void'(sync.post(0, SyncRelease, lock));
+    wait_for_cycle(accept + sync_time_t'(offset) - 1);
+    env.reset(3);
+    wait_running();
+
+    // The lock and barrier start from reset: FIFO, disabled, every thread's sense zero
+    acquire_check(11, lock, StatusGranted);
+    waiter(12, lock, 0, NoDeadline, 0, 1);
+    waiter(13, lock, 0, now() + 30, 0, 1);
+    release_thread(11);
+    sync.set_barrier(barrier, 1, 0, 2);
+    barrier_worker(14, barrier, 1, 0);
+    barrier_worker(15, barrier, 1, 0);
+    wait_running();
+    sync.wait_settled();
+  endtask
+
+  virtual task body(bfa_env env);
+    int latency;
+    exact_ports();
+    measure_latency(20, 139, latency);
+    for (int offset = 0; offset <= 8; offset++) sweep_case(env, offset, latency);
+  endtask
+endclass
+
 class sync_stress_tests;
   static function bfa_test create(string name);
     case (name)
@@ -1065,6 +1117,10 @@ class sync_stress_tests;
       end
       "sync_pivot_random": begin
         sync_pivot_random test = new();
+        return test;
+      end
+      "sync_reset_sweep": begin
+        sync_reset_sweep test = new();
         return test;
       end
       default: return null;
