@@ -249,6 +249,13 @@ test must reach a case, it fails when the case was not reached.
    * - ``sync_busy_edges_random_start``
      - ``sync_busy_edges`` from a random start state of every flop of ``bfa_top``.
 
+Besides their own seeds, we ran the random sync tests in the simulator on other seeds, and all
+of them passed, so no seed was added: ``sync_random`` on ten (two with twice the iterations),
+``sync_handoff`` on five, ``sync_reset`` on four, ``sync_modes``, ``sync_barrier``,
+``sync_timeout`` and ``sync_cover_cases`` on two or three, and ``sync_storm`` on seven with ten
+rounds. ``sync_timeout``, ``sync_random``, ``sync_modes``, ``sync_barrier`` and ``sync_storm``
+also passed with the timebase starting just below 2^63 or 2^64.
+
 Mutants
 =======
 
