@@ -252,7 +252,7 @@ test must reach a case, it fails when the case was not reached.
 Besides their own seeds, we ran the random sync tests in the simulator on other seeds, and all
 of them passed, so no seed was added: ``sync_random`` on ten (two with twice the iterations),
 ``sync_handoff`` on five, ``sync_reset`` on four, ``sync_modes``, ``sync_barrier``,
-``sync_timeout`` and ``sync_cover_cases`` on two or three, and ``sync_storm`` on seven with ten
+``sync_timeout`` and ``sync_cover_cases`` on two or three, and ``sync_storm`` on six with ten
 rounds. ``sync_timeout``, ``sync_random``, ``sync_modes``, ``sync_barrier`` and ``sync_storm``
 also passed with the timebase starting just below 2^63 or 2^64.
 
