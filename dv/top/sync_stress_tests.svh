@@ -990,7 +990,7 @@ class sync_pivot_random extends sync_test;
     int lock = locks[$urandom_range(2)];
     bfa_lock_mode_e mode = sync.model.lock_mode[lock];
     int holders = mode == LockReaderWriter ? $urandom_range(2, 1) : 1;
-    bit holder_shared = mode == LockReaderWriter && (holders == 2 || $urandom_range(1));
+    bit holder_shared = mode == LockReaderWriter && (holders == 2 || $urandom_range(1) == 1);
     int waiting = $urandom_range(10, 3);
     int late = $urandom_range(2);
     sync_time_t pivot;
@@ -1004,8 +1004,8 @@ class sync_pivot_random extends sync_test;
     // its acquire has finished
     for (int index = holders; index < holders + waiting; index++) begin
       int thread = threads[index];
-      waiter_async(thread, lock, mode == LockReaderWriter && $urandom_range(1), pivot_deadline(pivot
-                   ), 2'($urandom), $urandom_range(3));
+      waiter_async(thread, lock, mode == LockReaderWriter && $urandom_range(1) == 1, pivot_deadline(
+                   pivot), 2'($urandom), $urandom_range(3));
       @(posedge sync.probe.clk);
       while (!sync.model.linked[thread] && sync.threads[thread].busy) @(posedge sync.probe.clk);
     end
@@ -1019,7 +1019,7 @@ class sync_pivot_random extends sync_test;
     for (int index = 0; index < late; index++)
       late_acquire(pivot + sync_time_t'($urandom_range(7)) - 1 - sync_time_t'(latency),
                    threads[holders+waiting+index], lock, mode == LockReaderWriter && $urandom_range(
-                   1), pivot);
+                   1) == 1, pivot);
     apb_at(pivot + sync_time_t'($urandom_range(8)) - 2,
            16'(RegStatusBase + 4 * threads[$urandom_range(holders+waiting)]), 0, 0);
     apb_at(pivot + sync_time_t'($urandom_range(12)) - 2, 16'(RegLockModeBase + 4 * lock), 1, {
