@@ -223,8 +223,9 @@ test must reach a case, it fails when the case was not reached.
      - A barrier taken through counting, timed, disabled and counting again with its sense kept,
        a period of all ones and of 2^63, timed releases at a + 1 to a + 5, two closed episodes
        with an ARRIVE of the first sense just before, in and after the first release, a closing
-       ARRIVE around a BarrierReleaseHigh write, and a configuration write while an ARRIVE is
-       held behind its thread's acquire.
+       ARRIVE around a BarrierReleaseHigh write, a configuration write while an ARRIVE is held
+       behind its thread's acquire, and all 128 threads at one timed barrier, released at R and
+       then at the last arrival + 3.
    * - ``sync_busy_edges``
      - APB reads of status words, BarrierState and the release time from one cycle before to
        one after the cycle in which each changes. A LockMode write around the unlinker's removal
@@ -233,8 +234,10 @@ test must reach a case, it fails when the case was not reached.
    * - ``sync_same_cycle``
      - The last reader's RELEASE in each cycle around a walk that the unlinker started, a second
        ARRIVE of a thread up to four cycles after its first, a RELEASE held at S0 behind a
-       refused RELEASE or a reader's RELEASE while two walks visit, and an acquire held at S0
-       while a walk passes over its thread's expired node.
+       refused RELEASE or a reader's RELEASE while two walks visit, an acquire held at S0 while a
+       walk passes over its thread's expired node, an acquire whose S1 meets the visit that
+       grants the last node or reader run in every mode, and commands that several checks
+       refuse, among them the RELEASE of a held lock by a thread waiting for another.
    * - ``sync_pivot_random``
      - Thirty rounds on one lock of a random mode, each with one or two holders, three to ten
        waiters of random kind and priority, and deadlines, releases, late acquires, a status

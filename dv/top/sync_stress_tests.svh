@@ -522,6 +522,19 @@ class sync_barrier_phases extends sync_edge_test;
       reach("ARRIVE accepted in the release cycle of its sense");
   endtask
 
+  // Every thread at one timed barrier, released first at R and then at the last arrival + 3
+  task automatic timed_all_threads();
+    int barrier = 61;
+    sync.set_barrier(barrier, 1, 1, 128, now() + 400, 0);
+    for (int thread = 0; thread < 128; thread++) barrier_worker(thread, barrier, 1, 30);
+    wait_running();
+    sync.set_barrier(barrier, 1, 1, 128, now(), 0);
+    for (int thread = 0; thread < 128; thread++) barrier_worker(thread, barrier, 1, 30);
+    wait_running();
+    bfa_report::check(sync.board.most_woken == 128, $sformatf(
+                      "at most %0d threads woke together", sync.board.most_woken));
+  endtask
+
   virtual task scenario(bfa_env env);
     int latency;
     exact_ports();
@@ -533,6 +546,7 @@ class sync_barrier_phases extends sync_edge_test;
     pending_sense();
     release_write_meets_arrive();
     held_arrive_meets_write();
+    timed_all_threads();
   endtask
 endclass
 
@@ -742,7 +756,8 @@ class sync_same_cycle extends sync_edge_test;
         "second ARRIVE rejected with its status under the release",
         "RELEASE held behind a refused RELEASE",
         "RELEASE held behind a reader's RELEASE",
-        "acquire held at S0 for a whole walk"
+        "acquire held at S0 for a whole walk",
+        "acquire in S1 in the cycle of the granting visit"
     };
     required_races = '{"unlinker_started_handoff", "writer_blocked_by_readers", "wake_over_write"};
   endfunction
@@ -906,6 +921,32 @@ class sync_same_cycle extends sync_edge_test;
     sync.wait_settled();
   endtask
 
+  // A visit grants the last queued node, or the last reader run, while S1 queues a new node
+  // of the same lock in the cycle of that visit or one or two cycles later. The new node is then
+  // handed the lock by the next release.
+  task automatic insert_meets_grant(bfa_lock_mode_e mode, bit shared, int offset, int latency);
+    int lock = 178 + int'(mode);
+    sync_time_t accept;
+    bfa_axi_txn txn;
+    acquire_check(30, lock, StatusGranted);
+    waiter(31, lock, mode == LockReaderWriter, NoDeadline, 1, 4);
+    if (mode == LockReaderWriter) waiter(32, lock, 1, NoDeadline, 0, 4);
+    accept = now() + 20;
+    wait_for_cycle(accept - sync_time_t'(latency));
+    sync.threads[30].held_lock = -1;
+    sync.board.unclaim(30, lock);
+    txn = sync.post(30, SyncRelease, lock);
+    // The visit that grants is at accept + 2, and this acquire reaches S1 at accept + 2 + offset
+    wait_for_cycle(accept + 1 + sync_time_t'(offset) - sync_time_t'(latency));
+    waiter_async(33, lock, shared, NoDeadline, 2, 2);
+    wait_running();
+    sync.env.axi[txn.port].wait_done(txn);
+    if (last_accepted(33, shared ? SyncAcquireShared : SyncAcquire, lock) == accept + 1)
+      reach("acquire in S1 in the cycle of the granting visit");
+    order.delete();
+    sync.wait_settled();
+  endtask
+
   virtual task scenario(bfa_env env);
     int latency;
     exact_ports();
@@ -919,6 +960,14 @@ class sync_same_cycle extends sync_edge_test;
     held_behind_walk(latency);
     sync.set_lock_mode(173, LockReaderWriter);
     rejection_order();
+    sync.set_lock_mode(179, LockPriority);
+    sync.set_lock_mode(180, LockReaderWriter);
+    for (int offset = 0; offset <= 2; offset++) begin
+      insert_meets_grant(LockFifo, 0, offset, latency);
+      insert_meets_grant(LockPriority, 0, offset, latency);
+      insert_meets_grant(LockReaderWriter, 0, offset, latency);
+      insert_meets_grant(LockReaderWriter, 1, offset, latency);
+    end
   endtask
 endclass
 
