@@ -846,7 +846,8 @@ class sync_same_cycle extends sync_edge_test;
     wait_txns(txns);
     wait_running();
     if (last_accepted(55, SyncRelease, last) == last_accepted(54, SyncRelease, spare) + 2)
-      reach($sformatf("RELEASE held behind a %s", reader ? "reader's RELEASE" : "refused RELEASE"));
+      reach($sformatf(
+            "RELEASE held behind a %s", choose(reader, "reader's RELEASE", "refused RELEASE")));
     if (reader) release_thread(57);
     sync.wait_settled();
   endtask
