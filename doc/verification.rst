@@ -261,6 +261,72 @@ checked by the reference models like every other top-level test.
        after a refused write (DR-37), and a BarrierConfig write whose first access cycle moves
        across an ARRIVE held behind its thread's acquire (DR-35).
 
+Sync tests from the specification
+---------------------------------
+
+These tests aim at sync rules of the interface specification that the other tests reach rarely
+or only in one mode. They were written from the specification alone, and the sync reference
+model checks every wake, status read, response, register read and hold at S0 in them. Where a
+test must reach a case, it fails when the case was not reached.
+
+.. list-table:: Sync tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus
+   * - ``sync_storm``
+     - Four rounds on six locks (two in each mode) and two barriers, with full memory traffic on
+       all four ports. In each round 112 threads acquire with deadlines bunched within three
+       cycles of one cycle and release near it, and retry at once after a timeout. Status reads
+       of random threads run on every port, and APB writes any mode value to the storm's locks,
+       busy or idle. Each barrier gets a new type, count, release time and period between rounds.
+   * - ``sync_walk_positions``
+     - A release whose walk reaches a waiter one cycle before, in, or one cycle after its
+       deadline, with the waiter at queue positions 0 to 5 in every mode (a reader run in
+       reader-writer mode). Priority waiters queued at each level while a walk visits its first
+       to seventh node, some of them expiring in the cycle of their visit. Acquires and
+       ACQUIRE_SHARED with deadlines from one below to three above the timebase of their S1.
+   * - ``sync_barrier_phases``
+     - A barrier taken through counting, timed, disabled and counting again with its sense kept,
+       a period of all ones and of 2^63, timed releases at a + 1 to a + 5, two closed episodes
+       with an ARRIVE of the first sense just before, in and after the first release, a closing
+       ARRIVE around a BarrierReleaseHigh write, a configuration write while an ARRIVE is held
+       behind its thread's acquire, and all 128 threads at one timed barrier, released at R and
+       then at the last arrival + 3.
+   * - ``sync_busy_edges``
+     - APB reads of status words, BarrierState and the release time from one cycle before to
+       one after the cycle in which each changes. A LockMode write around the unlinker's removal
+       of the last node of a free lock, and one while an acquire of that lock is held at S0.
+       Barrier writes in the cycles before, in and after a pending release.
+   * - ``sync_same_cycle``
+     - The last reader's RELEASE in each cycle around a walk that the unlinker started, a second
+       ARRIVE of a thread up to four cycles after its first, a RELEASE held at S0 behind a
+       refused RELEASE or a reader's RELEASE while two walks visit, an acquire held at S0 while a
+       walk passes over its thread's expired node, an acquire whose S1 meets the visit that
+       grants the last node or reader run in every mode, and commands that several checks
+       refuse, among them the RELEASE of a held lock by a thread waiting for another.
+   * - ``sync_pivot_random``
+     - Thirty rounds on one lock of a random mode, each with one or two holders, three to ten
+       waiters of random kind and priority, and deadlines, releases, late acquires, a status
+       read and a LockMode write placed at random within a few cycles of one pivot cycle.
+   * - ``sync_reset_sweep``
+     - Reset asserted in each cycle from one before a RELEASE's acceptance to seven after it,
+       while its walk passes six expired nodes in each mode and a timed barrier release is
+       pending, and the same lock and barrier used again after the reset.
+   * - ``sync_walk_positions_high_timebase``, ``sync_timeout_high_timebase``
+     - The same tests with the timebase starting just below 2^63, so deadlines and their
+       comparisons cross bit 63 during the run.
+   * - ``sync_busy_edges_random_start``
+     - ``sync_busy_edges`` from a random start state of every flop of ``bfa_top``.
+
+Besides their own seeds, we ran the random sync tests in the simulator on other seeds, and all
+of them passed, so no seed was added: ``sync_random`` on ten (two with twice the iterations),
+``sync_handoff`` on five, ``sync_reset`` on four, ``sync_modes``, ``sync_barrier``,
+``sync_timeout`` and ``sync_cover_cases`` on two or three, and ``sync_storm`` on six with ten
+rounds. ``sync_timeout``, ``sync_random``, ``sync_modes``, ``sync_barrier`` and ``sync_storm``
+also passed with the timebase starting just below 2^63 or 2^64.
+
 Mutants
 =======
 
