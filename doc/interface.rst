@@ -513,7 +513,7 @@ Responses
   and with RLAST on its last beat.
 - A plain write burst gets its B after its last beat has executed. An atomic gets its B, and its
   R beat when it has one, after it has executed. B and R of one atomic may come in either order.
-  The R beat of an atomic has RID equal to AWID and RLAST set.
+  The R beats of an atomic have RID equal to AWID, and the last one has RLAST set.
 - As AXI5 requires, a manager must not issue an atomic while any other transaction with the same
   ID is outstanding on AW or AR, nor issue a transaction with the ID of an outstanding atomic.
   The unit's answer to a breach is not specified.

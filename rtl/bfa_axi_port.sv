@@ -117,6 +117,7 @@ module bfa_axi_port
   logic           [          8:0] write_alloc_ops;
   logic           [          1:0] write_alloc_resp;
   logic                           write_alloc_read;
+  logic           [          7:0] write_alloc_beats;
   logic                           write_alloc_zero;
   logic                           write_done;
   logic           [SlotWidth-1:0] write_done_slot;
@@ -154,6 +155,7 @@ module bfa_axi_port
       .alloc_ops_o        (write_alloc_ops),
       .alloc_resp_o       (write_alloc_resp),
       .alloc_read_o       (write_alloc_read),
+      .alloc_beats_o      (write_alloc_beats),
       .alloc_zero_o       (write_alloc_zero),
       .done_o             (write_done),
       .done_slot_o        (write_done_slot),
@@ -238,6 +240,7 @@ module bfa_axi_port
       .write_alloc_ops_i   (write_alloc_ops),
       .write_alloc_resp_i  (write_alloc_resp),
       .write_alloc_read_i  (write_alloc_read),
+      .write_alloc_beats_i (write_alloc_beats),
       .write_alloc_zero_i  (write_alloc_zero),
       .write_done_i        (write_done),
       .write_done_slot_i   (write_done_slot),
@@ -337,15 +340,19 @@ module bfa_axi_port
   RStable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_stalled |=> $stable(axi_rsp_o.r));
 
-  // One B per accepted write, ARLEN+1 R beats per read and one per atomic with data
+  // One B per accepted write, ARLEN+1 R beats per read, and AWLEN+1 per AtomicLoad or
+  // AtomicSwap and half that rounded up per AtomicCompare
   logic aw_handshake, b_handshake, ar_handshake, r_handshake;
+  logic aw_load_or_swap, aw_compare;
   logic [15:0] writes_open_q;
   logic [15:0] read_beats_open_q;
 
   assign aw_handshake = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
-  assign b_handshake  = axi_rsp_o.b_valid && axi_req_i.b_ready;
+  assign b_handshake = axi_rsp_o.b_valid && axi_req_i.b_ready;
   assign ar_handshake = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
-  assign r_handshake  = axi_rsp_o.r_valid && axi_req_i.r_ready;
+  assign r_handshake = axi_rsp_o.r_valid && axi_req_i.r_ready;
+  assign aw_load_or_swap = axi_req_i.aw.atop[5:4] == AtopLoad || axi_req_i.aw.atop == AtopSwap;
+  assign aw_compare = axi_req_i.aw.atop == AtopCompare;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,9 +362,8 @@ module bfa_axi_port
       writes_open_q <= writes_open_q + 16'(aw_handshake) - 16'(b_handshake);
       read_beats_open_q <= read_beats_open_q +
           (ar_handshake ? 16'(axi_req_i.ar.len) + 16'd1 : 16'd0) +
-          16'(aw_handshake && axi_req_i.aw.atop[5:4] != AtopNone &&
-              axi_req_i.aw.atop[5:4] != AtopStore &&
-              (axi_req_i.aw.atop[5:4] == AtopLoad || axi_req_i.aw.atop[3:1] == '0)) -
+          (aw_handshake && aw_load_or_swap ? 16'(axi_req_i.aw.len) + 16'd1 : 16'd0) +
+          (aw_handshake && aw_compare ? 16'(axi_req_i.aw.len >> 1) + 16'd1 : 16'd0) -
           16'(r_handshake);
     end
   end

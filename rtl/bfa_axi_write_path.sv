@@ -39,6 +39,7 @@ module bfa_axi_write_path
     output logic [          8:0] alloc_ops_o,
     output logic [          1:0] alloc_resp_o,
     output logic                 alloc_read_o,
+    output logic [          7:0] alloc_beats_o,        // R beats after the first
     output logic                 alloc_zero_o,
     output logic                 done_o,
     output logic [SlotWidth-1:0] done_slot_o,
@@ -445,6 +446,10 @@ module bfa_axi_write_path
       default:                       alloc_ops_o = '0;
     endcase
   end
+
+  // A refused atomic returns AWLEN + 1 R beats, or half that rounded up for AtomicCompare. A
+  // well-formed one has AWLEN 0, or 1 for a 32-byte AtomicCompare, so this gives it none.
+  assign alloc_beats_o = head_compare ? head.len >> 1 : head.len;
 
   // Error bursts and refused commands complete on their last beat
   assign strobes_full = w_i.strb == '1;

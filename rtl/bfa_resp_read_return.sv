@@ -34,6 +34,7 @@ module bfa_resp_read_return
     // Atomic R beats, in AW order
     input  logic                 atomic_valid_i,
     input  logic [SlotWidth-1:0] atomic_slot_i,
+    input  logic [          7:0] atomic_beats_i,  // zero beats after the first
     output logic                 atomic_pop_o,
 
     // Slot data written by completions
@@ -79,11 +80,13 @@ module bfa_resp_read_return
   logic                 grant_valid_q;
   logic                 grant_atomic_q;
   logic [SlotWidth-1:0] grant_slot_q;
+  logic [          7:0] grant_beats_q;
   logic [SlotWidth-1:0] read_last_pick_q;
   logic                 atomic_first_q;  // atomic beats win the next tie
 
   logic                 locked_q;  // a burst is part way out
   logic                 zero_mode_q;
+  logic                 zero_atomic_q;  // the zero run belongs to a refused atomic
   logic                 cont_valid_q;
   logic [SlotWidth-1:0] cont_slot_q;
   logic [          7:0] zero_left_q;
@@ -126,12 +129,14 @@ module bfa_resp_read_return
       grant_valid_q    <= 1'b0;
       grant_atomic_q   <= 1'b0;
       grant_slot_q     <= '0;
+      grant_beats_q    <= '0;
       read_last_pick_q <= '1;
       atomic_first_q   <= 1'b0;
     end else if (pick_enable) begin
       grant_valid_q  <= list_any || atomic_request;
       grant_atomic_q <= pick_atomic;
       grant_slot_q   <= pick_atomic ? atomic_slot_i : list_pick;
+      grant_beats_q  <= atomic_beats_i;
       if (list_any && !pick_atomic) begin
         read_last_pick_q <= list_pick;
       end
@@ -153,6 +158,7 @@ module bfa_resp_read_return
 
   logic                         locked_d;
   logic                         zero_mode_d;
+  logic                         zero_atomic_d;
   logic                         cont_valid_d;
   logic         [SlotWidth-1:0] cont_slot_d;
   logic         [          7:0] zero_left_d;
@@ -176,6 +182,7 @@ module bfa_resp_read_return
 
     locked_d         = locked_q;
     zero_mode_d      = zero_mode_q;
+    zero_atomic_d    = zero_atomic_q;
     cont_valid_d     = cont_valid_q;
     cont_slot_d      = cont_slot_q;
     zero_left_d      = zero_left_q;
@@ -187,6 +194,16 @@ module bfa_resp_read_return
       ram_read       = !zero_i[issue_slot];
       atomic_pop_o   = 1'b1;
       need_r_clear_o = decode(issue_slot);
+      if (grant_beats_q != '0) begin
+        // A refused atomic keeps its slot until the last of its zero beats
+        issue_last     = 1'b0;
+        need_r_clear_o = '0;
+        locked_d       = 1'b1;
+        zero_mode_d    = 1'b1;
+        zero_atomic_d  = 1'b1;
+        cont_slot_d    = issue_slot;
+        zero_left_d    = grant_beats_q;
+      end
     end else if (start_issue) begin
       first_clear_o = decode(issue_slot);
       if (status_i[issue_slot]) begin
@@ -220,8 +237,10 @@ module bfa_resp_read_return
       issue_last   = zero_left_q == 8'd1;
       zero_left_d  = zero_left_q - 1'b1;
       if (issue_last) begin
-        read_pop_o = 1'b1;
-        locked_d   = 1'b0;
+        read_pop_o     = !zero_atomic_q;
+        need_r_clear_o = zero_atomic_q ? decode(issue_slot) : '0;
+        locked_d       = 1'b0;
+        zero_atomic_d  = 1'b0;
       end
     end else if (cont_issue) begin
       ram_read   = 1'b1;
@@ -253,6 +272,14 @@ module bfa_resp_read_return
       cont_valid_q <= cont_valid_d;
       cont_slot_q  <= cont_slot_d;
       zero_left_q  <= zero_left_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_atomic_q <= 1'b0;
+    end else begin
+      zero_atomic_q <= zero_atomic_d;
     end
   end
 
@@ -334,6 +361,10 @@ module bfa_resp_read_return
   // verilator lint_off SYNCASYNCNET
   ReadIssueReady :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> busy_i[issue_slot] && done_i[issue_slot]);
+
+  AtomicRunOnlyZero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_atomic && grant_beats_q != '0 |-> zero_i[issue_slot]);
 
   ReadPopOnReadList :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_pop_o |-> read_i[read_pop_slot_o]);

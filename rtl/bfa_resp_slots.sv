@@ -35,6 +35,7 @@ module bfa_resp_slots
     input  logic [          8:0] write_alloc_ops_i,
     input  logic [          1:0] write_alloc_resp_i,
     input  logic                 write_alloc_read_i,
+    input  logic [          7:0] write_alloc_beats_i,  // R beats after the first
     input  logic                 write_alloc_zero_i,
     input  logic                 write_done_i,
     input  logic [SlotWidth-1:0] write_done_slot_i,
@@ -265,24 +266,35 @@ module bfa_resp_slots
   );
 
   // ATOMIC R QUEUE
-  logic                                 atomic_valid;
-  logic [                SlotWidth-1:0] atomic_head;
-  logic                                 atomic_pop;
+  typedef struct packed {
+    logic [7:0]           beats;
+    logic [SlotWidth-1:0] slot;
+  } atomic_read_t;
 
-  logic [$clog2(AtomicReadDepth+1)-1:0] unused_atomic_count;
+  logic                                         atomic_valid;
+  atomic_read_t                                 atomic_push;
+  atomic_read_t                                 atomic_entry;
+  logic         [                SlotWidth-1:0] atomic_head;
+  logic                                         atomic_pop;
+
+  logic         [$clog2(AtomicReadDepth+1)-1:0] unused_atomic_count;
+
+  assign atomic_push.beats = write_alloc_beats_i;
+  assign atomic_push.slot  = high_q;
+  assign atomic_head       = atomic_entry.slot;
 
   bfa_fifo #(
       .Depth(AtomicReadDepth),
-      .T    (logic [SlotWidth-1:0])
+      .T    (atomic_read_t)
   ) u_atomic_reads (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(write_alloc_i && write_alloc_read_i),
       .push_ready_o(atomic_read_space_o),
-      .push_data_i (high_q),
+      .push_data_i (atomic_push),
       .pop_valid_o (atomic_valid),
       .pop_ready_i (atomic_pop),
-      .pop_data_o  (atomic_head),
+      .pop_data_o  (atomic_entry),
       .count_o     (unused_atomic_count)
   );
 
@@ -314,6 +326,7 @@ module bfa_resp_slots
       .read_alloc_slot_i(low_q),
       .atomic_valid_i   (atomic_valid),
       .atomic_slot_i    (atomic_head),
+      .atomic_beats_i   (atomic_entry.beats),
       .atomic_pop_o     (atomic_pop),
       .ram_write_i      (resp_valid_q && (resp_is_read || need_r_q[resp_slot_q])),
       .ram_write_slot_i (resp_slot_q),
@@ -522,6 +535,10 @@ module bfa_resp_slots
   AtomicPopOwed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_pop |-> need_r_q[atomic_head] && !read_q[atomic_head]);
+
+  AtomicBeatsOnlyRefused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_alloc_i && write_alloc_read_i && write_alloc_beats_i != '0 |-> write_alloc_zero_i);
 
   logic b_stalled;
   assign b_stalled = b_valid_o && !b_ready_i;

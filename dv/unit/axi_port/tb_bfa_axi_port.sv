@@ -384,13 +384,17 @@ module tb_bfa_axi_port
     end
 
     t.event_expected = t.bresp != RespOkay && !t.sync;
+    // A failed atomic returns AWLEN + 1 zero beats, half that rounded up for AtomicCompare
     if (returns) begin
-      t.rresp = t.bresp;
-      t.rdata = new[1];
-      t.rmask = new[1];
-      t.rknown = new[1];
-      t.rmask[0] = 16'hFFFF;
-      t.rknown[0] = t.bresp != RespOkay;  // failed atomics return zero
+      if (t.bresp != RespOkay) t.rbeats = compare ? (32'(t.len) + 2) / 2 : 32'(t.len) + 1;
+      t.rresp  = t.bresp;
+      t.rdata  = new[t.rbeats];
+      t.rmask  = new[t.rbeats];
+      t.rknown = new[t.rbeats];
+      for (int n = 0; n < t.rbeats; n++) begin
+        t.rmask[n]  = 16'hFFFF;
+        t.rknown[n] = t.bresp != RespOkay;
+      end
     end
     if (t.bresp != RespOkay || t.sync) begin
       return;
@@ -1349,6 +1353,23 @@ module tb_bfa_axi_port
     batch.push_back(atomic_txn(free_atomic_id(), 6'b110001, region, 3'd3, 8'd1, BurstIncr));
     batch.push_back(atomic_txn(free_atomic_id(), 6'b110010, region, 3'd3, 8'd0, BurstIncr));
     batch.push_back(atomic_txn(free_atomic_id(), 6'b111001, region, 3'd3, 8'd0, BurstIncr));
+    // Refused atomics with read data and several beats
+    batch.push_back(atomic_txn(
+                    free_atomic_id(), 6'b100010, OutsideBase + 44'h680, 3'd3, 8'd3, BurstIncr));
+    batch.push_back(atomic_txn(free_atomic_id(), 6'b101010, region + 44'h100, 3'd1, 8'd3, BurstIncr
+                    ));
+    batch.push_back(atomic_txn(
+                    free_atomic_id(), 6'b100001, SyncBase + 44'h40, 3'd2, 8'd15, BurstIncr));
+    batch.push_back(atomic_txn(free_atomic_id(), 6'b110000, region + 44'h200, 3'd2, 8'd6, BurstIncr
+                    ));
+    batch.push_back(atomic_txn(free_atomic_id(), 6'b110001, region + 44'h100, 3'd4, 8'd3, BurstIncr
+                    ));
+    batch.push_back(atomic_txn(free_atomic_id(), 6'b110001, region + 44'h300, 3'd2, 8'd4, BurstIncr
+                    ));
+    batch.push_back(atomic_txn(
+                    free_atomic_id(), 6'b110001, OutsideBase + 44'h40, 3'd4, 8'd2, BurstIncr));
+    batch.push_back(atomic_txn(
+                    free_atomic_id(), 6'b100000, region + 44'h400, 3'd3, 8'd255, BurstIncr));
     // Illegal plain bursts
     batch.push_back(new_txn(1'b1, 8'h03, region, 8'd2, 3'd2, BurstWrap));
     batch.push_back(new_txn(1'b1, 8'h03, region + 44'h2, 8'd3, 3'd2, BurstWrap));
