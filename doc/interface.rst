@@ -1706,7 +1706,9 @@ Races
        when the tracker's fill data is already waiting). The home must not send it.
    * - Second snoop to a line while one is open there
      - Taken, dropped without a response and captured as a PROTOCOL error (code SecondSnoop).
-       The home must not send it.
+       The home must not send it. A snoop is open at the unit from the cycle of its handshake on
+       snp up to the cycle before its answer's handshake on ack, and a dropped snoop is never
+       open.
 
 When the home changes a line while the unit does not hold it, the change falls between the
 operations whose effects reached the home (through the snoop response or eviction that took the
@@ -1984,7 +1986,8 @@ Every error sets the sticky bit of its class and adds one to ErrCount. When the 
 valid, the error is also stored in full (class, code, source, address) and the record becomes
 valid. It then keeps that first error until software clears it. When several errors come in one
 cycle, ErrCount adds all of them and the record takes the one from the first source in this
-order: ports 0 to 3, memory pipeline, coherence agent, lock engine, barrier unit, register block.
+order: ports 0 to 3, coherence agent, lock engine, barrier unit, register block. Of two errors
+that the coherence agent raises in one cycle, the SecondSnoop error comes first.
 
 Writing 1 to a bit of ErrStatus[4:0] clears that sticky bit, and writing 1 to ErrInfo[31] clears
 the record, so the next error is stored. Any write to ErrCount clears it. An error in the same

@@ -133,7 +133,7 @@ module bfa_mem_formal
   end
 
   // STAND-IN COHERENCE AGENT
-  // Payloads, takes and error capture are not part of these checks
+  // Payloads and takes are not part of these checks
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                  acquire_valid;
   logic                                  acquire_ready;
@@ -155,8 +155,6 @@ module bfa_mem_formal
   logic                                  snoop_ready;
   logic                                  snoop_rsp_valid;
   bfa_snoop_rsp_t                        snoop_rsp;
-  logic                                  error_valid;
-  bfa_err_event_t                        error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Ready and credits are forced high after StallMax low cycles, so progress has a bound
@@ -310,9 +308,7 @@ module bfa_mem_formal
       .snoop_ready_o       (snoop_ready),
       .snoop_i             (snoop_q),
       .snoop_rsp_valid_o   (snoop_rsp_valid),
-      .snoop_rsp_o         (snoop_rsp),
-      .error_valid_o       (error_valid),
-      .error_o             (error)
+      .snoop_rsp_o         (snoop_rsp)
   );
 
   // SCOREBOARD

@@ -25,6 +25,7 @@ rtl/bfa_atomic_alu.sv
 rtl/bfa_execute.sv
 rtl/bfa_mem_tables.sv
 rtl/bfa_mem_pipe.sv
+rtl/bfa_snoop_intake.sv
 rtl/bfa_coh_agent.sv
 rtl/bfa_waiter_pool.sv
 rtl/bfa_deadline_sched.sv

@@ -55,8 +55,11 @@ module bfa_coh_agent
     input  logic           snoop_rsp_valid_i,
     input  bfa_snoop_rsp_t snoop_rsp_i,
 
+    // Errors of DATA_UNIQUE and of snoops, one event of each per cycle at most
     output logic           error_valid_o,
-    output bfa_err_event_t error_o
+    output bfa_err_event_t error_o,
+    output logic           snoop_error_valid_o,
+    output bfa_err_event_t snoop_error_o
 );
 
   localparam int unsigned NumTrackers = Cfg.num_trackers;
@@ -476,13 +479,15 @@ module bfa_coh_agent
 
   bfa_coh_snp_t                     snoop_in;
   bfa_coh_snp_t                     snoop_head;
-  logic                             snoop_space;
   logic                             snoop_waiting;
+  logic                             snoop_pass;
   logic                             snoop_load;
   logic                             snoop_valid_q;
   bfa_coh_snp_t                     snoop_q;
+  logic                             snoop_close;
   logic         [AckCountWidth-1:0] ack_reserved_q;
-  logic                             unused_snoop_space_next;
+  logic                             ack_send;
+  ack_entry_t                       ack_out_q;
 
   always_comb begin
     snoop_in       = '0;
@@ -491,24 +496,28 @@ module bfa_coh_agent
     snoop_in.line  = coh_snp_i.line;
   end
 
-  assign coh_snp_ready_o = snoop_space;
-
-  // A snoop goes to the pipeline only with an ack entry reserved for its answer
-  assign snoop_load = snoop_waiting && (!snoop_valid_q || snoop_ready_i) &&
+  // A snoop goes to the pipeline only with an ack entry reserved for its answer. A second
+  // snoop to a line leaves the buffer without one.
+  assign snoop_load = snoop_pass && (!snoop_valid_q || snoop_ready_i) &&
       ack_reserved_q < AckCountWidth'(AckDepth);
+  assign snoop_close = ack_send && ack_out_q.kind != AckCompAck;
 
-  bfa_reg_slice #(
-      .T(bfa_coh_snp_t)
-  ) u_snoop_buffer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .in_valid_i     (coh_snp_valid_i),
-      .in_ready_o     (snoop_space),
-      .in_ready_next_o(unused_snoop_space_next),
-      .in_data_i      (snoop_in),
-      .out_valid_o    (snoop_waiting),
-      .out_ready_i    (snoop_load),
-      .out_data_o     (snoop_head)
+  bfa_snoop_intake #(
+      .OpenDepth(AckDepth)
+  ) u_snoop_intake (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .snp_valid_i  (coh_snp_valid_i),
+      .snp_ready_o  (coh_snp_ready_o),
+      .snp_i        (snoop_in),
+      .head_valid_o (snoop_waiting),
+      .head_pass_o  (snoop_pass),
+      .head_load_i  (snoop_load),
+      .head_o       (snoop_head),
+      .close_valid_i(snoop_close),
+      .close_snoop_i(ack_out_q.snoop),
+      .error_valid_o(snoop_error_valid_o),
+      .error_o      (snoop_error_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -543,17 +552,16 @@ module bfa_coh_agent
   logic       [AckIndexWidth-1:0] answer_slot;
   ack_entry_t                     comp_ack_entry;
   ack_entry_t                     answer_entry;
-  logic                           ack_send;
   logic                           ack_load;
   logic                           ack_out_valid_q;
-  ack_entry_t                     ack_out_q;
   logic                           ack_data_read;
   logic                           answer_data_write;
   logic       [    LineWidth-1:0] ack_data;
 
   // Credit
   // A waiting snoop holds back one credit, so a take and a snoop load in the same cycle
-  // always fit.
+  // always fit. A second snoop holds one back too, for a cycle, so that the check stays off
+  // this path.
   assign ack_credit_o = rst_ni &&
       (ack_reserved_q + AckCountWidth'(snoop_waiting) < AckCountWidth'(AckDepth));
 

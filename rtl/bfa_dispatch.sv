@@ -75,10 +75,7 @@ module bfa_dispatch
     output bfa_mem_op_t                    hit_op_o,
     output bfa_mem_tag_t                   hit_tag_o,
     output logic         [SlotIdWidth-1:0] hit_slot_o,
-    input  logic                           hit_issue_i,
-
-    output logic           error_valid_o,
-    output bfa_err_event_t error_o
+    input  logic                           hit_issue_i
 );
 
   localparam int unsigned NumPorts = Cfg.num_ports;
@@ -86,8 +83,6 @@ module bfa_dispatch
   localparam int unsigned NumLines = Cfg.num_lines;
   localparam int unsigned TrackerBits = $clog2(NumTrackers);
   localparam int unsigned SlotBits = $clog2(NumLines);
-
-  localparam logic [3:0] ErrSecondSnoop = 4'd1;
 
   function automatic logic [TrackerBits-1:0] tracker_index(input logic [NumTrackers-1:0] vector);
     logic [TrackerBits-1:0] index;
@@ -321,13 +316,10 @@ module bfa_dispatch
   logic                   snoop_tracked;
   logic                   snoop_owned;
   logic [   SlotBits-1:0] snoop_tracker_slot;
-  logic                   snoop_tracker_open;
   logic [   SlotBits-1:0] snoop_slot;
   logic                   snoop_held;
   logic                   snoop_unique;
-  logic                   snoop_open;
   logic                   snoop_shared;
-  logic                   snoop_error;
   logic                   snoop_park;
   logic                   snoop_mark;
   logic                   snoop_drop;
@@ -345,28 +337,23 @@ module bfa_dispatch
     end
   end
 
-  assign snoop_tracked      = |snoop_trackers;
-  assign snoop_owned        = |(snoop_trackers & tracker_owned_i);
-  assign snoop_tracker_open = slot_snoop_i[snoop_tracker_slot];
-  assign snoop_slot         = slot_index(k_snoop_q.slots);
-  assign snoop_held         = |(k_snoop_q.slots & slot_valid_i);
-  assign snoop_unique       = |(k_snoop_q.slots & slot_unique_i);
-  assign snoop_open         = |(k_snoop_q.slots & slot_snoop_i);
-  assign snoop_shared       = k_snoop_q.snoop.kind == SnpShared;
+  assign snoop_tracked = |snoop_trackers;
+  assign snoop_owned   = |(snoop_trackers & tracker_owned_i);
+  assign snoop_slot    = slot_index(k_snoop_q.slots);
+  assign snoop_held    = |(k_snoop_q.slots & slot_valid_i);
+  assign snoop_unique  = |(k_snoop_q.slots & slot_unique_i);
+  assign snoop_shared  = k_snoop_q.snoop.kind == SnpShared;
 
   // A tracked line parks the snoop once owned and answers RSP_I while still acquiring.
-  // An untracked unique line waits for its snoop read. A second open snoop is dropped
-  // with RSP_I so that the home still gets one answer per snoop.
+  // An untracked unique line waits for its snoop read. The coherence agent drops a second
+  // snoop to a line before it gets here, so a line never has two open.
   always_comb begin
-    snoop_error = 1'b0;
     snoop_park = 1'b0;
     snoop_mark = 1'b0;
     snoop_drop = 1'b0;
     answer_kind_o = AckRspI;
     if (snoop_tracked) begin
-      if (snoop_tracker_open) begin
-        snoop_error = 1'b1;
-      end else if (snoop_owned) begin
+      if (snoop_owned) begin
         snoop_park = 1'b1;
       end else begin
         snoop_drop = !snoop_shared && snoop_held && !snoop_unique;
@@ -375,8 +362,6 @@ module bfa_dispatch
       if (!snoop_unique) begin
         answer_kind_o = snoop_shared ? AckRspS : AckRspI;
         snoop_drop    = !snoop_shared;
-      end else if (snoop_open) begin
-        snoop_error = 1'b1;
       end else begin
         snoop_mark = 1'b1;
       end
@@ -416,24 +401,15 @@ module bfa_dispatch
       k_snoop_valid_q  <= 1'b0;
       k_last_valid_q   <= 1'b0;
       k_last_tracker_q <= '0;
-      error_valid_o    <= 1'b0;
-      error_o          <= '0;
     end else begin
       if (t_op_take) begin
         k_op_valid_q <= 1'b1;
       end else if (k_op_done) begin
         k_op_valid_q <= 1'b0;
       end
-      k_snoop_valid_q <= t_snoop;
-      k_last_valid_q <= k_op_valid_q && (op_join_go || op_miss_go);
+      k_snoop_valid_q  <= t_snoop;
+      k_last_valid_q   <= k_op_valid_q && (op_join_go || op_miss_go);
       k_last_tracker_q <= op_join ? op_tracker : tracker_free_i[TrackerBits-1:0];
-      error_valid_o <= k_snoop_valid_q && snoop_error;
-      if (k_snoop_valid_q && snoop_error) begin
-        error_o.err_class <= ErrClassProtocol;
-        error_o.code      <= ErrSecondSnoop;
-        error_o.source    <= k_snoop_q.snoop.snoop;
-        error_o.addr      <= {k_snoop_q.snoop.line, LineOffsetWidth'(0)};
-      end
     end
   end
 
@@ -473,6 +449,15 @@ module bfa_dispatch
   assert property (@(posedge clk_i) disable iff (!rst_ni) k_snoop_valid_q |-> $onehot(
       {snoop_park || snoop_mark, answer_valid_o}
   ));
+
+  // A snoop never finds its line with a snoop still open
+  logic snoop_second;
+
+  assign snoop_second = snoop_tracked ? slot_snoop_i[snoop_tracker_slot] :
+      snoop_unique && |(k_snoop_q.slots & slot_snoop_i);
+
+  a_no_second_snoop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) k_snoop_valid_q |-> !snoop_second);
 
   a_snoop_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !snoop_ready_o && req_ready_o == '0);

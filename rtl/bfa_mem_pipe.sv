@@ -38,10 +38,7 @@ module bfa_mem_pipe
     output logic                                    snoop_ready_o,
     input  bfa_coh_snp_t                            snoop_i,
     output logic                                    snoop_rsp_valid_o,
-    output bfa_snoop_rsp_t                          snoop_rsp_o,
-
-    output logic           error_valid_o,
-    output bfa_err_event_t error_o
+    output bfa_snoop_rsp_t                          snoop_rsp_o
 );
 
   localparam int unsigned NumTrackers = Cfg.num_trackers;
@@ -214,9 +211,7 @@ module bfa_mem_pipe
       .hit_op_o            (hit_op),
       .hit_tag_o           (hit_tag),
       .hit_slot_o          (hit_slot),
-      .hit_issue_i         (hit_issue),
-      .error_valid_o       (error_valid_o),
-      .error_o             (error_o)
+      .hit_issue_i         (hit_issue)
   );
 
   // TRACKER, OPERATION TABLE AND LINE STORE

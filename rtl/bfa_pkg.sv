@@ -475,8 +475,8 @@ package bfa_pkg;
   } bfa_err_event_t;
 
   // Error sources into the capture logic: ports 0 to 3, then these
-  localparam int unsigned ErrSourceMem = 4;
-  localparam int unsigned ErrSourceCoh = 5;
+  localparam int unsigned ErrSourceSnoop = 4;  // second snoops, from the coherence agent
+  localparam int unsigned ErrSourceCoh = 5;  // DATA_UNIQUE errors
   localparam int unsigned ErrSourceLock = 6;
   localparam int unsigned ErrSourceBarrier = 7;
   localparam int unsigned NumErrSources = 8;

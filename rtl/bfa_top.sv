@@ -114,7 +114,7 @@ module bfa_top
     assign sync_stamp[port] = sync_cmd[port].stamp;
   end
 
-  for (genvar source = NumPorts; source < ErrSourceMem; source++) begin : g_no_port
+  for (genvar source = NumPorts; source < ErrSourceSnoop; source++) begin : g_no_port
     assign error_valid[source] = 1'b0;
     assign error_event[source] = '0;
   end
@@ -206,9 +206,7 @@ module bfa_top
       .snoop_ready_o       (snoop_ready),
       .snoop_i             (snoop),
       .snoop_rsp_valid_o   (snoop_rsp_valid),
-      .snoop_rsp_o         (snoop_rsp),
-      .error_valid_o       (error_valid[ErrSourceMem]),
-      .error_o             (error_event[ErrSourceMem])
+      .snoop_rsp_o         (snoop_rsp)
   );
 
   // COHERENCE AGENT
@@ -255,7 +253,9 @@ module bfa_top
       .snoop_rsp_valid_i   (snoop_rsp_valid),
       .snoop_rsp_i         (snoop_rsp),
       .error_valid_o       (error_valid[ErrSourceCoh]),
-      .error_o             (error_event[ErrSourceCoh])
+      .error_o             (error_event[ErrSourceCoh]),
+      .snoop_error_valid_o (error_valid[ErrSourceSnoop]),
+      .snoop_error_o       (error_event[ErrSourceSnoop])
   );
 
   // LOCK ENGINE

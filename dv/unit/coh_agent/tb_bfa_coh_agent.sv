@@ -27,6 +27,7 @@ module tb_bfa_coh_agent;
   localparam logic [3:0] CodeNotAcquiring = 4'd1;
   localparam logic [3:0] CodeFillBuffered = 4'd2;
   localparam logic [3:0] CodeBadTracker = 4'd3;
+  localparam logic [3:0] CodeSecondSnoop = 4'd4;
 
   // CLOCK AND RESET
   logic clk;
@@ -78,6 +79,8 @@ module tb_bfa_coh_agent;
   bfa_snoop_rsp_t                        snoop_rsp;
   logic                                  error_valid;
   bfa_err_event_t                        error_event;
+  logic                                  snoop_error_valid;
+  bfa_err_event_t                        snoop_error_event;
 
   bfa_coh_agent #(
       .Cfg(Cfg)
@@ -118,7 +121,9 @@ module tb_bfa_coh_agent;
       .snoop_rsp_valid_i   (snoop_rsp_valid),
       .snoop_rsp_i         (snoop_rsp),
       .error_valid_o       (error_valid),
-      .error_o             (error_event)
+      .error_o             (error_event),
+      .snoop_error_valid_o (snoop_error_valid),
+      .snoop_error_o       (snoop_error_event)
   );
 
   // BENCH STATE
@@ -173,6 +178,17 @@ module tb_bfa_coh_agent;
   logic [3:0] error_code;
   logic [TrackerIdWidth-1:0] error_tracker;
 
+  // A snoop is open from its handshake until its answer leaves on ack. A snoop to a line with
+  // one open is dropped and reported two cycles after its handshake.
+  logic [SnoopIdWidth-1:0] open_snoop_of[logic [LineAddrWidth-1:0]];
+  logic [LineAddrWidth-1:0] snoop_line_of[NumSnoops];
+  bit snoop_error_expected;
+  bit snoop_error_late;
+  logic [SnoopIdWidth-1:0] snoop_error_number;
+  logic [SnoopIdWidth-1:0] snoop_error_late_number;
+  logic [LineAddrWidth-1:0] snoop_error_line;
+  logic [LineAddrWidth-1:0] snoop_error_late_line;
+
   // Scoreboard
   bfa_coh_req_t expected_req[$];
   bfa_coh_ack_t expected_ack[$];
@@ -184,6 +200,8 @@ module tb_bfa_coh_agent;
   int unsigned snoops_checked;
   int unsigned fills_checked;
   int unsigned errors_checked;
+  int unsigned second_snoops_checked;
+  int unsigned seconds_behind_waiting;  // the first had not reached the pipeline yet
   int unsigned cleans_dropped;
   int unsigned rsp_while_stalled;
   int unsigned snp_while_stalled;
@@ -241,6 +259,9 @@ module tb_bfa_coh_agent;
     snoop_busy = '0;
     error_expected = 1'b0;
     error_late = 1'b0;
+    open_snoop_of.delete();
+    snoop_error_expected = 1'b0;
+    snoop_error_late = 1'b0;
   endtask
 
   // MONITOR
@@ -260,8 +281,9 @@ module tb_bfa_coh_agent;
 
   task automatic monitor_edge();
     if (!rst_n) begin
-      if (reset_edge_seen && (coh_req_valid || coh_rsp_ready || coh_snp_ready || coh_ack_valid || acquire_ready ||
-          write_clean_credit || ack_credit || snoop_valid || fill_arrived != '0 || error_valid)) begin
+      if (reset_edge_seen && (coh_req_valid || coh_rsp_ready || coh_snp_ready || coh_ack_valid ||
+          acquire_ready || write_clean_credit || ack_credit || snoop_valid || fill_arrived != '0 ||
+          error_valid || snoop_error_valid)) begin
         fail("valid, ready or credit high in reset");
       end
       reset_edge_seen = 1'b1;
@@ -298,6 +320,27 @@ module tb_bfa_coh_agent;
     error_late_code = error_code;
     error_late_tracker = error_tracker;
     error_expected = 1'b0;
+
+    if (snoop_error_valid !== snoop_error_late) begin
+      fail($sformatf("snoop error valid %b, expected %b", snoop_error_valid, snoop_error_late));
+    end else if (snoop_error_late) begin
+      second_snoops_checked++;
+      if (snoop_error_event.err_class != ErrClassProtocol ||
+          snoop_error_event.code != CodeSecondSnoop ||
+          snoop_error_event.source != 8'(snoop_error_late_number) ||
+          snoop_error_event.addr != {snoop_error_late_line, 6'b0}) begin
+        fail($sformatf(
+             "snoop error %p, expected snoop %0d line %h",
+             snoop_error_event,
+             snoop_error_late_number,
+             snoop_error_late_line
+             ));
+      end
+    end
+    snoop_error_late = snoop_error_expected;
+    snoop_error_late_number = snoop_error_number;
+    snoop_error_late_line = snoop_error_line;
+    snoop_error_expected = 1'b0;
 
     if (fill_check) begin
       fills_checked++;
@@ -380,7 +423,10 @@ module tb_bfa_coh_agent;
                message.snoop
                ));
         end
-        if (message.kind != AckCompAck) snoop_busy[message.snoop] = 1'b0;
+        if (message.kind != AckCompAck) begin
+          snoop_busy[message.snoop] = 1'b0;
+          open_snoop_of.delete(snoop_line_of[message.snoop]);
+        end
       end
     end
 
@@ -437,9 +483,21 @@ module tb_bfa_coh_agent;
     // snoops behind them must wait at the port rather than reach the pipeline.
     if (coh_snp_valid && !coh_snp_ready && cycle > 1 && ack_stall_window()) snp_held_for_ack++;
     if (coh_snp_valid && coh_snp_ready) begin
-      expected_snoop.push_back(coh_snp);
       snoop_sent = 1'b1;
-      if (!coh_req_ready && coh_req_valid) snp_while_stalled++;
+      if (open_snoop_of.exists(coh_snp.line)) begin
+        snoop_error_expected = 1'b1;
+        snoop_error_number = coh_snp.snoop;
+        snoop_error_line = coh_snp.line;
+        snoop_busy[coh_snp.snoop] = 1'b0;
+        foreach (expected_snoop[index]) begin
+          if (expected_snoop[index].snoop == open_snoop_of[coh_snp.line]) seconds_behind_waiting++;
+        end
+      end else begin
+        open_snoop_of[coh_snp.line]  = coh_snp.snoop;
+        snoop_line_of[coh_snp.snoop] = coh_snp.line;
+        expected_snoop.push_back(coh_snp);
+        if (!coh_req_ready && coh_req_valid) snp_while_stalled++;
+      end
     end
 
     if (coh_rsp_valid && coh_rsp_ready) begin
@@ -521,6 +579,14 @@ module tb_bfa_coh_agent;
         coh_snp.kind = bfa_snp_e'($urandom_range(0, 1));
         coh_snp.snoop = number;
         coh_snp.line = random_line();
+        // Now and then a second snoop to a line that has one open
+        if (open_snoop_of.size() != 0 && chance(5)) begin
+          int unsigned pick = $urandom_range(0, open_snoop_of.size() - 1);
+          foreach (open_snoop_of[line]) begin
+            if (pick == 0) coh_snp.line = line;
+            pick--;
+          end
+        end
         coh_snp_valid = 1'b1;
         return;
       end
@@ -740,6 +806,8 @@ module tb_bfa_coh_agent;
     snoops_checked = 0;
     fills_checked = 0;
     errors_checked = 0;
+    second_snoops_checked = 0;
+    seconds_behind_waiting = 0;
     cleans_dropped = 0;
     rsp_while_stalled = 0;
     snp_while_stalled = 0;
@@ -805,13 +873,16 @@ module tb_bfa_coh_agent;
     $display("transfers presented in the first cycle after reset %0d, resets %0d",
              first_cycle_transfers, resets);
     $display("cycles a snoop waited at the port while ack was stalled %0d", snp_held_for_ack);
+    $display("second snoops %0d, %0d of them while the first had not reached the pipeline",
+             second_snoops_checked, seconds_behind_waiting);
 
     if (failures != 0) begin
       $fatal(1, "%0d checks failed", failures);
     end else if (requests_checked < 3000 || acks_checked < 3000 || snoops_checked < 1000 ||
                  fills_checked < 2000 || errors_checked < 50 || cleans_dropped < 100 ||
                  rsp_while_stalled < 50 || snp_while_stalled < 50 || snp_held_for_ack < 20 ||
-                 first_cycle_transfers < 6) begin
+                 first_cycle_transfers < 6 || second_snoops_checked < 200 ||
+                 seconds_behind_waiting < 10) begin
       $fatal(1, "too little traffic checked");
     end else begin
       $display("TEST PASSED");

@@ -70,8 +70,6 @@ module tb_bfa_mem_pipe #(
   bfa_coh_snp_t                          snoop;
   logic                                  snoop_rsp_valid;
   bfa_snoop_rsp_t                        snoop_rsp;
-  logic                                  error_valid;
-  bfa_err_event_t                        error_event;
 
   bfa_mem_pipe #(
       .Cfg(Cfg)
@@ -104,9 +102,7 @@ module tb_bfa_mem_pipe #(
       .snoop_ready_o       (snoop_ready),
       .snoop_i             (snoop),
       .snoop_rsp_valid_o   (snoop_rsp_valid),
-      .snoop_rsp_o         (snoop_rsp),
-      .error_valid_o       (error_valid),
-      .error_o             (error_event)
+      .snoop_rsp_o         (snoop_rsp)
   );
 
   // RESULTS
@@ -117,7 +113,6 @@ module tb_bfa_mem_pipe #(
   int unsigned responses;
   int unsigned outstanding;
   int unsigned last_progress;
-  int unsigned protocol_errors;
 
   function automatic void fail(input string message);
     errors++;
@@ -277,7 +272,6 @@ module tb_bfa_mem_pipe #(
   typedef struct {
     line_t    line;
     bfa_snp_e kind;
-    bit       duplicate;  // sent regardless of the home's record, answered RSP_I
   } snoop_request_t;
 
   home_line_t                       home                  [     line_t];
@@ -286,7 +280,6 @@ module tb_bfa_mem_pipe #(
   logic           [NumTrackers-1:0] granted;
   line_t                            snoop_line            [        256];
   bit             [          255:0] snoop_open;
-  bit             [          255:0] snoop_duplicate;
   logic           [            7:0] snoop_number;
   snoop_request_t                   snoop_requests        [          $];
   int unsigned                      write_clean_credits;
@@ -394,13 +387,6 @@ module tb_bfa_mem_pipe #(
            cycle - snoop_accept_cycle[answer.snoop]
            ));
     end
-    if (snoop_duplicate[answer.snoop]) begin
-      snoop_duplicate[answer.snoop] = 1'b0;
-      if (answer.kind != AckRspI) begin
-        fail("second snoop to an open line not answered RSP_I");
-      end
-      return;
-    end
     line   = snoop_line[answer.snoop];
     record = home_of(line);
     if (record.state != HomeSnoop) begin
@@ -443,13 +429,10 @@ module tb_bfa_mem_pipe #(
     snoop_line[snoop_number] = request.line;
     snoop_offer_cycle[snoop_number] = cycle;
     snoop_open[snoop_number] = 1'b1;
-    snoop_duplicate[snoop_number] = request.duplicate;
     snoops_sent++;
-    if (!request.duplicate) begin
-      record.state = HomeSnoop;
-      record.snoop_kind = request.kind;
-      home[request.line] = record;
-    end
+    record.state = HomeSnoop;
+    record.snoop_kind = request.kind;
+    home[request.line] = record;
     snoop_valid <= 1'b1;
     snoop.kind  <= request.kind;
     snoop.snoop <= snoop_number;
@@ -527,9 +510,9 @@ module tb_bfa_mem_pipe #(
   always @(posedge clk) begin
     if (!rst_n) begin
       // The first edge applies the reset to a design that starts from random state
-      if (cycle > 0 && (req_ready != '0 || snoop_ready || acquire_valid || resp_valid || write_clean_valid
-          || comp_ack_valid || snoop_rsp_valid || fill_read_valid || ack_take || write_clean_take
-          || error_valid)) begin
+      if (cycle > 0 && (req_ready != '0 || snoop_ready || acquire_valid || resp_valid
+          || write_clean_valid || comp_ack_valid || snoop_rsp_valid || fill_read_valid || ack_take
+          || write_clean_take)) begin
         fail("valid or ready output high in reset");
       end
       snoop_valid        <= 1'b0;
@@ -642,22 +625,13 @@ module tb_bfa_mem_pipe #(
       if (snoop_rsp_valid) begin
         take_snoop_answer(snoop_rsp);
       end
-      if (error_valid) begin
-        protocol_errors++;
-        if (error_event.err_class != ErrClassProtocol || error_event.code != 4'd1
-            || error_event.addr != {snoop_line[error_event.source], 6'b0}) begin
-          fail("error event of the wrong class");
-        end
-      end
       grant_due();
       other_agent_write();
       if (!snoop_valid || snoop_ready) begin
         if (snoop_requests.size() > 0) begin
           home_line_t record;
           record = home_of(snoop_requests[0].line);
-          if (snoop_requests[0].duplicate || may_snoop(
-                  snoop_requests[0].line, snoop_requests[0].kind
-              )) begin
+          if (may_snoop(snoop_requests[0].line, snoop_requests[0].kind)) begin
             offer_snoop(snoop_requests.pop_front());
           end else if (record.state == HomeIdle && !record.pending && !record.owner
                        && !record.sharer) begin
@@ -677,7 +651,6 @@ module tb_bfa_mem_pipe #(
             request.line = chosen[$urandom_range(chosen.size()-1, 0)];
             request.kind = home_of(request.line).owner && $urandom_range(1, 0) == 1 ? SnpShared :
                 SnpInvalidate;
-            request.duplicate = 1'b0;
             offer_snoop(request);
           end
         end
@@ -782,7 +755,6 @@ module tb_bfa_mem_pipe #(
     // Snoops open at the reset are never answered
     snoops_sent -= $countones(snoop_open);
     snoop_open = '0;
-    snoop_duplicate = '0;
     snoop_requests.delete();
     write_clean_credits = write_clean_credits_max;
     ack_credits = ack_credits_max;
@@ -882,7 +854,6 @@ module tb_bfa_mem_pipe #(
         snoop_request_t request;
         request.line = line;
         request.kind = SnpInvalidate;
-        request.duplicate = 1'b0;
         snoop_requests.push_back(request);
       end
     end
@@ -1091,7 +1062,6 @@ module tb_bfa_mem_pipe #(
       own_lines(20, 1);
       request.line = line_at(20);
       request.kind = SnpShared;
-      request.duplicate = 1'b0;
       snoop_requests.push_back(request);
       op = random_op(line_at(20), 3);
       op.kind = MemWrite;
@@ -1133,7 +1103,6 @@ module tb_bfa_mem_pipe #(
       snoop_request_t request;
       request.line = line_at(40);
       request.kind = SnpInvalidate;
-      request.duplicate = 1'b0;
       snoop_requests.push_back(request);
     end
     drain_and_compare();
@@ -1176,41 +1145,6 @@ module tb_bfa_mem_pipe #(
     default_knobs();
   endtask
 
-  // A second snoop to a line with one open is dropped with RSP_I and captured
-  task automatic test_second_snoop();
-    int unsigned errors_before;
-    $display("cycle %0d: second snoop", cycle);
-    errors_before = protocol_errors;
-    apply_reset(3);
-    own_lines(60, 1);
-    // The parked snoop waits behind a long queue, so a second one finds it open
-    for (int index = 0; index < 40; index++) begin
-      bfa_mem_op_t op;
-      op = random_op(line_at(60), 0);
-      op.kind = MemAtomicLoad;
-      op.atomic_op = AtomicAdd;
-      op.size = 3'd3;
-      op.offset = 4'd0;
-      op.strb = 16'h00FF;
-      enqueue(0, op, 0);
-    end
-    wait_cycles(6);
-    begin
-      snoop_request_t request;
-      request.line = line_at(60);
-      request.kind = SnpInvalidate;
-      request.duplicate = 1'b0;
-      snoop_requests.push_back(request);
-      request.duplicate = 1'b1;
-      snoop_requests.push_back(request);
-    end
-    wait_cycles(30);
-    if (protocol_errors != errors_before + 1) begin
-      fail("second snoop was not reported");
-    end
-    drain_and_compare();
-  endtask
-
   // A snoop to an owned line that a stream of hits keeps busy
   task automatic test_snoop_under_hits();
     $display("cycle %0d: snoop under hits", cycle);
@@ -1225,7 +1159,6 @@ module tb_bfa_mem_pipe #(
         snoop_request_t request;
         request.line = line_at(70);
         request.kind = round == 0 ? SnpShared : SnpInvalidate;
-        request.duplicate = 1'b0;
         snoop_requests.push_back(request);
       end
       drain_and_compare();
@@ -1304,7 +1237,6 @@ module tb_bfa_mem_pipe #(
       snoop_request_t request;
       request.line = line_at(80 + index);
       request.kind = SnpShared;
-      request.duplicate = 1'b0;
       snoop_requests.push_back(request);
     end
     wait_cycles(60);
@@ -1313,7 +1245,6 @@ module tb_bfa_mem_pipe #(
       snoop_request_t request;
       request.line = line_at(80 + index);
       request.kind = SnpInvalidate;
-      request.duplicate = 1'b0;
       snoop_requests.push_back(request);
       wait_cycles(2);
     end
@@ -1451,7 +1382,6 @@ module tb_bfa_mem_pipe #(
     test_shared_snoop_write();
     test_full_table_snoop();
     test_stalled_join();
-    test_second_snoop();
     test_snoop_under_hits();
     test_eviction_churn(4000);
     test_acquire_burst(acquire_rate);
