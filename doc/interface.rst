@@ -1667,6 +1667,7 @@ The home node is a testbench model, and it must keep these rules.
    issues, so a tracker number can appear in a new ACQUIRE_UNIQUE before the COMP_ACK of its
    previous use has been sent.
 8. It resets its record of the unit with the unit (see `Reset`_).
+9. It does not reuse a snoop number until the answer to that snoop has been taken on ack.
 
 Within these rules the home may snoop any line at any time, lines the unit does not hold
 included, to stand for other agents. It may change a line's memory while it records the unit as
