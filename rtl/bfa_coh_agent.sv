@@ -116,7 +116,11 @@ module bfa_coh_agent
   bfa_coh_req_t                         req_out_q;
   logic                                 req_out_valid_q;
   logic         [AcquireCountWidth-1:0] acquire_count_q;
+  logic         [AcquireCountWidth-1:0] acquire_count_d;
   logic         [  CleanCountWidth-1:0] clean_count_q;
+  logic         [  CleanCountWidth-1:0] clean_count_d;
+  logic                                 acquire_ready_q;
+  logic                                 clean_credit_q;
 
   logic                                 acquire_push;
   logic                                 clean_push;
@@ -125,8 +129,8 @@ module bfa_coh_agent
   logic         [        DataWidth-1:0] clean_data;
   logic         [        StrbWidth-1:0] clean_strb;
 
-  assign acquire_ready_o = rst_ni && (acquire_count_q < AcquireCountWidth'(AcquireSlots));
-  assign write_clean_credit_o = rst_ni && (clean_count_q < CleanCountWidth'(CleanCredits));
+  assign acquire_ready_o = acquire_ready_q;
+  assign write_clean_credit_o = clean_credit_q;
   assign acquire_push = acquire_valid_i && acquire_ready_o;
 
   // Word select
@@ -150,17 +154,26 @@ module bfa_coh_agent
   logic clean_sent;
 
   assign acquire_sent = req_send && req_out_q.kind == CohAcquireUnique;
-  assign clean_sent   = req_send && req_out_q.kind == CohWriteClean;
+  assign clean_sent = req_send && req_out_q.kind == CohWriteClean;
 
+  assign acquire_count_d = acquire_count_q + AcquireCountWidth'(acquire_push) -
+      AcquireCountWidth'(acquire_sent);
+  assign clean_count_d = clean_count_q + CleanCountWidth'(write_clean_take_i) -
+      CleanCountWidth'(clean_sent) - CleanCountWidth'(clean_drop);
+
+  // READY and the credit are registered from the next counts, which keeps rst_ni off the data
+  // path. They are low in the first cycle after reset, when the pipeline has nothing to send.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acquire_count_q <= '0;
       clean_count_q   <= '0;
+      acquire_ready_q <= 1'b0;
+      clean_credit_q  <= 1'b0;
     end else begin
-      acquire_count_q <= acquire_count_q + AcquireCountWidth'(acquire_push) -
-          AcquireCountWidth'(acquire_sent);
-      clean_count_q <= clean_count_q + CleanCountWidth'(write_clean_take_i) -
-          CleanCountWidth'(clean_sent) - CleanCountWidth'(clean_drop);
+      acquire_count_q <= acquire_count_d;
+      clean_count_q   <= clean_count_d;
+      acquire_ready_q <= acquire_count_d < AcquireCountWidth'(AcquireSlots);
+      clean_credit_q  <= clean_count_d < CleanCountWidth'(CleanCredits);
     end
   end
 
@@ -479,7 +492,7 @@ module bfa_coh_agent
 
   bfa_coh_snp_t                     snoop_in;
   bfa_coh_snp_t                     snoop_head;
-  logic                             snoop_waiting;
+  logic                             snoop_waiting_next;
   logic                             snoop_pass;
   logic                             snoop_load;
   logic                             snoop_valid_q;
@@ -505,19 +518,19 @@ module bfa_coh_agent
   bfa_snoop_intake #(
       .OpenDepth(AckDepth)
   ) u_snoop_intake (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .snp_valid_i  (coh_snp_valid_i),
-      .snp_ready_o  (coh_snp_ready_o),
-      .snp_i        (snoop_in),
-      .head_valid_o (snoop_waiting),
-      .head_pass_o  (snoop_pass),
-      .head_load_i  (snoop_load),
-      .head_o       (snoop_head),
-      .close_valid_i(snoop_close),
-      .close_snoop_i(ack_out_q.snoop),
-      .error_valid_o(snoop_error_valid_o),
-      .error_o      (snoop_error_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .snp_valid_i      (coh_snp_valid_i),
+      .snp_ready_o      (coh_snp_ready_o),
+      .snp_i            (snoop_in),
+      .head_valid_next_o(snoop_waiting_next),
+      .head_pass_o      (snoop_pass),
+      .head_load_i      (snoop_load),
+      .head_o           (snoop_head),
+      .close_valid_i    (snoop_close),
+      .close_snoop_i    (ack_out_q.snoop),
+      .error_valid_o    (snoop_error_valid_o),
+      .error_o          (snoop_error_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -561,18 +574,23 @@ module bfa_coh_agent
   // Credit
   // A waiting snoop holds back one credit, so a take and a snoop load in the same cycle
   // always fit. A second snoop holds one back too, for a cycle, so that the check stays off
-  // this path.
-  assign ack_credit_o = rst_ni &&
-      (ack_reserved_q + AckCountWidth'(snoop_waiting) < AckCountWidth'(AckDepth));
+  // this path. The credit is registered from the next state, like the request side's.
+  logic       [AckCountWidth-1:0] ack_reserved_d;
+  logic                           ack_credit_q;
 
+  assign ack_credit_o = ack_credit_q;
   assign ack_send = ack_out_valid_q && coh_ack_ready_i;
+  assign ack_reserved_d = ack_reserved_q + AckCountWidth'(ack_take_i) +
+      AckCountWidth'(snoop_load) - AckCountWidth'(ack_send);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_reserved_q <= '0;
+      ack_credit_q   <= 1'b0;
     end else begin
-      ack_reserved_q <= ack_reserved_q + AckCountWidth'(ack_take_i) +
-          AckCountWidth'(snoop_load) - AckCountWidth'(ack_send);
+      ack_reserved_q <= ack_reserved_d;
+      ack_credit_q   <= snoop_waiting_next ? ack_reserved_d < AckCountWidth'(AckDepth - 1) :
+          ack_reserved_d < AckCountWidth'(AckDepth);
     end
   end
 

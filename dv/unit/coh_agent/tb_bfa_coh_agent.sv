@@ -206,7 +206,7 @@ module tb_bfa_coh_agent;
   int unsigned rsp_while_stalled;
   int unsigned snp_while_stalled;
   int unsigned snp_held_for_ack;  // cycles a snoop waits while ack is stalled
-  int unsigned first_cycle_transfers;
+  int unsigned early_transfers;
   int unsigned same_cycle_pairs;
   int unsigned order_case_requests;
   int unsigned order_case_pairs;
@@ -351,24 +351,28 @@ module tb_bfa_coh_agent;
     if (fill_arrived !== buffered) begin
       fail($sformatf("fill arrived %h, expected %h", fill_arrived, buffered));
     end
-    if (write_clean_credit !== (clean_in_use < CleanCredits)) begin
+    if (write_clean_credit !== (cycle != 0 && clean_in_use < CleanCredits)) begin
       fail($sformatf("write-clean credit %b with %0d in use", write_clean_credit, clean_in_use));
     end
     if (ack_credit && ack_reserved >= AckDepth) begin
       fail($sformatf("ack credit offered with %0d entries reserved", ack_reserved));
     end
-    // The home-side READYs come from registers that are low in the first cycle after reset
+    // Every READY and credit comes from a register that is low in the first cycle after
+    // reset, and transfers presented then are taken in the second
     if (cycle == 0) begin
       if (coh_rsp_ready || coh_snp_ready) fail("rsp or snp ready in the first cycle after reset");
-      if (!acquire_ready || !write_clean_credit || !ack_credit) begin
-        fail("pipeline side not ready in the first cycle after reset");
+      if (acquire_ready || write_clean_credit || ack_credit) begin
+        fail("pipeline side ready in the first cycle after reset");
       end
-      first_cycle_transfers += int'(acquire_valid && acquire_ready) + int'(write_clean_take);
     end else begin
       if (!coh_rsp_ready) fail("rsp not ready");
       if (cycle == 1) begin
         if (!coh_snp_ready) fail("snp not ready in the second cycle after reset");
-        first_cycle_transfers += int'(coh_snp_valid && coh_snp_ready);
+        if (!acquire_ready || !write_clean_credit || !ack_credit) begin
+          fail("pipeline side not ready in the second cycle after reset");
+        end
+        early_transfers += int'(coh_snp_valid && coh_snp_ready) +
+            int'(acquire_valid && acquire_ready) + int'(write_clean_take);
       end
     end
 
@@ -624,11 +628,11 @@ module tb_bfa_coh_agent;
     case (cycle)
       0: begin
         start_acquire(0);
-        write_clean_take = 1'b1;
         start_snoop();
         req_ready_force = 0;
         clean_delay = 3;
       end
+      1: write_clean_take = 1'b1;
       5: start_acquire(1);
       6: begin
         write_clean_take = 1'b1;
@@ -699,12 +703,13 @@ module tb_bfa_coh_agent;
 
     if (directed) directed_step();
 
-    // A reset in random traffic is followed by transfers in the first cycle
+    // A reset in random traffic is followed by transfers presented in the first cycle, and a
+    // write-clean take in the second, once the credit is there
     if (traffic && cycle == 0) begin
       if (!acquire_valid) start_acquire(TrackerIdWidth'(free_tracker()));
-      write_clean_take = 1'b1;
       if (!coh_snp_valid) start_snoop();
     end
+    if (traffic && cycle == 1) write_clean_take = 1'b1;
 
     // New work
     if (traffic) begin
@@ -812,7 +817,7 @@ module tb_bfa_coh_agent;
     rsp_while_stalled = 0;
     snp_while_stalled = 0;
     snp_held_for_ack = 0;
-    first_cycle_transfers = 0;
+    early_transfers = 0;
     same_cycle_pairs = 0;
     order_case_requests = 0;
     order_case_pairs = 0;
@@ -870,8 +875,8 @@ module tb_bfa_coh_agent;
              requests_checked, acks_checked, snoops_checked, fills_checked, errors_checked);
     $display("empty write cleans %0d, rsp and snp taken while req stalled %0d and %0d",
              cleans_dropped, rsp_while_stalled, snp_while_stalled);
-    $display("transfers presented in the first cycle after reset %0d, resets %0d",
-             first_cycle_transfers, resets);
+    $display("transfers taken in the second cycle after reset %0d, resets %0d", early_transfers,
+             resets);
     $display("cycles a snoop waited at the port while ack was stalled %0d", snp_held_for_ack);
     $display("second snoops %0d, %0d of them while the first had not reached the pipeline",
              second_snoops_checked, seconds_behind_waiting);
@@ -881,7 +886,7 @@ module tb_bfa_coh_agent;
     end else if (requests_checked < 3000 || acks_checked < 3000 || snoops_checked < 1000 ||
                  fills_checked < 2000 || errors_checked < 50 || cleans_dropped < 100 ||
                  rsp_while_stalled < 50 || snp_while_stalled < 50 || snp_held_for_ack < 20 ||
-                 first_cycle_transfers < 6 || second_snoops_checked < 200 ||
+                 early_transfers < 6 || second_snoops_checked < 200 ||
                  seconds_behind_waiting < 10) begin
       $fatal(1, "too little traffic checked");
     end else begin
