@@ -33,8 +33,7 @@ module bfa_resp_read_return
 
     // Atomic R beats, in AW order
     input  logic                 atomic_valid_i,
-    input  logic [SlotWidth-1:0] atomic_slot_i,
-    input  logic [          7:0] atomic_beats_i,  // zero beats after the first
+    input  logic [SlotWidth+7:0] atomic_i,        // zero beats after the first, then the slot
     output logic                 atomic_pop_o,
 
     // Slot data written by completions
@@ -71,6 +70,11 @@ module bfa_resp_read_return
     read_source_e       source;
     bfa_status_t        word;
   } beat_t;
+
+  logic [SlotWidth-1:0] atomic_slot;
+  logic [          7:0] atomic_beats;
+
+  assign {atomic_beats, atomic_slot} = atomic_i;
 
   function automatic logic [NumSlots-1:0] decode(input logic [SlotWidth-1:0] index);
     return NumSlots'(1) << index;
@@ -120,7 +124,7 @@ module bfa_resp_read_return
       .index_o  (list_pick)
   );
 
-  assign atomic_request = atomic_valid_i && done_i[atomic_slot_i] &&
+  assign atomic_request = atomic_valid_i && done_i[atomic_slot] &&
                           !(grant_valid_q && grant_atomic_q);
   assign pick_atomic = atomic_request && (!list_any || atomic_first_q);
 
@@ -135,8 +139,8 @@ module bfa_resp_read_return
     end else if (pick_enable) begin
       grant_valid_q  <= list_any || atomic_request;
       grant_atomic_q <= pick_atomic;
-      grant_slot_q   <= pick_atomic ? atomic_slot_i : list_pick;
-      grant_beats_q  <= atomic_beats_i;
+      grant_slot_q   <= pick_atomic ? atomic_slot : list_pick;
+      grant_beats_q  <= atomic_beats;
       if (list_any && !pick_atomic) begin
         read_last_pick_q <= list_pick;
       end

@@ -266,32 +266,20 @@ module bfa_resp_slots
   );
 
   // ATOMIC R QUEUE
-  typedef struct packed {
-    logic [7:0]           beats;
-    logic [SlotWidth-1:0] slot;
-  } atomic_read_t;
-
-  logic                                         atomic_valid;
-  atomic_read_t                                 atomic_push;
-  atomic_read_t                                 atomic_entry;
-  logic         [                SlotWidth-1:0] atomic_head;
-  logic                                         atomic_pop;
-
-  logic         [$clog2(AtomicReadDepth+1)-1:0] unused_atomic_count;
-
-  assign atomic_push.beats = write_alloc_beats_i;
-  assign atomic_push.slot  = high_q;
-  assign atomic_head       = atomic_entry.slot;
+  logic                                 atomic_valid;
+  logic [                SlotWidth+7:0] atomic_entry;  // R beats after the first, then the slot
+  logic                                 atomic_pop;
+  logic [$clog2(AtomicReadDepth+1)-1:0] unused_atomic_count;
 
   bfa_fifo #(
       .Depth(AtomicReadDepth),
-      .T    (atomic_read_t)
+      .T    (logic [SlotWidth+7:0])
   ) u_atomic_reads (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(write_alloc_i && write_alloc_read_i),
       .push_ready_o(atomic_read_space_o),
-      .push_data_i (atomic_push),
+      .push_data_i ({write_alloc_beats_i, high_q}),
       .pop_valid_o (atomic_valid),
       .pop_ready_i (atomic_pop),
       .pop_data_o  (atomic_entry),
@@ -325,8 +313,7 @@ module bfa_resp_slots
       .read_alloc_i     (read_alloc_i),
       .read_alloc_slot_i(low_q),
       .atomic_valid_i   (atomic_valid),
-      .atomic_slot_i    (atomic_head),
-      .atomic_beats_i   (atomic_entry.beats),
+      .atomic_i         (atomic_entry),
       .atomic_pop_o     (atomic_pop),
       .ram_write_i      (resp_valid_q && (resp_is_read || need_r_q[resp_slot_q])),
       .ram_write_slot_i (resp_slot_q),
@@ -531,6 +518,9 @@ module bfa_resp_slots
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_done_i |-> busy_q[write_done_slot_i] && !done_q[write_done_slot_i] &&
                      count_q[write_done_slot_i] == '0);
+
+  logic [SlotWidth-1:0] atomic_head;
+  assign atomic_head = atomic_entry[SlotWidth-1:0];
 
   AtomicPopOwed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
