@@ -127,7 +127,7 @@ module bfa_snoop_intake
     end
   end
 
-  // A home that reuses an open snoop number for another line closes only one of them
+  // The home must not reuse the number of an open snoop. If it does, one answer closes one entry.
   assign close_one = close_valid_i ? close_hits & (~close_hits + 1'b1) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
