@@ -514,7 +514,7 @@ Responses
   and with RLAST on its last beat.
 - A plain write burst gets its B after its last beat has executed. An atomic gets its B, and its
   R beat when it has one, after it has executed. B and R of one atomic may come in either order.
-  The R beat of an atomic has RID equal to AWID and RLAST set.
+  The R beats of an atomic have RID equal to AWID, and the last one has RLAST set.
 - As AXI5 requires, a manager must not issue an atomic while any other transaction with the same
   ID is outstanding on AW or AR, nor issue a transaction with the ID of an outstanding atomic.
   The unit's answer to a breach is not specified.
@@ -1674,6 +1674,7 @@ The home node is a testbench model, and it must keep these rules.
    issues, so a tracker number can appear in a new ACQUIRE_UNIQUE before the COMP_ACK of its
    previous use has been sent.
 8. It resets its record of the unit with the unit (see `Reset`_).
+9. It does not reuse a snoop number until the answer to that snoop has been taken on ack.
 
 Within these rules the home may snoop any line at any time, lines the unit does not hold
 included, to stand for other agents. It may change a line's memory while it records the unit as
@@ -1713,7 +1714,9 @@ Races
        when the tracker's fill data is already waiting). The home must not send it.
    * - Second snoop to a line while one is open there
      - Taken, dropped without a response and captured as a PROTOCOL error (code SecondSnoop).
-       The home must not send it.
+       The home must not send it. A snoop is open at the unit from the cycle of its handshake on
+       snp up to the cycle before its answer's handshake on ack, and a dropped snoop is never
+       open.
 
 When the home changes a line while the unit does not hold it, the change falls between the
 operations whose effects reached the home (through the snoop response or eviction that took the
@@ -1991,7 +1994,8 @@ Every error sets the sticky bit of its class and adds one to ErrCount. When the 
 valid, the error is also stored in full (class, code, source, address) and the record becomes
 valid. It then keeps that first error until software clears it. When several errors come in one
 cycle, ErrCount adds all of them and the record takes the one from the first source in this
-order: ports 0 to 3, memory pipeline, coherence agent, lock engine, barrier unit, register block.
+order: ports 0 to 3, coherence agent, lock engine, barrier unit, register block. Of two errors
+that the coherence agent raises in one cycle, the SecondSnoop error comes first.
 
 Writing 1 to a bit of ErrStatus[4:0] clears that sticky bit, and writing 1 to ErrInfo[31] clears
 the record, so the next error is stored. Any write to ErrCount clears it. An error in the same

@@ -35,6 +35,7 @@ module bfa_resp_slots
     input  logic [          8:0] write_alloc_ops_i,
     input  logic [          1:0] write_alloc_resp_i,
     input  logic                 write_alloc_read_i,
+    input  logic [          7:0] write_alloc_beats_i,  // R beats after the first
     input  logic                 write_alloc_zero_i,
     input  logic                 write_done_i,
     input  logic [SlotWidth-1:0] write_done_slot_i,
@@ -266,23 +267,22 @@ module bfa_resp_slots
 
   // ATOMIC R QUEUE
   logic                                 atomic_valid;
-  logic [                SlotWidth-1:0] atomic_head;
+  logic [                SlotWidth+7:0] atomic_entry;  // R beats after the first, then the slot
   logic                                 atomic_pop;
-
   logic [$clog2(AtomicReadDepth+1)-1:0] unused_atomic_count;
 
   bfa_fifo #(
       .Depth(AtomicReadDepth),
-      .T    (logic [SlotWidth-1:0])
+      .T    (logic [SlotWidth+7:0])
   ) u_atomic_reads (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(write_alloc_i && write_alloc_read_i),
       .push_ready_o(atomic_read_space_o),
-      .push_data_i (high_q),
+      .push_data_i ({write_alloc_beats_i, high_q}),
       .pop_valid_o (atomic_valid),
       .pop_ready_i (atomic_pop),
-      .pop_data_o  (atomic_head),
+      .pop_data_o  (atomic_entry),
       .count_o     (unused_atomic_count)
   );
 
@@ -313,7 +313,7 @@ module bfa_resp_slots
       .read_alloc_i     (read_alloc_i),
       .read_alloc_slot_i(low_q),
       .atomic_valid_i   (atomic_valid),
-      .atomic_slot_i    (atomic_head),
+      .atomic_i         (atomic_entry),
       .atomic_pop_o     (atomic_pop),
       .ram_write_i      (resp_valid_q && (resp_is_read || need_r_q[resp_slot_q])),
       .ram_write_slot_i (resp_slot_q),
@@ -519,9 +519,16 @@ module bfa_resp_slots
     write_done_i |-> busy_q[write_done_slot_i] && !done_q[write_done_slot_i] &&
                      count_q[write_done_slot_i] == '0);
 
+  logic [SlotWidth-1:0] atomic_head;
+  assign atomic_head = atomic_entry[SlotWidth-1:0];
+
   AtomicPopOwed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_pop |-> need_r_q[atomic_head] && !read_q[atomic_head]);
+
+  AtomicBeatsOnlyRefused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_alloc_i && write_alloc_read_i && write_alloc_beats_i != '0 |-> write_alloc_zero_i);
 
   logic b_stalled;
   assign b_stalled = b_valid_o && !b_ready_i;
