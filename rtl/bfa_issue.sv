@@ -115,25 +115,59 @@ module bfa_issue
     end
   end
 
+  // Bit n is set when some bit below n is set, by a prefix of doubling spans, so the lowest
+  // request is found in log2 steps and not by a priority chain.
+  function automatic logic [NumLines-1:0] slots_below(input logic [NumLines-1:0] vector);
+    logic [NumLines-1:0] below;
+    below = vector << 1;
+    for (int span = 1; span < NumLines; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return below;
+  endfunction
+
+  function automatic logic [SlotBits-1:0] slot_encode(input logic [NumLines-1:0] hit);
+    logic [SlotBits-1:0] index;
+    index = '0;
+    for (int slot = 0; slot < NumLines; slot++) begin
+      if (hit[slot]) begin
+        index = index | SlotBits'(slot);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [TrackerBits-1:0] tracker_encode(input logic [NumTrackers-1:0] hit);
+    logic [TrackerBits-1:0] index;
+    index = '0;
+    for (int tracker = 0; tracker < NumTrackers; tracker++) begin
+      if (hit[tracker]) begin
+        index = index | TrackerBits'(tracker);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [NumTrackers-1:0] tracker_decode(input logic [TrackerBits-1:0] index);
+    logic [NumTrackers-1:0] hit;
+    for (int tracker = 0; tracker < NumTrackers; tracker++) begin
+      hit[tracker] = index == TrackerBits'(tracker);
+    end
+    return hit;
+  endfunction
+
   // SNOOP READS
   logic [NumLines-1:0] snoop_ready;
+  logic [NumLines-1:0] snoop_hit;  // lowest ready slot, one-hot
   logic                snoop_found;
   logic [SlotBits-1:0] snoop_index;
 
   // A hit in K is never on a slot that is snoop-pending or evicting, or that a tracker
   // entry owns, so these reads do not wait for K's decision. The assertions below check it.
   assign snoop_ready = slot_snoop_i & ~inflight_o;
-
-  always_comb begin
-    snoop_found = 1'b0;
-    snoop_index = '0;
-    for (int slot = NumLines - 1; slot >= 0; slot--) begin
-      if (snoop_ready[slot]) begin
-        snoop_found = 1'b1;
-        snoop_index = SlotBits'(slot);
-      end
-    end
-  end
+  assign snoop_hit   = snoop_ready & ~slots_below(snoop_ready);
+  assign snoop_found = |snoop_ready;
+  assign snoop_index = slot_encode(snoop_hit);
 
   // ACQUIRE CANDIDATES
   logic [NumLines-1:0]    slot_busy;
@@ -150,7 +184,9 @@ module bfa_issue
       wait_slot = tracker_wait_slot_i[tracker][SlotBits-1:0];
       acquire_ready[tracker] = tracker_waiting_i[tracker] && tracker_listed_i[tracker]
           && !(tracker_wait_i[tracker] && slot_evicting_i[wait_slot]) && !slot_busy[own_slot];
-      snoop_owner[tracker] = tracker_owned_i[tracker] && own_slot == snoop_index;
+      // The registered slot number selects from the late one-hot pick, so no compare
+      // follows the pick
+      snoop_owner[tracker] = tracker_owned_i[tracker] && snoop_hit[own_slot];
     end
   end
 
@@ -169,16 +205,9 @@ module bfa_issue
       .index_o  (acquire_index)
   );
 
-  always_comb begin
-    owner_found = 1'b0;
-    owner_index = '0;
-    for (int tracker = NumTrackers - 1; tracker >= 0; tracker--) begin
-      if (snoop_owner[tracker]) begin
-        owner_found = 1'b1;
-        owner_index = TrackerBits'(tracker);
-      end
-    end
-  end
+  // Entries hold distinct slots, so at most one entry owns the snooped slot
+  assign owner_found = |snoop_owner;
+  assign owner_index = tracker_encode(snoop_owner);
 
   // FILL AND REPLAY PICKS
   // Both are picked a cycle ahead from registered state, each next pick starting after
@@ -221,44 +250,6 @@ module bfa_issue
       .index_o  (replay_next_index)
   );
 
-  // Fields of the two picked trackers
-  logic [      SlotBits-1:0] fill_slot;
-  logic [      SlotBits-1:0] replay_slot;
-  logic [WordIndexWidth-1:0] fill_word;
-  logic [WordIndexWidth-1:0] replay_word;
-  logic                      fill_interlock;
-  logic                      replay_interlock;
-  logic                      fill_ready;
-  logic                      replay_ready;
-
-  assign fill_slot = tracker_slot_i[fill_pick_q][SlotBits-1:0];
-  assign replay_slot = tracker_slot_i[replay_pick_q][SlotBits-1:0];
-  assign fill_word = tracker_head_word_i[fill_pick_q];
-  assign replay_word = tracker_head_word_i[replay_pick_q];
-
-  assign fill_interlock = r_is_op && r_slot == fill_slot
-      && (r_item_q.fill || r_item_q.control.word == fill_word);
-  assign replay_interlock = r_is_op && r_slot == replay_slot
-      && (r_item_q.fill || r_item_q.control.word == replay_word);
-
-  assign fill_ready = fill_pick_valid_q && tracker_acquiring_i[fill_pick_q]
-      && fill_arrived_i[fill_pick_q] && !fill_interlock;
-  assign replay_ready = replay_pick_valid_q && tracker_owned_i[replay_pick_q]
-      && tracker_listed_i[replay_pick_q] && !slot_snoop_i[replay_slot] && !replay_interlock;
-
-  assign head_entry_o = {tracker_head_i[replay_pick_q], tracker_head_i[fill_pick_q]};
-
-  // CREDITS
-  // A write to a write-through page takes a write-clean credit here and waits while none is free.
-  logic fill_write_through;
-  logic replay_write_through;
-  logic hit_write_through;
-  logic hit_interlock;
-  logic acquire_go;
-  logic fill_go;
-  logic replay_go;
-  logic hit_go;
-
   // The page attributes are registered on entry, so a change reaches I one cycle late
   logic [NumPages-1:0] page_write_through_q;
 
@@ -270,10 +261,76 @@ module bfa_issue
     end
   end
 
-  assign fill_write_through = tracker_head_writes_i[fill_pick_q]
-      && page_write_through_q[tracker_line_i[fill_pick_q][PageLsb+:PageBits]];
-  assign replay_write_through = tracker_head_writes_i[replay_pick_q]
-      && page_write_through_q[tracker_line_i[replay_pick_q][PageLsb+:PageBits]];
+  // FIELDS OF THE TWO PICKED ENTRIES
+  // The picks are also kept one-hot, and every per-entry test is made from flops beside them,
+  // so each field is one AND-OR and no decoder or compare follows the pick registers.
+  logic [   NumTrackers-1:0] fill_pick_hit_q;
+  logic [   NumTrackers-1:0] replay_pick_hit_q;
+  logic [   NumTrackers-1:0] interlock;  // the entry's head waits for the item in R
+  logic [   NumTrackers-1:0] page_through;  // the entry's line is on a write-through page
+  logic [      SlotBits-1:0] fill_slot;
+  logic [      SlotBits-1:0] replay_slot;
+  logic [WordIndexWidth-1:0] fill_word;
+  logic [WordIndexWidth-1:0] replay_word;
+  logic [     OpIdWidth-1:0] fill_head;
+  logic [     OpIdWidth-1:0] replay_head;
+  logic [ LineAddrWidth-1:0] fill_line;
+  logic [ LineAddrWidth-1:0] replay_line;
+  logic                      fill_ready;
+  logic                      replay_ready;
+  logic                      fill_write_through;
+  logic                      replay_write_through;
+
+  always_comb begin
+    fill_slot            = '0;
+    replay_slot          = '0;
+    fill_word            = '0;
+    replay_word          = '0;
+    fill_head            = '0;
+    replay_head          = '0;
+    fill_line            = '0;
+    replay_line          = '0;
+    fill_ready           = 1'b0;
+    replay_ready         = 1'b0;
+    fill_write_through   = 1'b0;
+    replay_write_through = 1'b0;
+    for (int tracker = 0; tracker < NumTrackers; tracker++) begin
+      interlock[tracker] = r_is_op && r_slot == tracker_slot_i[tracker][SlotBits-1:0]
+          && (r_item_q.fill || r_item_q.control.word == tracker_head_word_i[tracker]);
+      page_through[tracker] = tracker_head_writes_i[tracker]
+          && page_write_through_q[tracker_line_i[tracker][PageLsb+:PageBits]];
+      if (fill_pick_hit_q[tracker]) begin
+        fill_slot          = fill_slot | tracker_slot_i[tracker][SlotBits-1:0];
+        fill_word          = fill_word | tracker_head_word_i[tracker];
+        fill_head          = fill_head | tracker_head_i[tracker];
+        fill_line          = fill_line | tracker_line_i[tracker];
+        fill_ready         = fill_ready | (fill_want[tracker] && !interlock[tracker]);
+        fill_write_through = fill_write_through | page_through[tracker];
+      end
+      if (replay_pick_hit_q[tracker]) begin
+        replay_slot          = replay_slot | tracker_slot_i[tracker][SlotBits-1:0];
+        replay_word          = replay_word | tracker_head_word_i[tracker];
+        replay_head          = replay_head | tracker_head_i[tracker];
+        replay_line          = replay_line | tracker_line_i[tracker];
+        replay_ready         = replay_ready | (replay_want[tracker] && !interlock[tracker]);
+        replay_write_through = replay_write_through | page_through[tracker];
+      end
+    end
+    fill_ready   = fill_ready && fill_pick_valid_q;
+    replay_ready = replay_ready && replay_pick_valid_q;
+  end
+
+  assign head_entry_o = {replay_head, fill_head};
+
+  // CREDITS
+  // A write to a write-through page takes a write-clean credit here and waits while none is free.
+  logic hit_write_through;
+  logic hit_interlock;
+  logic acquire_go;
+  logic fill_go;
+  logic replay_go;
+  logic hit_go;
+
   assign hit_write_through = kind_writes(
       hit_op_i.kind
   ) && page_write_through_q[hit_op_i.line[PageLsb+:PageBits]];
@@ -312,7 +369,7 @@ module bfa_issue
   assign pop_valid_o = fill_select || replay_select;
   assign requeue_o = snoop_select && owner_found;
   assign hit_issue_o = hit_select;
-  assign pop_entry_o = fill_select ? tracker_head_i[fill_pick_q] : tracker_head_i[replay_pick_q];
+  assign pop_entry_o = fill_select ? fill_head : replay_head;
   assign replay_issue_o = replay_select;
 
   // Each event names its own entry and slot, so no update waits for the final select
@@ -375,19 +432,19 @@ module bfa_issue
     fill_item.kind            = IssueOp;
     fill_item.fill            = 1'b1;
     fill_item.from_table      = 1'b1;
-    fill_item.entry           = tracker_head_i[fill_pick_q];
+    fill_item.entry           = fill_head;
     fill_item.tracker         = TrackerIdWidth'(fill_pick_q);
-    fill_item.slot            = tracker_slot_i[fill_pick_q];
-    fill_item.line            = tracker_line_i[fill_pick_q];
+    fill_item.slot            = SlotIdWidth'(fill_slot);
+    fill_item.line            = fill_line;
     fill_item.control.word    = fill_word;
     fill_item.write_through   = fill_write_through;
 
     replay_item               = fill_item;
     replay_item.fill          = 1'b0;
-    replay_item.entry         = tracker_head_i[replay_pick_q];
+    replay_item.entry         = replay_head;
     replay_item.tracker       = TrackerIdWidth'(replay_pick_q);
-    replay_item.slot          = tracker_slot_i[replay_pick_q];
-    replay_item.line          = tracker_line_i[replay_pick_q];
+    replay_item.slot          = SlotIdWidth'(replay_slot);
+    replay_item.line          = replay_line;
     replay_item.control.word  = replay_word;
     replay_item.write_through = replay_write_through;
 
@@ -425,8 +482,10 @@ module bfa_issue
       acquire_pointer_q   <= '0;
       fill_pick_valid_q   <= 1'b0;
       fill_pick_q         <= '0;
+      fill_pick_hit_q     <= '0;
       replay_pick_valid_q <= 1'b0;
       replay_pick_q       <= '0;
+      replay_pick_hit_q   <= '0;
     end else begin
       r_valid_q <= snoop_select || acquire_select || fill_select || replay_select || hit_select;
       r_slots_q <= issue_slots;
@@ -439,8 +498,10 @@ module bfa_issue
       end
       fill_pick_valid_q   <= fill_next_found;
       fill_pick_q         <= fill_next_index;
+      fill_pick_hit_q     <= tracker_decode(fill_next_index);
       replay_pick_valid_q <= replay_next_found;
       replay_pick_q       <= replay_next_index;
+      replay_pick_hit_q   <= tracker_decode(replay_next_index);
     end
   end
 
@@ -484,6 +545,9 @@ module bfa_issue
 
   a_acquire_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_select |-> acquire_room_i);
+
+  a_one_snoop_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(snoop_owner));
 `endif
 
 endmodule

@@ -82,19 +82,29 @@ module bfa_line_tracker
   end
 
   // FREE ENTRY
+  // The lowest free entry, found by a prefix of doubling spans and kept one-hot, so the
+  // allocation below needs no compare
+  logic [NumTrackers-1:0] free_entries;
+  logic [NumTrackers-1:0] free_below;
+  logic [NumTrackers-1:0] free_hit;
   logic [TrackerBits-1:0] free_index;
 
   always_comb begin
-    free_valid_o = 1'b0;
-    free_index   = '0;
-    for (int tracker = NumTrackers - 1; tracker >= 0; tracker--) begin
-      if (!valid_q[tracker]) begin
-        free_valid_o = 1'b1;
-        free_index   = TrackerBits'(tracker);
+    free_below = free_entries << 1;
+    for (int span = 1; span < NumTrackers; span = span * 2) begin
+      free_below = free_below | (free_below << span);
+    end
+    free_index = '0;
+    for (int tracker = 0; tracker < NumTrackers; tracker++) begin
+      if (free_hit[tracker]) begin
+        free_index = free_index | TrackerBits'(tracker);
       end
     end
   end
 
+  assign free_entries   = ~valid_q;
+  assign free_hit       = free_entries & ~free_below;
+  assign free_valid_o   = |free_entries;
   assign free_tracker_o = TrackerIdWidth'(free_index);
 
   // EVENTS PER ENTRY
@@ -120,7 +130,7 @@ module bfa_line_tracker
 
   always_comb begin
     for (int tracker = 0; tracker < NumTrackers; tracker++) begin
-      alloc_here[tracker] = alloc_valid_i && free_index == TrackerBits'(tracker);
+      alloc_here[tracker] = alloc_valid_i && free_hit[tracker];
       join_here[tracker] = join_valid_i && join_index == TrackerBits'(tracker);
       // Both candidates are compared from registers, and the late selects come last
       fill_here[tracker] = fill_issue_i && fill_index == TrackerBits'(tracker);

@@ -115,7 +115,6 @@ module bfa_mem_tables
   logic [            1:0][WordIndexWidth-1:0] head_next_word;
   logic [            1:0]                     head_next_writes;
   logic [NumTrackers-1:0]                     tracker_release;
-  logic [   NumLines-1:0]                     slot_release;
   logic [   NumLines-1:0]                     slot_tracked;  // read by the assertions only
 
   // LINE TRACKER
@@ -170,23 +169,26 @@ module bfa_mem_tables
   );
 
   // The slot follows its entry's release one cycle later, so the release, which waits
-  // for the issue pick, does not reach the slot state in the same cycle.
-  logic [NumLines-1:0] slot_release_q;
+  // for the issue pick, does not reach the slot state in the same cycle. The entry numbers
+  // are registered and their slots decoded in the next cycle, when a released entry still
+  // holds its old slot number, because an allocation rewrites it only at the end of that cycle.
+  logic [NumTrackers-1:0] tracker_release_q;
+  logic [   NumLines-1:0] released_slots;
 
   always_comb begin
-    slot_release = '0;
+    released_slots = '0;
     for (int tracker = 0; tracker < NumTrackers; tracker++) begin
-      if (tracker_release[tracker]) begin
-        slot_release[tracker_slot_o[tracker][SlotBits-1:0]] = 1'b1;
+      if (tracker_release_q[tracker]) begin
+        released_slots[tracker_slot_o[tracker][SlotBits-1:0]] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_release_q <= '0;
+      tracker_release_q <= '0;
     end else begin
-      slot_release_q <= slot_release;
+      tracker_release_q <= tracker_release;
     end
   end
 
@@ -252,7 +254,7 @@ module bfa_mem_tables
       .fill_slot_i(fill_slot_i),
       .snoop_slot_i(snoop_slot_i),
       .acquire_line_i(acquire_line_i),
-      .release_i(slot_release_q),
+      .release_i(released_slots),
       .dirty_set_i(dirty_set_i),
       .dirty_slot_i(dirty_slot_i),
       .read_valid_i(line_read_valid_i),
@@ -282,16 +284,16 @@ module bfa_mem_tables
   a_tracked_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_tracked == (tracked_slots(
       tracker_valid_o, tracker_slot_o
-  ) | slot_release_q));
+  ) | released_slots));
 
   a_tracker_not_released_while_looked_up :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (tracker_release & hold_i) == '0);
 
   a_release_one_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
-      slot_release
+      released_slots
   ) == $countones(
-      tracker_release
+      tracker_release_q
   ));
 `endif
 
