@@ -56,18 +56,9 @@ module bfa_lock_visitors
   // LAST CYCLE'S INSERTION
   // The walkers apply S1's insertion a cycle late, from these flops, so S1's decision reaches
   // none of the walk registers.
-  logic                                inserted_q;
   bfa_queue_insert_t                   inserted_insert_q;
   bfa_waiter_node_t                    inserted_fresh_q;
   logic                                inserted_fresh_expired_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inserted_q <= 1'b0;
-    end else begin
-      inserted_q <= insert_valid_i;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     inserted_insert_q        <= insert_i;
@@ -92,7 +83,7 @@ module bfa_lock_visitors
         .insert_i                (insert_i),
         .insert_prev_hit_i       (insert_prev_hit_i),
         .insert_next_hit_i       (insert_next_hit_i),
-        .inserted_i              (inserted_q),
+        .insert_valid_i          (insert_valid_i),
         .inserted_insert_i       (inserted_insert_q),
         .inserted_fresh_i        (inserted_fresh_q),
         .inserted_fresh_expired_i(inserted_fresh_expired_q),

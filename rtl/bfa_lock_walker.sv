@@ -25,7 +25,7 @@ module bfa_lock_walker
     input logic              [Cfg.num_threads-1:0] insert_prev_hit_i,
     input logic              [Cfg.num_threads-1:0] insert_next_hit_i,
 
-    input logic              inserted_i,
+    input logic              insert_valid_i,
     input bfa_queue_insert_t inserted_insert_i,
     input bfa_waiter_node_t  inserted_fresh_i,
     input logic              inserted_fresh_expired_i,
@@ -63,19 +63,22 @@ module bfa_lock_walker
   bfa_walk_t walk_q;
   bfa_walk_t walk;
   bfa_waiter_node_t visited;
+  logic insert_first_q;  // the previous cycle's insertion changes this visit
+  logic insert_behind_q;
+  logic insert_ahead_q;
 
   // LAST CYCLE'S INSERTION
   // The copy in walk_q was taken without the insertion S1 made in that cycle, because S1
   // decides late. The insertion is applied here, from flops.
   always_comb begin
     walk = walk_q;
-    if (inserted_i && walk_q.insert_first) begin
+    if (insert_first_q) begin
       walk.node = inserted_insert_i.node;
       walk.state = inserted_fresh_i;
       walk.expired = inserted_fresh_expired_i;
       walk.resume_valid = 1'b1;
     end else begin
-      if (inserted_i && walk_q.insert_behind) begin
+      if (insert_behind_q) begin
         walk.state.next_valid = 1'b1;
         walk.state.next = inserted_insert_i.node;
         walk.state.next_level = inserted_insert_i.level;
@@ -83,7 +86,7 @@ module bfa_lock_walker
         walk.state.next_same_run = inserted_insert_i.reader &&
             inserted_insert_i.mode == LockReaderWriter && walk_q.state.reader;
       end
-      if (inserted_i && walk_q.insert_ahead) begin
+      if (insert_ahead_q) begin
         walk.state.prev_valid = 1'b1;
         walk.state.prev = inserted_insert_i.node;
       end
@@ -110,16 +113,18 @@ module bfa_lock_walker
   assign readers_hold = walk.readers;
 
   // RUN OF A LIVE READER
-  // Expired members leave with the run, and the rest wake together.
+  // Expired members leave with the run, and the rest wake together. The run number is taken
+  // from the flops, ahead of last cycle's insertion: a node that S1 put first is on a
+  // priority lock, so it is never a reader and these sets are then not read.
   node_set_t members;
   node_set_t run_last;
 
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      members[n]  = nodes_i[n].linked && nodes_i[n].reader && nodes_i[n].run == visited.run;
+      members[n]  = nodes_i[n].linked && nodes_i[n].reader && nodes_i[n].run == walk_q.state.run;
       run_last[n] = members[n] && !nodes_i[n].next_same_run;
     end
-    leader = pick(nodes_i, decode(visited.run));
+    leader = pick(nodes_i, decode(walk_q.state.run));
     closer = pick(nodes_i, run_last);
   end
 
@@ -206,11 +211,19 @@ module bfa_lock_walker
     end
   end
 
+  // Whether S1's insertion reaches the next visit is registered here, per walker, so S1's late
+  // decision meets one AND gate and the visit's selects start at flops of their own.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_q <= '0;
+      walk_q          <= '0;
+      insert_first_q  <= 1'b0;
+      insert_behind_q <= 1'b0;
+      insert_ahead_q  <= 1'b0;
     end else begin
-      walk_q <= walk_d;
+      walk_q          <= walk_d;
+      insert_first_q  <= insert_valid_i && walk_d.insert_first;
+      insert_behind_q <= insert_valid_i && walk_d.insert_behind;
+      insert_ahead_q  <= insert_valid_i && walk_d.insert_ahead;
     end
   end
 
@@ -244,6 +257,10 @@ module bfa_lock_walker
 
   a_run_one_lock :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !reader_grant_o || foreign == '0);
+
+  a_first_insert_not_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_q.valid && insert_first_q |-> !inserted_fresh_i.reader);
 
   a_granted_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (granted_o & expired_i) == '0);
