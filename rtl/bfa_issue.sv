@@ -126,6 +126,15 @@ module bfa_issue
     return below;
   endfunction
 
+  function automatic logic [NumTrackers-1:0] trackers_below(input logic [NumTrackers-1:0] vector);
+    logic [NumTrackers-1:0] below;
+    below = vector << 1;
+    for (int span = 1; span < NumTrackers; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return below;
+  endfunction
+
   function automatic logic [SlotBits-1:0] slot_encode(input logic [NumLines-1:0] hit);
     logic [SlotBits-1:0] index;
     index = '0;
@@ -190,24 +199,43 @@ module bfa_issue
     end
   end
 
-  logic                   acquire_found;
-  logic [TrackerBits-1:0] acquire_index;
-  logic [TrackerBits-1:0] acquire_pointer_q;
-  logic                   owner_found;
-  logic [TrackerBits-1:0] owner_index;
+  logic                     acquire_found;
+  logic [  TrackerBits-1:0] acquire_index;
+  logic [  TrackerBits-1:0] acquire_pointer_q;
+  logic [  NumTrackers-1:0] acquire_ahead;
+  logic [  NumTrackers-1:0] acquire_hit;  // the rotating pick, one-hot
+  logic [  SlotIdWidth-1:0] acquire_slot_id;
+  logic [LineAddrWidth-1:0] acquire_line;
+  logic                     owner_found;
+  logic [  TrackerBits-1:0] owner_index;
 
-  bfa_rotate_pick #(
-      .Width(NumTrackers)
-  ) u_acquire_pick (
-      .request_i(acquire_ready),
-      .pointer_i(acquire_pointer_q),
-      .found_o  (acquire_found),
-      .index_o  (acquire_index)
-  );
+  // The first ready entry at or after the pointer, else the first one. The pick stays one-hot,
+  // so the entry's slot and line are an AND-OR and not a mux behind an encoder.
+  always_comb begin
+    for (int tracker = 0; tracker < NumTrackers; tracker++) begin
+      acquire_ahead[tracker] = acquire_ready[tracker] && TrackerBits'(tracker) >= acquire_pointer_q;
+    end
+    if (|acquire_ahead) begin
+      acquire_hit = acquire_ahead & ~trackers_below(acquire_ahead);
+    end else begin
+      acquire_hit = acquire_ready & ~trackers_below(acquire_ready);
+    end
+    acquire_slot_id = '0;
+    acquire_line = '0;
+    for (int tracker = 0; tracker < NumTrackers; tracker++) begin
+      if (acquire_hit[tracker]) begin
+        acquire_slot_id = acquire_slot_id | tracker_slot_i[tracker];
+        acquire_line = acquire_line | tracker_line_i[tracker];
+      end
+    end
+  end
+
+  assign acquire_found = |acquire_ready;
+  assign acquire_index = tracker_encode(acquire_hit);
 
   // Entries hold distinct slots, so at most one entry owns the snooped slot
-  assign owner_found = |snoop_owner;
-  assign owner_index = tracker_encode(snoop_owner);
+  assign owner_found   = |snoop_owner;
+  assign owner_index   = tracker_encode(snoop_owner);
 
   // FILL AND REPLAY PICKS
   // Both are picked a cycle ahead from registered state, each next pick starting after
@@ -360,7 +388,7 @@ module bfa_issue
   logic [   SlotBits-1:0] acquire_slot;
 
   assign pop_index = fill_select ? fill_pick_q : replay_pick_q;
-  assign acquire_slot = tracker_slot_i[acquire_index][SlotBits-1:0];
+  assign acquire_slot = acquire_slot_id[SlotBits-1:0];
 
   // EVENTS
   assign snoop_read_o = snoop_select;
@@ -378,10 +406,10 @@ module bfa_issue
   assign fill_tracker_o = TrackerIdWidth'(fill_pick_q);
   assign replay_tracker_o = TrackerIdWidth'(replay_pick_q);
   assign requeue_tracker_o = TrackerIdWidth'(owner_index);
-  assign acquire_slot_o = tracker_slot_i[acquire_index];
+  assign acquire_slot_o = acquire_slot_id;
   assign fill_slot_o = SlotIdWidth'(fill_slot);
   assign snoop_slot_o = SlotIdWidth'(snoop_index);
-  assign acquire_line_o = tracker_line_i[acquire_index];
+  assign acquire_line_o = acquire_line;
   assign fill_read_valid_o = fill_select;
   assign fill_read_tracker_o = TrackerIdWidth'(fill_pick_q);
   assign ack_take_o = fill_select;
@@ -420,8 +448,8 @@ module bfa_issue
     acquire_item.snoop_kind   = SnpInvalidate;
     acquire_item.kind         = IssueAcquire;
     acquire_item.tracker      = TrackerIdWidth'(acquire_index);
-    acquire_item.slot         = tracker_slot_i[acquire_index];
-    acquire_item.line         = tracker_line_i[acquire_index];
+    acquire_item.slot         = acquire_slot_id;
+    acquire_item.line         = acquire_line;
     acquire_item.evict_valid  = slot_evicting_i[acquire_slot];
     acquire_item.evict_dirty  = slot_evicting_i[acquire_slot] && slot_dirty_i[acquire_slot];
     acquire_item.evict_line   = slot_tag_i[acquire_slot];
@@ -545,6 +573,11 @@ module bfa_issue
 
   a_acquire_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_select |-> acquire_room_i);
+
+  a_acquire_pick_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      acquire_hit
+  ) && (|acquire_hit == acquire_found));
 
   a_one_snoop_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(snoop_owner));
