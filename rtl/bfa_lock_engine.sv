@@ -85,6 +85,7 @@ module bfa_lock_engine
   node_set_t granted_all;
   bfa_queue_cut_t [NumVisitors-1:0] cuts;
   logic [NumVisitors-1:0][NumNodes-1:0] cut_nodes;
+  bfa_waiter_node_t [NumVisitors-1:0] cut_priors;
   logic insert_valid;
   bfa_queue_insert_t lookup;
   node_set_t walk_prev_hit;
@@ -414,6 +415,7 @@ module bfa_lock_engine
       .cut_nodes_i         (cut_nodes),
       .cut_on_lookup_i     (s1_visited_q & {NumVisitors{s1_valid_q}}),
       .cut_run_i           (reader_grant),
+      .cut_prior_i         (cut_priors),
       .unlink_valid_i      (unlink_valid),
       .unlink_first_i      (unlink_first),
       .unlink_first_node_i (cmd_i.thread),
@@ -555,6 +557,7 @@ module bfa_lock_engine
       .granted_all_o    (granted_all),
       .cuts_o           (cuts),
       .cut_nodes_o      (cut_nodes),
+      .cut_priors_o     (cut_priors),
       .visiting_o       (visiting)
   );
 

@@ -39,6 +39,7 @@ module bfa_lock_visitors
     output logic [Cfg.num_threads-1:0] granted_all_o,
     output bfa_queue_cut_t [NumVisitors-1:0] cuts_o,
     output logic [NumVisitors-1:0][Cfg.num_threads-1:0] cut_nodes_o,
+    output bfa_waiter_node_t [NumVisitors-1:0] cut_priors_o,
     output logic [NumVisitors-1:0] visiting_o  // on next_lock_i
 );
 
@@ -93,7 +94,8 @@ module bfa_lock_visitors
         .reader_grant_o          (reader_grant_o[v]),
         .granted_o               (granted_o[v]),
         .cut_o                   (cuts_o[v]),
-        .cut_nodes_o             (cut_nodes_o[v])
+        .cut_nodes_o             (cut_nodes_o[v]),
+        .cut_prior_o             (cut_priors_o[v])
     );
   end
 

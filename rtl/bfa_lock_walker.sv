@@ -32,13 +32,14 @@ module bfa_lock_walker
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Result of this cycle's visit
-    output logic                                 continues_o,
-    output bfa_walk_t                            next_walk_o,
-    output logic                                 writer_grant_o,
-    output logic                                 reader_grant_o,
-    output logic           [Cfg.num_threads-1:0] granted_o,
-    output bfa_queue_cut_t                       cut_o,
-    output logic           [Cfg.num_threads-1:0] cut_nodes_o
+    output logic continues_o,
+    output bfa_walk_t next_walk_o,
+    output logic writer_grant_o,
+    output logic reader_grant_o,
+    output logic [Cfg.num_threads-1:0] granted_o,
+    output bfa_queue_cut_t cut_o,
+    output logic [Cfg.num_threads-1:0] cut_nodes_o,
+    output bfa_waiter_node_t cut_prior_o  // state of the node before the cut
 );
 
   localparam int unsigned NumNodes = Cfg.num_threads;
@@ -199,6 +200,26 @@ module bfa_lock_walker
     end
   end
 
+  // NODE BEFORE THE CUT
+  // Found by matching next pointers against the first node taken (the run's number for a reader
+  // run), so its state does not wait for the cut's pointer to be decoded.
+  node_set_t run_prior;
+  node_set_t node_prior;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      run_prior[n] = nodes_i[n].linked && nodes_i[n].next_valid &&
+          nodes_i[n].next == walk_q.state.run;
+      node_prior[n] = nodes_i[n].linked && nodes_i[n].next_valid && nodes_i[n].next == walk.node;
+    end
+    cut_prior_o = '0;
+    if (reader_grant_o) begin
+      cut_prior_o = pick(nodes_i, run_prior);
+    end else if (writer_grant_o) begin
+      cut_prior_o = pick(nodes_i, node_prior);
+    end
+  end
+
   // WALK REGISTER
   bfa_walk_t walk_d;
 
@@ -261,6 +282,11 @@ module bfa_lock_walker
   a_first_insert_not_reader :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_q.valid && insert_first_q |-> !inserted_fresh_i.reader);
+
+  a_cut_prior :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_prior_o == (cut_o.prior_valid ? pick(
+      nodes_i, decode(cut_o.prior)
+  ) : '0));
 
   a_granted_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (granted_o & expired_i) == '0);

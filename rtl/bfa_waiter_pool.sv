@@ -32,10 +32,11 @@ module bfa_waiter_pool
     output bfa_waiter_node_t                       walk_fresh_o,
 
     // Grants, with the ones on the lock of S1 and those of reader runs marked
-    input bfa_queue_cut_t [NumCuts-1:0]                      cut_i,
-    input logic           [NumCuts-1:0][Cfg.num_threads-1:0] cut_nodes_i,
-    input logic           [NumCuts-1:0]                      cut_on_lookup_i,
-    input logic           [NumCuts-1:0]                      cut_run_i,
+    input bfa_queue_cut_t [NumCuts-1:0] cut_i,
+    input logic [NumCuts-1:0][Cfg.num_threads-1:0] cut_nodes_i,
+    input logic [NumCuts-1:0] cut_on_lookup_i,
+    input logic [NumCuts-1:0] cut_run_i,
+    input bfa_waiter_node_t [NumCuts-1:0] cut_prior_i,  // node before each cut
 
     // Unlinker: the node of an acquire held at S0, or the lowest candidate
     input  logic                                   unlink_valid_i,
@@ -112,6 +113,7 @@ module bfa_waiter_pool
   /* verilator lint_off UNUSEDSIGNAL */
   bfa_waiter_node_t head;
   bfa_waiter_node_t anchor;
+  bfa_waiter_node_t lookup_prior;
   bfa_waiter_node_t prev_node;
   bfa_waiter_node_t gone;
   bfa_waiter_node_t gone_prev;
@@ -171,8 +173,12 @@ module bfa_waiter_pool
     follow_hit = anchor_valid ? (decode(anchor.next) & {NumNodes{anchor.next_valid}}) : head_hit;
 
     lookup_cut = '0;
+    lookup_prior = '0;
     for (int unsigned k = 0; k < NumCuts; k++) begin
-      if (cut_on_lookup_i[k]) lookup_cut |= cut_i[k];
+      if (cut_on_lookup_i[k]) begin
+        lookup_cut |= cut_i[k];
+        lookup_prior |= cut_prior_i[k];
+      end
     end
     anchor_removed = |(anchor_hit & removed);
     follow_removed = |(follow_hit & removed);
@@ -182,7 +188,9 @@ module bfa_waiter_pool
         anchor_hit;
     next_hit = follow_removed ?
         (decode(lookup_cut.following) & {NumNodes{lookup_cut.following_valid}}) : follow_hit;
-    prev_node = pick(node_q, prev_hit);
+    // Both candidates for the node before the new one are read in parallel, and whether the
+    // anchor goes, which settles late, only selects
+    prev_node = anchor_removed ? lookup_prior : anchor;
   end
 
   assign head_valid_o = |head_hit;
@@ -510,6 +518,9 @@ module bfa_waiter_pool
 
   a_cut_unlink_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(removed & unlink_hit)));
+
+  a_prior_by_pointer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prev_node == pick(node_q, prev_hit));
 
   a_insert_unlink_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
