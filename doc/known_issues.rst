@@ -8,17 +8,25 @@ data corruption and hangs. No test is marked as a known failure in ``dv/tests.tx
 Timing margins
 --------------
 
-- ``make synth`` of the full design meets 1,667 ps at the slow corner with 2 ps to spare, by the
-  synthesis estimate of the layout (wires, clock tree and port buffers). The worst path is in the
-  waiter pool's node update. Before repair, with ideal clocks, the worst path still misses by
-  410 ps (line-store snoop state to the tracker state), so the figure rests on the repair that
-  the estimate assumes. No unit has been routed yet, so the margin is unconfirmed after layout.
+- ``make synth`` of the full design meets 1,667 ps at the slow corner with 6 ps to spare, by the
+  synthesis estimate of the layout (wires, clock tree and port buffers). The worst estimated path
+  is the lock engine's descriptor read at acceptance (the sync lane's command register to the S1
+  reader flags). No unit has been routed yet, so the margin is unconfirmed after layout.
+- Before repair, with ideal clocks and wires by fan-out alone, the same run misses by 313 ps. That
+  path enters at ``coh_rsp_i`` and ends at the coherence agent's fill-arrived flags, because every
+  input carries 0.40 of the period. The worst path between registers misses by 302 ps, from the
+  waiter pool's registered lock match through the S1 insertion to the node update, and the hand-off
+  visit into the node update follows it. No path of the memory pipeline is among the 100 worst
+  endpoints, of which the last misses by 258 ps. The ideal figure moves by tens of picoseconds
+  between runs, because the unrepaired netlist sizes some high-fan-out drivers weakly.
 - The unit runs carry 0.40 of the period on every port, which is harsher than the units see
-  inside the top. ``make synth-unit UNIT=bfa_mem_pipe`` misses by 150 ps (issue pick to the
-  write-clean take output) and ``make synth-unit UNIT=bfa_lock_engine`` misses at its ports by
-  construction, because a hold is decided in the acceptance cycle, so ``cmd_ready_o`` is
-  combinational from ``cmd_i``. The register block, the barrier unit and the thread-status unit
-  meet in their own runs by 2 ps, 17 ps and 7 ps.
+  inside the top. ``make synth-unit UNIT=bfa_mem_pipe`` misses by 132 ps (the tracker's line
+  through the page attribute to the write-clean take output). Its worst path between registers
+  misses by 2 ps by the estimate and by 92 ps with ideal clocks. ``make synth-unit
+  UNIT=bfa_lock_engine`` misses at its ports by construction, because a hold is decided in the
+  acceptance cycle, so ``cmd_ready_o`` is combinational from ``cmd_i``. It was not run again
+  after the lock engine's last changes. The register block, the barrier unit and the
+  thread-status unit meet in their own runs by 2 ps, 17 ps and 7 ps.
 
 Checks not yet built
 --------------------
