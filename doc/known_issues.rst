@@ -122,6 +122,13 @@ Testbench
 Weaknesses
 ----------
 
+- The fill and replay picks move on to the next waiting tracker entry in every cycle, whether or
+  not the entry they named issued. A fill or write-through replay that finds its ack or
+  write-clean credit taken in exactly the cycles in which it is named can therefore wait while
+  other entries are served. Only a home whose credit returns keep that period could hold it
+  back for long. This was found by reading, no test or proof shows it, and it weakens the
+  argument behind the 372-cycle response bound of the formal monitor.
+
 - The miss-rate margin is small: 0.354 per cycle on write-through pages against 0.35. Each extra
   cycle of tracker lifetime costs about 0.004.
 - ``req_ready_o`` of the memory pipeline follows the port heads through the age pick in the same
