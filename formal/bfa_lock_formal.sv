@@ -3,7 +3,8 @@ module bfa_lock_formal
   import bfa_pkg::*;
 #(
     parameter bfa_cfg_t Cfg        = BfaFormalCfg,
-    parameter bit       FixedStart = 1'b0
+    parameter bit       FixedStart = 1'b0,
+    parameter bit       FreeTime   = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,7 +19,7 @@ module bfa_lock_formal
     input logic           [              5:0] command_offset_i,
     input logic           [Cfg.num_locks-1:0] mode_write_i,
     input bfa_lock_mode_e [Cfg.num_locks-1:0] mode_next_i,
-    input logic           [    TimeWidth-1:0] timebase_start_i
+    input logic           [    TimeWidth-1:0] timebase_choice_i
 );
 
   localparam int unsigned NumThreads = Cfg.num_threads;
@@ -28,14 +29,16 @@ module bfa_lock_formal
 
   // TIMEBASE
   // Loaded during reset and advanced by one in every other cycle. A fixed start lets the
-  // bounded proof fold the 64-bit compares to a few bits.
+  // bounded proof fold the 64-bit compares to a few bits. A free timebase takes a new value in
+  // every cycle, which gives every node any expiry cycle and every acquire any refusal, so the
+  // ownership and wake-count proofs need no deadline arithmetic.
   logic [TimeWidth-1:0] timebase_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      timebase_q <= FixedStart ? TimeWidth'(1024) : timebase_start_i;
+      timebase_q <= FixedStart ? TimeWidth'(1024) : timebase_choice_i;
     end else begin
-      timebase_q <= timebase_q + 1'b1;
+      timebase_q <= FreeTime ? timebase_choice_i : timebase_q + 1'b1;
     end
   end
 
@@ -265,35 +268,39 @@ module bfa_lock_formal
 
 `ifdef LOCK_HELPERS
   // ENGINE STATE
-  // Only the induction run defines LOCK_HELPERS. The helpers need the engine's own state, and
-  // every internal name they use is taken here, so a change inside the engine is mended in this
-  // block alone.
+  // The helpers read the engine's own state, and every internal name they use is taken here,
+  // so a change inside the engine is mended in this block alone.
   localparam int unsigned NumVisitors = Cfg.num_walkers + 1;
 
-  bfa_lock_pkg::bfa_waiter_node_t [   NumThreads-1:0]                    nodes;
-  thread_set_t                                                           expired;
-  logic                           [     NumLocks-1:0]                    held;
-  logic                           [     NumLocks-1:0][ThreadIdWidth-1:0] holder;
-  logic                           [     NumLocks-1:0]                    readers_any;
-  thread_set_t                    [     NumLocks-1:0]                    reader_row;
-  logic                           [     NumLocks-1:0]                    queued_any;
-  bfa_lock_pkg::bfa_walk_t        [  NumVisitors-1:0]                    walks;
-  logic                                                                  s1_valid;
-  bfa_sync_cmd_t                                                         s1_engine_cmd;
-  thread_set_t                                                           s1_thread_hit;
-  bfa_lock_mode_e                                                        s1_mode;
-  logic                                                                  s1_held;
-  logic                           [ThreadIdWidth-1:0]                    s1_holder;
-  logic                                                                  s1_readers;
-  thread_set_t                                                           s1_row;
-  logic                           [  NumVisitors-1:0]                    s1_visited;
-  thread_set_t                                                           s1_match;
-  thread_set_t                                                           node_readers;
-  thread_set_t                                                           node_walked;
-  logic                           [    TimeWidth-1:0]                    ahead;
-  logic                           [   NumThreads-1:0][    TimeWidth-1:0] node_deadline;
-  thread_set_t                                                           node_timed;
-  thread_set_t                                                           newly_expired;
+  bfa_lock_pkg::bfa_waiter_node_t [ NumThreads-1:0]                    nodes;
+  thread_set_t                                                         linked;
+  thread_set_t                                                         expired;
+  logic                           [   NumLocks-1:0]                    held;
+  logic                           [   NumLocks-1:0][ThreadIdWidth-1:0] holder;
+  logic                           [   NumLocks-1:0]                    readers_any;
+  thread_set_t                    [   NumLocks-1:0]                    reader_row;
+  logic                           [   NumLocks-1:0]                    queued_any;
+  bfa_lock_pkg::bfa_walk_t        [NumVisitors-1:0]                    walks;
+  logic                                                                s1_valid;
+  bfa_sync_cmd_t                                                       s1_engine_cmd;
+  thread_set_t                                                         s1_thread_hit;
+  bfa_lock_mode_e                                                      s1_mode;
+  logic                                                                s1_held;
+  logic                                                                s1_holds;
+  logic                                                                s1_readers;
+  logic                                                                s1_reads;
+  logic                                                                s1_others;
+  logic                           [NumVisitors-1:0]                    s1_visited;
+  thread_set_t                                                         s1_match;
+  logic                                                                s1_reached;
+  logic                                                                s1_close;
+  thread_set_t                                                         node_readers;
+  thread_set_t                                                         node_walked;
+  logic                           [  TimeWidth-1:0]                    time_copy;
+  logic                           [  TimeWidth-1:0]                    ahead;
+  logic                           [ NumThreads-1:0][    TimeWidth-1:0] node_deadline;
+  thread_set_t                                                         node_timed;
+  thread_set_t                                                         newly_expired;
 
   assign nodes         = u_lock_engine.nodes;
   assign expired       = u_lock_engine.expired;
@@ -307,13 +314,17 @@ module bfa_lock_formal
   assign s1_thread_hit = u_lock_engine.s1_thread_q;
   assign s1_mode       = u_lock_engine.s1_mode_q;
   assign s1_held       = u_lock_engine.s1_held_q;
-  assign s1_holder     = u_lock_engine.s1_holder_q;
+  assign s1_holds      = u_lock_engine.s1_holder_q;
   assign s1_readers    = u_lock_engine.s1_readers_q;
-  assign s1_row        = u_lock_engine.s1_row_q;
+  assign s1_reads      = u_lock_engine.s1_reader_q;
+  assign s1_others     = u_lock_engine.s1_others_q;
   assign s1_visited    = u_lock_engine.s1_visited_q;
   assign s1_match      = u_lock_engine.u_waiter_pool.match_q;
+  assign s1_reached    = u_lock_engine.u_deadline_sched.reached_q;
+  assign s1_close      = u_lock_engine.u_deadline_sched.close_q;
   assign node_readers  = u_lock_engine.node_readers_q;
   assign node_walked   = u_lock_engine.node_walked_q;
+  assign time_copy     = u_lock_engine.u_deadline_sched.time_q;
   assign ahead         = u_lock_engine.u_deadline_sched.ahead_q;
   assign node_deadline = u_lock_engine.u_deadline_sched.deadline_q;
   assign node_timed    = u_lock_engine.u_deadline_sched.timed_q;
@@ -323,36 +334,75 @@ module bfa_lock_formal
     assign reader_row[lock] = u_lock_engine.u_lock_table.readers_q[lock];
   end
 
-  // INDUCTION HELPERS
-  // Link fields behind a clear valid bit are never read, so copies are compared without them
-  function automatic bfa_lock_pkg::bfa_waiter_node_t canonical(
-      input bfa_lock_pkg::bfa_waiter_node_t node);
-    bfa_lock_pkg::bfa_waiter_node_t result;
-    result = node;
-    if (!node.prev_valid) result.prev = '0;
-    if (!node.next_valid) begin
-      result.next = '0;
-      result.next_level = '0;
-      result.next_reader = 1'b0;
+  always_comb begin
+    for (int unsigned n = 0; n < NumThreads; n++) linked[n] = nodes[n].linked;
+  end
+
+  // Cycles since reset, up to two, after which the scheduler's time copies are loaded
+  logic [1:0] settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else if (settled_q != 2'd2) begin
+      settled_q <= settled_q + 1'b1;
     end
-    if (!node.reader) result.run = '0;
-    return result;
-  endfunction
+  end
 
-  logic h_descriptors;
-  logic h_holder_view;
-  logic h_s1_copy;
-  logic h_walks;
-  logic h_queues;
-  logic [3:0] descriptor_fault;
-  logic [3:0] holder_fault;
-  logic [4:0] s1_fault;
-  logic [8:0] walk_fault;
-  logic [13:0] queue_fault;
+  // INDUCTION HELPERS
+  // Pointers and lock numbers are compared against every node and lock rather than used as
+  // indexes, which keeps wide multiplexers out of the proof.
+  thread_set_t [NumThreads-1:0] next_of;  // next_of[n][m]: n is linked to m behind it
+  thread_set_t [NumThreads-1:0] prev_of;
+  thread_set_t [NumThreads-1:0] run_of;
+  logic [NumThreads-1:0][NumLocks-1:0] on_lock;
+  logic [NumLocks-1:0] s1_on;
+  logic [NumLocks-1:0] lock_walked;
+  logic [NumVisitors-1:0][NumLocks-1:0] walk_on;
+  thread_set_t [NumVisitors-1:0] walk_at;
+  thread_set_t [NumVisitors-1:0] resume_at;
 
+  always_comb begin
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      for (int unsigned m = 0; m < NumThreads; m++) begin
+        next_of[n][m] = nodes[n].next_valid && nodes[n].next == ThreadIdWidth'(m);
+        prev_of[n][m] = nodes[n].prev_valid && nodes[n].prev == ThreadIdWidth'(m);
+        run_of[n][m]  = nodes[n].reader && nodes[n].run == ThreadIdWidth'(m);
+      end
+      for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+        on_lock[n][lock] = linked[n] && nodes[n].lock == LockIdWidth'(lock);
+      end
+    end
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      s1_on[lock] = s1_valid && s1_cmd_q.index == LockIdWidth'(lock);
+    end
+    lock_walked = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+        walk_on[v][lock] = walks[v].valid && walks[v].lock == LockIdWidth'(lock);
+      end
+      lock_walked |= walk_on[v];
+      for (int unsigned m = 0; m < NumThreads; m++) begin
+        walk_at[v][m] = walks[v].valid && walks[v].node == ThreadIdWidth'(m);
+        resume_at[v][m] = walks[v].valid && walks[v].resume_valid &&
+            walks[v].resume == ThreadIdWidth'(m);
+      end
+    end
+  end
+
+  logic [ 4:0] descriptor_fault;
+  logic [ 3:0] holder_fault;
+  logic [ 5:0] s1_fault;
+  logic [ 8:0] walk_fault;
+  logic [14:0] queue_fault;
+  logic [ 4:0] wait_fault;
+  logic [ 6:0] deadline_fault;
+
+  // Descriptors and the holders that the outputs have shown
   always_comb begin
     descriptor_fault = '0;
     holder_fault = '0;
+    descriptor_fault[4] = cmd_q.kind == SyncArrive || s1_cmd_q.kind == SyncArrive;
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (held[lock] && readers_any[lock]) descriptor_fault[0] = 1'b1;
       if (readers_any[lock] != (reader_row[lock] != '0)) descriptor_fault[1] = 1'b1;
@@ -361,216 +411,233 @@ module bfa_lock_formal
       if (mode_q[lock] == 2'd3) descriptor_fault[3] = 1'b1;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         logic pending;
+        logic holds;
         pending = grant_wake[thread] && wake_lock[thread] == LockIdWidth'(lock);
-        if ((held[lock] && holder[lock] == ThreadIdWidth'(thread)) !=
-            (writer_q[lock][thread] || (pending && !wake_shared[thread]))) begin
+        holds   = held[lock] && holder[lock] == ThreadIdWidth'(thread);
+        if (holds != (writer_q[lock][thread] || (pending && !wake_shared[thread]))) begin
           holder_fault[0] = 1'b1;
         end
-        if (reader_row[lock][thread] != (reader_q[lock][thread] || (pending && wake_shared[thread])))
-        begin
+        if (reader_row[lock][thread] !=
+            (reader_q[lock][thread] || (pending && wake_shared[thread]))) begin
           holder_fault[1] = 1'b1;
         end
         if (pending && (writer_q[lock][thread] || reader_q[lock][thread])) holder_fault[2] = 1'b1;
         // A queued thread holds nothing on its own lock
-        if (nodes[thread].linked && nodes[thread].lock == LockIdWidth'(lock) &&
-            (reader_row[lock][thread] || (held[lock] && holder[lock] == ThreadIdWidth'(thread))))
-        begin
-          holder_fault[3] = 1'b1;
+        if (on_lock[thread][lock] && (reader_row[lock][thread] || holds)) holder_fault[3] = 1'b1;
+      end
+    end
+  end
+
+  // S1 holds the descriptor as it is now, before the visitors' writes of this cycle
+  always_comb begin
+    s1_fault = '0;
+    if (s1_engine_cmd != s1_cmd_q) s1_fault[0] = 1'b1;
+    if (s1_valid && s1_thread_hit != thread_set_t'(1 << s1_cmd_q.thread)) s1_fault[0] = 1'b1;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (s1_on[lock]) begin
+        if (s1_held != held[lock] || s1_readers != readers_any[lock] || s1_mode != mode_q[lock]) begin
+          s1_fault[1] = 1'b1;
+        end
+        if (s1_holds != (held[lock] && holder[lock] == s1_cmd_q.thread) ||
+            s1_reads != |(reader_row[lock] & s1_thread_hit) ||
+            s1_others != |(reader_row[lock] & ~s1_thread_hit)) begin
+          s1_fault[2] = 1'b1;
         end
       end
     end
-
-    // S1 holds the descriptor as it is now, before the visitors' writes of this cycle
-    s1_fault = '0;
-    s1_fault[4] = cmd_q.kind == SyncArrive || s1_cmd_q.kind == SyncArrive;
-    s1_fault[3] = s1_engine_cmd != s1_cmd_q ||
-        (s1_valid && s1_thread_hit != thread_set_t'(1 << s1_cmd_q.thread));
-    if (s1_valid && 32'(s1_cmd_q.index) < NumLocks) begin
-      if (s1_held != held[s1_cmd_q.index] || s1_readers != readers_any[s1_cmd_q.index] ||
-          s1_row != reader_row[s1_cmd_q.index] || s1_mode != mode_q[s1_cmd_q.index] ||
-          (s1_held && s1_holder != holder[s1_cmd_q.index])) begin
-        s1_fault[0] = 1'b1;
-      end
-      for (int unsigned v = 0; v < NumVisitors; v++) begin
-        if (s1_visited[v] != (walks[v].valid && walks[v].lock == s1_cmd_q.index))
-          s1_fault[1] = 1'b1;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (s1_valid && s1_visited[v] != (walks[v].valid && walks[v].lock == s1_cmd_q.index)) begin
+        s1_fault[3] = 1'b1;
       end
     end
     for (int unsigned n = 0; n < NumThreads; n++) begin
-      if (s1_valid && s1_match[n] != (nodes[n].lock == s1_cmd_q.index)) s1_fault[2] = 1'b1;
+      if (s1_match[n] != (s1_valid && nodes[n].lock == s1_cmd_q.index)) s1_fault[4] = 1'b1;
     end
+    if (s1_valid && ((s1_reached && s1_close) ||
+                     ((s1_reached || s1_close) && s1_cmd_q.deadline == NoDeadline))) begin
+      s1_fault[5] = 1'b1;
+    end
+  end
 
-    // A walk visits a linked node of its own free lock, one walk per lock
+  // A walk visits a linked node of its own free lock, with a current copy of it, one walk per
+  // lock, and S2 and a RELEASE in S1 always find a walker
+  always_comb begin
+    logic [3:0] committed;
     walk_fault = '0;
+    committed  = {3'b000, s1_valid && s1_cmd_q.kind == SyncRelease};
     for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (walks[v].valid) begin
-        if (32'(walks[v].lock) >= NumLocks || 32'(walks[v].node) >= NumThreads)
-          walk_fault[0] = 1'b1;
-        else begin
-          if (held[walks[v].lock]) walk_fault[1] = 1'b1;
-          if (walks[v].readers != readers_any[walks[v].lock]) walk_fault[2] = 1'b1;
-          if (canonical(walks[v].state) != canonical(nodes[walks[v].node])) walk_fault[3] = 1'b1;
-          if (walks[v].expired != expired[walks[v].node]) walk_fault[4] = 1'b1;
-          if (!walks[v].state.linked || walks[v].state.lock != walks[v].lock) walk_fault[5] = 1'b1;
-          if (walks[v].resume_valid && (32'(walks[v].resume) >= NumThreads ||
-                                        walks[v].resume == walks[v].node ||
-                                        !nodes[walks[v].resume].linked ||
-                                        nodes[walks[v].resume].lock != walks[v].lock ||
-                                        nodes[walks[v].resume].level != walks[v].resume_level)) begin
-            walk_fault[7] = 1'b1;
+      committed += {3'b000, walks[v].valid};
+      if (walks[v].valid && (32'(walks[v].lock) >= NumLocks || 32'(walks[v].node) >= NumThreads ||
+                             (walks[v].resume_valid && 32'(walks[v].resume) >= NumThreads))) begin
+        walk_fault[0] = 1'b1;
+      end
+      for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+        if (walk_on[v][lock] && (held[lock] || walks[v].readers != readers_any[lock])) begin
+          walk_fault[1] = 1'b1;
+        end
+      end
+      for (int unsigned m = 0; m < NumThreads; m++) begin
+        if (walk_at[v][m] && (walks[v].state != nodes[m] || walks[v].expired != expired[m])) begin
+          walk_fault[2] = 1'b1;
+        end
+        if (resume_at[v][m] && (walk_at[v][m] || !linked[m] || nodes[m].lock != walks[v].lock ||
+                                nodes[m].level != walks[v].resume_level)) begin
+          walk_fault[3] = 1'b1;
+        end
+      end
+      if (walks[v].valid && (!walks[v].state.linked || walks[v].state.lock != walks[v].lock)) begin
+        walk_fault[4] = 1'b1;
+      end
+      for (int unsigned other = v + 1; other < NumVisitors; other++) begin
+        if ((walk_on[v] & walk_on[other]) != '0) walk_fault[5] = 1'b1;
+      end
+    end
+    if (committed > 4'(Cfg.num_walkers)) walk_fault[8] = 1'b1;
+  end
+
+  // Linked nodes form one list per lock, and the per-node copies match their lock
+  logic        [3:0] heads;
+  logic        [3:0] tails;
+  logic        [3:0] members;
+  thread_set_t       reached;
+  thread_set_t       further;
+
+  always_comb begin
+    queue_fault = '0;
+    heads = '0;
+    tails = '0;
+    members = '0;
+    reached = '0;
+    further = '0;
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      if (linked[n]) begin
+        // Link fields behind a clear valid bit are zero, and a writer is its own run
+        if ((!nodes[n].prev_valid && nodes[n].prev != '0) ||
+            (!nodes[n].next_valid && (nodes[n].next != '0 || nodes[n].next_level != '0 ||
+                                      nodes[n].next_reader || nodes[n].next_same_run)) ||
+            (!nodes[n].reader && nodes[n].run != ThreadIdWidth'(n))) begin
+          queue_fault[14] = 1'b1;
+        end
+        if (on_lock[n] == '0) queue_fault[0] = 1'b1;
+        if ((nodes[n].next_valid && 32'(nodes[n].next) >= NumThreads) ||
+            (nodes[n].prev_valid && 32'(nodes[n].prev) >= NumThreads) ||
+            (nodes[n].reader && 32'(nodes[n].run) >= NumThreads)) begin
+          queue_fault[2] = 1'b1;
+        end
+        for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+          if (on_lock[n][lock]) begin
+            if (node_walked[n] != lock_walked[lock]) queue_fault[9] = 1'b1;
+            if (node_readers[n] != readers_any[lock]) queue_fault[1] = 1'b1;
+            // Readers queue only on reader-writer locks, and priority queues stay sorted
+            if (nodes[n].reader && mode_q[lock] != LockReaderWriter) queue_fault[12] = 1'b1;
+            if (mode_q[lock] == LockPriority && nodes[n].next_valid &&
+                nodes[n].next_level > nodes[n].level) begin
+              queue_fault[13] = 1'b1;
+            end
           end
         end
-        for (int unsigned other = v + 1; other < NumVisitors; other++) begin
-          if (walks[other].valid && walks[other].lock == walks[v].lock) walk_fault[6] = 1'b1;
-        end
-      end
-    end
-
-    // S2 and a RELEASE in S1 always find a walker
-    begin
-      logic [3:0] committed;
-      committed = {3'b000, s1_valid && s1_cmd_q.kind == SyncRelease};
-      for (int unsigned v = 0; v < NumVisitors; v++) committed += {3'b000, walks[v].valid};
-      if (committed > 4'(Cfg.num_walkers)) walk_fault[8] = 1'b1;
-    end
-
-    // Linked nodes form one list per lock, and the per-node copies match their lock
-    queue_fault = '0;
-    for (int unsigned n = 0; n < NumThreads; n++) begin
-      logic walked;
-      if (nodes[n].linked) begin
-        if (32'(nodes[n].lock) >= NumLocks) queue_fault[0] = 1'b1;
-        else if (node_readers[n] != readers_any[nodes[n].lock]) queue_fault[1] = 1'b1;
-        if (nodes[n].next_valid) begin
-          if (32'(nodes[n].next) >= NumThreads) queue_fault[2] = 1'b1;
-          else if (!nodes[nodes[n].next].linked || !nodes[nodes[n].next].prev_valid ||
-                   nodes[nodes[n].next].prev != ThreadIdWidth'(n) ||
-                   nodes[nodes[n].next].lock != nodes[n].lock ||
-                   nodes[nodes[n].next].level != nodes[n].next_level ||
-                   nodes[nodes[n].next].reader != nodes[n].next_reader ||
-                   nodes[n].next_same_run != (nodes[n].reader && nodes[nodes[n].next].reader &&
-                                              nodes[nodes[n].next].run == nodes[n].run)) begin
+        for (int unsigned m = 0; m < NumThreads; m++) begin
+          if (next_of[n][m] && (!linked[m] || !prev_of[m][n] || nodes[m].lock != nodes[n].lock ||
+                                nodes[m].level != nodes[n].next_level ||
+                                nodes[m].reader != nodes[n].next_reader ||
+                                nodes[n].next_same_run != (nodes[n].reader && nodes[m].reader &&
+                                                           nodes[m].run == nodes[n].run))) begin
             queue_fault[3] = 1'b1;
           end
-        end
-        if (nodes[n].prev_valid) begin
-          if (32'(nodes[n].prev) >= NumThreads) queue_fault[4] = 1'b1;
-          else if (!nodes[nodes[n].prev].linked || !nodes[nodes[n].prev].next_valid ||
-                   nodes[nodes[n].prev].next != ThreadIdWidth'(n)) begin
-            queue_fault[5] = 1'b1;
+          if (prev_of[n][m] && (!linked[m] || !next_of[m][n])) queue_fault[5] = 1'b1;
+          // A run is named by its first node, on the same lock
+          if (run_of[n][m] && (!linked[m] || !run_of[m][m] || nodes[m].lock != nodes[n].lock)) begin
+            queue_fault[7] = 1'b1;
+          end
+          if (run_of[n][n] && prev_of[n][m] && nodes[m].next_same_run) begin
+            queue_fault[8] = 1'b1;
+          end
+          if (nodes[n].reader && !run_of[n][n] && prev_of[n][m] && !nodes[m].next_same_run) begin
+            queue_fault[8] = 1'b1;
           end
         end
-        if (nodes[n].reader) begin
-          if (32'(nodes[n].run) >= NumThreads) queue_fault[6] = 1'b1;
-          else begin
-            if (!nodes[nodes[n].run].linked || !nodes[nodes[n].run].reader ||
-                nodes[nodes[n].run].run != nodes[n].run ||
-                nodes[nodes[n].run].lock != nodes[n].lock) begin
-              queue_fault[7] = 1'b1;
-            end
-            if ((nodes[n].run == ThreadIdWidth'(n)) !=
-                (!nodes[n].prev_valid || !nodes[nodes[n].prev].next_same_run)) begin
-              queue_fault[8] = 1'b1;
-            end
-          end
-        end
-        // Readers queue only on reader-writer locks, and priority queues stay sorted
-        if (32'(nodes[n].lock) < NumLocks) begin
-          if (nodes[n].reader && mode_q[nodes[n].lock] != LockReaderWriter) queue_fault[12] = 1'b1;
-          if (mode_q[nodes[n].lock] == LockPriority && nodes[n].next_valid &&
-              nodes[n].next_level > nodes[n].level) begin
-            queue_fault[13] = 1'b1;
-          end
-        end
-        walked = 1'b0;
-        for (int unsigned v = 0; v < NumVisitors; v++) begin
-          if (walks[v].valid && walks[v].lock == nodes[n].lock) walked = 1'b1;
-        end
-        if (node_walked[n] != walked) queue_fault[9] = 1'b1;
+        if (nodes[n].reader && !run_of[n][n] && !nodes[n].prev_valid) queue_fault[8] = 1'b1;
       end
     end
 
-    // One head and one tail per queue
+    // One head and one tail per queue, and every member is reached from the head, so no cycle
+    // stands apart from the list
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-      logic [3:0] heads;
-      logic [3:0] tails;
-      logic [3:0] members;
-      thread_set_t reached;
-      logic at_valid;
-      logic [ThreadIdWidth-1:0] at;
       heads   = '0;
       tails   = '0;
       members = '0;
+      reached = '0;
       for (int unsigned n = 0; n < NumThreads; n++) begin
-        if (nodes[n].linked && nodes[n].lock == LockIdWidth'(lock)) begin
+        if (on_lock[n][lock]) begin
           members++;
-          if (!nodes[n].prev_valid) heads++;
+          if (!nodes[n].prev_valid) begin
+            heads++;
+            reached[n] = 1'b1;
+          end
           if (!nodes[n].next_valid) tails++;
         end
       end
       if (queued_any[lock] != (members != 0) || heads != 4'(members != 0) || tails != heads) begin
         queue_fault[10] = 1'b1;
       end
-
-      // Every member is reached from the head, so no cycle stands apart from the list
-      reached = '0;
-      at_valid = 1'b0;
-      at = '0;
-      for (int unsigned n = 0; n < NumThreads; n++) begin
-        if (nodes[n].linked && nodes[n].lock == LockIdWidth'(lock) && !nodes[n].prev_valid) begin
-          at_valid = 1'b1;
-          at = ThreadIdWidth'(n);
+      for (int unsigned step = 1; step < NumThreads; step++) begin
+        further = reached;
+        for (int unsigned n = 0; n < NumThreads; n++) begin
+          if (reached[n]) further |= next_of[n];
         end
-      end
-      for (int unsigned step = 0; step < NumThreads; step++) begin
-        if (at_valid && 32'(at) < NumThreads) begin
-          reached[at] = 1'b1;
-          at_valid = nodes[at].next_valid;
-          at = nodes[at].next;
-        end
+        reached = further;
       end
       for (int unsigned n = 0; n < NumThreads; n++) begin
-        if (nodes[n].linked && nodes[n].lock == LockIdWidth'(lock) && !reached[n]) begin
-          queue_fault[11] = 1'b1;
-        end
+        if (on_lock[n][lock] && !reached[n]) queue_fault[11] = 1'b1;
       end
     end
-    h_queues = queue_fault == '0;
   end
 
-  assign h_descriptors = descriptor_fault == '0;
-  assign h_holder_view = holder_fault == '0;
-  assign h_s1_copy = s1_fault == '0;
-  assign h_walks = walk_fault == '0;
-
   // A thread waits while its node is linked and live, from its expiry until its timeout wake,
-  // and until its grant wake. The scheduler's deadline copy is the one the thread queued with.
-  logic [5:0] wait_fault;
-
+  // and until its grant wake
   always_comb begin
     wait_fault = '0;
     for (int unsigned n = 0; n < NumThreads; n++) begin
-      // The look-ahead copy is known from the second cycle after reset, before any node links
-      if (nodes[n].linked && ahead != timebase_q + 1'b1) wait_fault[0] = 1'b1;
-      if (waiting_q[n] != ((nodes[n].linked && (!expired[n] || newly_expired[n])) ||
+      if (waiting_q[n] != ((linked[n] && (!expired[n] || newly_expired[n])) ||
                            timeout_wake[n] || grant_wake[n])) begin
-        wait_fault[1] = 1'b1;
+        wait_fault[0] = 1'b1;
       end
-      if ((nodes[n].linked || waiting_q[n]) &&
-          (node_timed[n] != timed_q[n] || (timed_q[n] && node_deadline[n] != deadline_q[n]))) begin
-        wait_fault[2] = 1'b1;
+      if (grant_wake[n] && (linked[n] || expired[n])) wait_fault[1] = 1'b1;
+      if (newly_expired[n] && !(linked[n] && expired[n])) wait_fault[2] = 1'b1;
+      if (timeout_wake[n] && (!expired[n] || newly_expired[n])) wait_fault[3] = 1'b1;
+      if ((linked[n] || waiting_q[n]) && node_timed[n] != timed_q[n]) wait_fault[4] = 1'b1;
+    end
+  end
+
+  // Deadlines against the timebase, which hold only while it counts. The scheduler's copies of
+  // the timebase are loaded two cycles after reset, before any node links.
+  always_comb begin
+    deadline_fault = '0;
+    if (settled_q == 2'd0 && cmd_valid_q) deadline_fault[0] = 1'b1;
+    if (settled_q != 2'd2 && (s1_valid || linked != '0)) deadline_fault[0] = 1'b1;
+    if (settled_q != 2'd0 && time_copy != timebase_q - 1'b1) deadline_fault[0] = 1'b1;
+    if (settled_q == 2'd2 && ahead != timebase_q + 1'b1) deadline_fault[0] = 1'b1;
+    if (s1_valid && settled_q == 2'd2 &&
+        (s1_reached != (s1_cmd_q.deadline != NoDeadline && s1_cmd_q.deadline <= timebase_q) ||
+         s1_close != (s1_cmd_q.deadline != NoDeadline && s1_cmd_q.deadline == timebase_q + 1'b1)))
+    begin
+      deadline_fault[1] = 1'b1;
+    end
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      if ((linked[n] || waiting_q[n]) && timed_q[n] && node_deadline[n] != deadline_q[n]) begin
+        deadline_fault[2] = 1'b1;
       end
-      if (nodes[n].linked && timed_q[n] && !expired[n] && deadline_q[n] <= timebase_q) begin
-        wait_fault[3] = 1'b1;
+      if (linked[n] && timed_q[n] && !expired[n] && deadline_q[n] <= timebase_q) begin
+        deadline_fault[3] = 1'b1;
       end
-      if ((newly_expired[n] && !(expired[n] && timed_q[n] && deadline_q[n] == timebase_q)) ||
-          (timeout_wake[n] && !(timed_q[n] && deadline_q[n] + 1'b1 == timebase_q)) ||
-          (expired[n] && nodes[n].linked && !(timed_q[n] && deadline_q[n] <= timebase_q))) begin
-        wait_fault[4] = 1'b1;
+      if ((newly_expired[n] && !(timed_q[n] && deadline_q[n] == timebase_q)) ||
+          (timeout_wake[n] && !(timed_q[n] && deadline_q[n] + 1'b1 == timebase_q))) begin
+        deadline_fault[4] = 1'b1;
       end
-      if (grant_wake[n] && (nodes[n].linked || (timed_q[n] && deadline_q[n] < timebase_q))) begin
-        wait_fault[5] = 1'b1;
+      if (expired[n] && linked[n] && !(timed_q[n] && deadline_q[n] <= timebase_q)) begin
+        deadline_fault[5] = 1'b1;
       end
+      if (grant_wake[n] && timed_q[n] && deadline_q[n] < timebase_q) deadline_fault[6] = 1'b1;
     end
   end
 `endif
@@ -586,7 +653,7 @@ module bfa_lock_formal
     if (initial_q)
       assume (!rst_ni);
       else assume (rst_ni);
-    assume (timebase_q < 64'hFFFF_FFFF_FFFF_0000);
+    if (!FreeTime) assume (timebase_q < 64'hFFFF_FFFF_FFFF_0000);
   end
 
   // CHECKS
@@ -664,23 +731,26 @@ module bfa_lock_formal
   assert property (@(posedge clk_i) !rst_ni || handoff_bounded);
 
 `ifdef LOCK_HELPERS
+  h_descriptors_sound :
+  assert property (@(posedge clk_i) !rst_ni || descriptor_fault == '0);
+
+  h_holders_seen :
+  assert property (@(posedge clk_i) !rst_ni || holder_fault == '0);
+
+  h_s1_current :
+  assert property (@(posedge clk_i) !rst_ni || s1_fault == '0);
+
+  h_walks_sound :
+  assert property (@(posedge clk_i) !rst_ni || walk_fault == '0);
+
+  h_queues_sound :
+  assert property (@(posedge clk_i) !rst_ni || queue_fault == '0);
+
   h_waits_sound :
   assert property (@(posedge clk_i) !rst_ni || wait_fault == '0);
 
-  h_descriptors_sound :
-  assert property (@(posedge clk_i) !rst_ni || h_descriptors);
-
-  h_holders_seen :
-  assert property (@(posedge clk_i) !rst_ni || h_holder_view);
-
-  h_s1_current :
-  assert property (@(posedge clk_i) !rst_ni || h_s1_copy);
-
-  h_walks_sound :
-  assert property (@(posedge clk_i) !rst_ni || h_walks);
-
-  h_queues_sound :
-  assert property (@(posedge clk_i) !rst_ni || h_queues);
+  h_deadlines_sound :
+  assert property (@(posedge clk_i) !rst_ni || deadline_fault == '0);
 `endif
 
   // Reached within the proof depth
@@ -692,23 +762,26 @@ module bfa_lock_formal
 `else
   // SIMULATION
 `ifdef LOCK_HELPERS
+  h_descriptors_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) descriptor_fault == '0);
+
+  h_holders_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) holder_fault == '0);
+
+  h_s1_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_fault == '0);
+
+  h_walks_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_fault == '0);
+
+  h_queues_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_fault == '0);
+
   h_waits_sound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_fault == '0);
 
-  h_descriptors_sound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) h_descriptors);
-
-  h_holders_seen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) h_holder_view);
-
-  h_s1_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) h_s1_copy);
-
-  h_walks_sound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) h_walks);
-
-  h_queues_sound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) h_queues);
+  h_deadlines_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deadline_fault == '0);
 `endif
 
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_lock_check

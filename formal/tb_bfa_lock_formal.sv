@@ -20,18 +20,18 @@ module tb_bfa_lock_formal;
   bfa_lock_formal #(
       .Cfg(Cfg)
   ) u_monitor (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .command_valid_i (command_valid),
-      .command_kind_i  (command_kind),
-      .command_lock_i  (command_lock),
-      .command_thread_i(command_thread),
-      .command_level_i (command_level),
-      .command_timed_i (command_timed),
-      .command_offset_i(command_offset),
-      .mode_write_i    (mode_write),
-      .mode_next_i     (mode_next),
-      .timebase_start_i(timebase_start)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .command_valid_i  (command_valid),
+      .command_kind_i   (command_kind),
+      .command_lock_i   (command_lock),
+      .command_thread_i (command_thread),
+      .command_level_i  (command_level),
+      .command_timed_i  (command_timed),
+      .command_offset_i (command_offset),
+      .mode_write_i     (mode_write),
+      .mode_next_i      (mode_next),
+      .timebase_choice_i(timebase_start)
   );
 
   initial begin
@@ -50,6 +50,23 @@ module tb_bfa_lock_formal;
     command_level = 2'($urandom);
     command_timed = $urandom_range(0, 31) != 0;
     command_offset = 6'($urandom);
+    // Half of the releases come from a holder, so that hand-offs are frequent
+    if (command_kind == SyncRelease && $urandom_range(0, 1) == 0) begin
+      int unsigned holders[$];
+      for (int unsigned lock = 0; lock < Cfg.num_locks; lock++) begin
+        for (int unsigned thread = 0; thread < Cfg.num_threads; thread++) begin
+          if (u_monitor.writer_q[lock][thread] || u_monitor.reader_q[lock][thread]) begin
+            holders.push_back(lock * Cfg.num_threads + thread);
+          end
+        end
+      end
+      if (holders.size() != 0) begin
+        int unsigned pick;
+        pick = holders[$urandom_range(0, holders.size()-1)];
+        command_lock = 3'(pick / Cfg.num_threads);
+        command_thread = 4'(pick % Cfg.num_threads);
+      end
+    end
     for (int lock = 0; lock < Cfg.num_locks; lock++) begin
       mode_write[lock] = $urandom_range(0, 63) == 0;
       mode_next[lock]  = bfa_lock_mode_e'($urandom_range(0, 2));
