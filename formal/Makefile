@@ -1,7 +1,9 @@
 SBY ?= sby
 BUILD ?= ../build/formal
 RUNS := lock_bmc mem_bmc lock_cover mem_cover mem_prove
+RUNS += lock_prove
 TRIALS := lock_induct
+TRIALS += lock_pdr
 
 .PHONY: all $(RUNS) $(TRIALS) clean
 

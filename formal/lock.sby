@@ -1,33 +1,50 @@
-# The bounded proof runs to depth 11: reset, then ten cycles of commands. The induction task
-# adds the engine helpers and tries the ownership properties unbounded. It is not part of
-# make formal, because its step did not finish within 15 minutes.
+# The bounded proof runs to depth 11: reset, then ten cycles of commands. The prove task closes
+# the one property that holds in every state. The induct and pdr tasks try the properties that
+# need no deadline arithmetic unbounded, with the engine helpers and a free timebase. They are
+# not part of make formal, because neither finished in its time.
 [tasks]
 bmc
 cover
-induct
+prove
+induct : unbounded
+pdr : unbounded
 
 [options]
 bmc: mode bmc
 bmc: depth 11
 cover: mode cover
 cover: depth 11
+prove: mode prove
+prove: depth 2
 induct: mode prove
 induct: depth 2
+pdr: mode prove
 bmc: timeout 900
 cover: timeout 300
-induct: timeout 900
+prove: timeout 120
+induct: timeout 1800
+pdr: timeout 3600
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
+prove: smtbmc yices
 induct: smtbmc yices
+# One output for the conjunction, so that every helper strengthens every property
+pdr: abc orpos; strash; pdr
 
 [script]
 bmc: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
 cover: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
-induct: read_slang -D SYNTHESIS -D FORMAL -D LOCK_HELPERS -G FixedStart=1 --top bfa_lock_formal -f lock.f
+prove: read_slang -D SYNTHESIS -D FORMAL --top bfa_lock_formal -f lock.f
+unbounded: read_slang -D SYNTHESIS -D FORMAL -D LOCK_HELPERS -G FreeTime=1 --top bfa_lock_formal -f lock.f
 prep -top bfa_lock_formal
-induct: chformal -remove bfa_lock_formal/a_wake_owed bfa_lock_formal/a_queue_fresh bfa_lock_formal/a_one_wake_kind bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded
+# With a free timebase the deadline compares are free as well, so their registers are cut
+unbounded: flatten
+unbounded: cutpoint w:u_lock_engine.u_deadline_sched.deadline_q w:u_lock_engine.u_deadline_sched.ahead_q
+unbounded: opt_clean
+prove: chformal -remove bfa_lock_formal/a_one_writer bfa_lock_formal/a_writer_alone bfa_lock_formal/a_wake_owed bfa_lock_formal/a_one_wake_kind bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded
+unbounded: chformal -remove bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/h_deadlines_sound
 
 [files]
 lock.f
