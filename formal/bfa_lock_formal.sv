@@ -751,6 +751,58 @@ module bfa_lock_formal
 
   h_deadlines_sound :
   assert property (@(posedge clk_i) !rst_ni || deadline_fault == '0);
+
+  // ONE-STEP CHECKS
+  // Each holds one property or helper of the free-timebase set after a cycle in which all of
+  // them held. Proving each alone by one induction step proves the whole set, and each query
+  // is far smaller than the step on their conjunction.
+  logic untimed_ok;
+  logic held_before_q;
+
+  assign untimed_ok = one_writer && writer_alone && wake_owed && queue_fresh && one_wake_kind &&
+      descriptor_fault == '0 && holder_fault == '0 && s1_fault == '0 && walk_fault == '0 &&
+      queue_fault == '0 && wait_fault == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_before_q <= 1'b1;
+    end else begin
+      held_before_q <= untimed_ok;
+    end
+  end
+
+  s_one_writer :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || one_writer);
+
+  s_writer_alone :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || writer_alone);
+
+  s_wake_owed :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || wake_owed);
+
+  s_queue_fresh :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || queue_fresh);
+
+  s_one_wake_kind :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || one_wake_kind);
+
+  s_descriptors :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || descriptor_fault == '0);
+
+  s_holders :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || holder_fault == '0);
+
+  s_stage1 :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || s1_fault == '0);
+
+  s_walks :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || walk_fault == '0);
+
+  s_queues :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || queue_fault == '0);
+
+  s_waits :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || wait_fault == '0);
 `endif
 
   // Reached within the proof depth
