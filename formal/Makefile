@@ -5,8 +5,11 @@ RUNS += lock_prove
 TRIALS := lock_induct
 TRIALS += lock_pdr
 LOCK_STEPS := base onewriter writeralone wakeowed queuefresh onewakekind descriptors holders \
-	stage1 walks queues waits
-TRIALS += $(LOCK_STEPS:%=lockstep_%)
+	stage1 waits walkbit0 walkbit1 walkbit2 walkbit3 walkbit4 walkbit5 walkbit8 queuebit0 \
+	queuebit1 queuebit2 queuebit3 queuebit5 queuebit6 queuebit7 queuebit8 queuebit9 queuebit10 \
+	queuebit11 queuebit12 queuebit13 queuebit14
+LOCK_TRIED := walks queues timedbase grantintime timeoutontime waitbounded deadlines
+TRIALS += $(LOCK_STEPS:%=lockstep_%) $(LOCK_TRIED:%=lockstep_%)
 
 .PHONY: all $(RUNS) $(TRIALS) lockstep clean
 

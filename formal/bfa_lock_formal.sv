@@ -613,7 +613,7 @@ module bfa_lock_formal
   // the timebase are loaded two cycles after reset, before any node links.
   always_comb begin
     deadline_fault = '0;
-    if (settled_q == 2'd0 && cmd_valid_q) deadline_fault[0] = 1'b1;
+    if (settled_q == 2'd3 || (settled_q == 2'd0 && cmd_valid_q)) deadline_fault[0] = 1'b1;
     if (settled_q != 2'd2 && (s1_valid || linked != '0)) deadline_fault[0] = 1'b1;
     if (settled_q != 2'd0 && time_copy != timebase_q - 1'b1) deadline_fault[0] = 1'b1;
     if (settled_q == 2'd2 && ahead != timebase_q + 1'b1) deadline_fault[0] = 1'b1;
@@ -803,6 +803,46 @@ module bfa_lock_formal
 
   s_waits :
   assert property (@(posedge clk_i) !rst_ni || !held_before_q || wait_fault == '0);
+
+  // The two largest helpers also one fault bit at a time, for queries that the whole helper
+  // makes too large
+  for (genvar index = 0; index < $bits(walk_fault); index++) begin : g_walk_step
+    s_walk_bit :
+    assert property (@(posedge clk_i) !rst_ni || !held_before_q || !walk_fault[index]);
+  end
+
+  for (genvar index = 0; index < $bits(queue_fault); index++) begin : g_queue_step
+    s_queue_bit :
+    assert property (@(posedge clk_i) !rst_ni || !held_before_q || !queue_fault[index]);
+  end
+
+  // The timing properties and deadline helpers, after a cycle in which they and the set above
+  // held. These need the counting timebase.
+  logic timed_ok;
+  logic timed_before_q;
+
+  assign timed_ok = untimed_ok && grant_in_time && timeout_on_time && wait_bounded &&
+      deadline_fault == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timed_before_q <= 1'b1;
+    end else begin
+      timed_before_q <= timed_ok;
+    end
+  end
+
+  s_grant_in_time :
+  assert property (@(posedge clk_i) !rst_ni || !timed_before_q || grant_in_time);
+
+  s_timeout_on_time :
+  assert property (@(posedge clk_i) !rst_ni || !timed_before_q || timeout_on_time);
+
+  s_wait_bounded :
+  assert property (@(posedge clk_i) !rst_ni || !timed_before_q || wait_bounded);
+
+  s_deadlines :
+  assert property (@(posedge clk_i) !rst_ni || !timed_before_q || deadline_fault == '0);
 `endif
 
   // Reached within the proof depth
