@@ -8,7 +8,8 @@ LOCK_STEPS := base onewriter writeralone wakeowed queuefresh onewakekind descrip
 	stage1 waits walkbit0 walkbit1 walkbit2 walkbit3 walkbit4 walkbit5 walkbit8 queuebit0 \
 	queuebit1 queuebit2 queuebit3 queuebit5 queuebit6 queuebit7 queuebit8 queuebit9 queuebit10 \
 	queuebit11 queuebit12 queuebit13 queuebit14
-LOCK_TRIED := walks queues timedbase grantintime timeoutontime waitbounded deadlines
+LOCK_TRIED := walks queues walkbit2bz queuebit3bz timedbase grantintime timeoutontime \
+	waitbounded deadlines
 TRIALS += $(LOCK_STEPS:%=lockstep_%) $(LOCK_TRIED:%=lockstep_%)
 
 .PHONY: all $(RUNS) $(TRIALS) lockstep clean

@@ -1,6 +1,7 @@
 # One induction step per property or helper, each after a cycle in which the whole set held (see
-# the one-step checks in the monitor). Together with the base cases these prove the set
-# unbounded. The first set runs with a free timebase, and the timing set with a counting one.
+# the one-step checks in the monitor). Once every step and its base case pass, they prove the
+# set unbounded. The first set runs with a free timebase, and the timing set with a counting
+# one. The bz tasks retry the two steps that yices did not finish with bitwuzla.
 [tasks]
 base : free check
 onewriter : free step
@@ -35,6 +36,8 @@ queuebit11 : free step
 queuebit12 : free step
 queuebit13 : free step
 queuebit14 : free step
+walkbit2bz : free step bz
+queuebit3bz : free step bz
 timedbase : timed check
 grantintime : timed step
 timeoutontime : timed step
@@ -49,7 +52,8 @@ step: depth 2
 timeout 1500
 
 [engines]
-smtbmc yices
+~bz: smtbmc yices
+bz: smtbmc bitwuzla
 
 [script]
 free: read_slang -D SYNTHESIS -D FORMAL -D LOCK_HELPERS -G FreeTime=1 --top bfa_lock_formal -f lock.f
@@ -98,6 +102,8 @@ queuebit11: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_fo
 queuebit12: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/g_queue_step?12?.s_queue_bit %d
 queuebit13: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/g_queue_step?13?.s_queue_bit %d
 queuebit14: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/g_queue_step?14?.s_queue_bit %d
+walkbit2bz: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/g_walk_step?2?.s_walk_bit %d
+queuebit3bz: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/g_queue_step?3?.s_queue_bit %d
 
 [files]
 lock.f
