@@ -20,8 +20,9 @@ Its output goes to ``build/formal/``.
 Lock engine
 ===========
 
-``bfa_lock_formal`` instantiates ``bfa_lock_engine``, which contains the lock table, the walkers,
-the waiter pool and the deadline scheduler.
+``bfa_lock_formal`` instantiates ``bfa_lock_engine``, which contains the lock table, the hand-off
+visitors (S2 and the two walkers, in ``bfa_lock_visitors``), the waiter pool and the deadline
+scheduler.
 
 Environment
 -----------
@@ -32,8 +33,10 @@ Environment
   priority.
 - A deadline is either ``NoDeadline`` or the timebase of the cycle the command is chosen plus
   an offset from -8 to +55.
-- The timebase advances by one in every cycle. The proof starts it at 1024 so that the 64-bit
-  compares fold to a few bits. The testbench starts it at a random value.
+- The timebase advances by one in every cycle. The bounded proof starts it at 1024 so that the
+  64-bit compares fold to a few bits. The testbench starts it at a random value. Part of the
+  unbounded proof sets ``FreeTime`` instead, which gives the timebase a free value in every
+  cycle (see One-step proofs below).
 - A lock's mode changes at the end of a cycle in which ``lock_busy_o`` of that lock is low, and
   never to the reserved value 3. This is when the register block checks and commits a LockMode
   write, and any number of locks may change in one cycle.
@@ -91,6 +94,22 @@ nodes the hand-off visits. Each of the other NumThreads - 1 nodes is visited at 
 because an expired node stays linked while its lock has a hand-off in progress and its thread
 cannot queue again until it is unlinked. The bound is therefore 2 + 7 = 9 cycles. A lock that
 is free with only expired waiters loses them by their D + 2.
+
+With eight threads a held lock has at most seven waiters. The eighth node of one queue appears
+only when the former holder queues again behind a hand-off that is passing expired nodes, and
+that is also the case that takes the full 9 cycles. Filling one queue to eight nodes and
+draining it again needs about 28 steps from reset:
+
+- reset at step 0, the first command accepted at step 2 and in S1 at step 3;
+- one grant and seven waiters in S1 at steps 3 to 10, the release at step 11 and the former
+  holder queued again at step 12, so eight nodes are linked from step 13;
+- the hand-off visits the seven expired waiters at steps 12 to 18 and grants the eighth node at
+  step 19, with its grant wake at step 20;
+- the unlinker, which skips a lock while it is walked, removes the seven expired nodes one per
+  cycle at steps 20 to 26.
+
+The commands of steps 3 to 12 must all be on that lock, because the unlinker also skips the lock
+of S1, and the waiters' deadlines must fall between their insertion and their visit.
 
 Memory pipeline
 ===============
@@ -188,13 +207,14 @@ The testbench's longest wait in 20,000 cycles of random traffic is 50 cycles.
 Induction helpers
 =================
 
-The lock monitor also holds invariants on the engine's own state, so that a k-induction step
+The lock monitor also holds invariants on the engine's own state, so that an induction step
 starts only from states the engine can reach. They are compiled only when ``LOCK_HELPERS`` is
-defined, which the ``lock_induct`` run does (``make -C formal lock_induct``). That run is not
-part of ``make formal``, because its step does not finish (see Induction below). Every internal
-signal the helpers read is taken in the ``ENGINE STATE`` block of ``bfa_lock_formal.sv``. They
-were written against the engine before S2 and the walkers moved into ``bfa_lock_visitors``, and
-must follow its internal names before the run is tried again.
+defined, which the ``lock_induct``, ``lock_pdr`` and ``lockstep`` trials do
+(``make -C formal lockstep``). None of them is part of ``make formal`` (see One-step proofs and
+Induction below). Every
+internal signal the helpers read is taken in the ``ENGINE STATE`` block of
+``bfa_lock_formal.sv``. Pointers and lock numbers are compared against every node and lock
+rather than used as indexes, which keeps wide multiplexers out of the proof.
 
 .. list-table:: Engine state read by the helpers
    :header-rows: 1
@@ -204,14 +224,20 @@ must follow its internal names before the run is tried again.
      - Unit
    * - ``nodes``, ``expired``, ``queued``, ``walks``, ``s1_valid_q``, ``s1_cmd_q``,
        ``s1_thread_q``, ``s1_mode_q``, ``s1_held_q``, ``s1_holder_q``, ``s1_readers_q``,
-       ``s1_row_q``, ``s1_visited_q``, ``node_readers_q``, ``node_walked_q``
+       ``s1_reader_q``, ``s1_others_q``, ``s1_visited_q``, ``node_readers_q``,
+       ``node_walked_q``
      - ``bfa_lock_engine``
    * - ``held_q``, ``holder_q``, ``readers_any_q``, ``readers_q``
      - ``bfa_lock_table``
    * - ``match_q``
      - ``bfa_waiter_pool``
-   * - ``ahead_q``, ``deadline_q``, ``timed_q``, ``newly_expired_q``
+   * - ``reached_q``, ``close_q``, ``time_q``, ``ahead_q``, ``deadline_q``, ``timed_q``,
+       ``newly_expired_q``
      - ``bfa_deadline_sched``
+
+``walks`` is the engine's view of the three walk registers in ``bfa_lock_visitors``, after each
+walker has applied the S1 insertion of the cycle before. The helpers constrain only that view,
+because the next walk is computed from it alone.
 
 .. list-table:: Induction helpers
    :header-rows: 1
@@ -221,30 +247,222 @@ must follow its internal names before the run is tried again.
      - Invariant
    * - ``h_descriptors_sound``
      - No descriptor has a writer and readers, the reader flag matches the reader set, a holder
-       is a real thread, and only reader-writer locks have readers.
+       is a real thread, only reader-writer locks have readers, no lock has the reserved mode,
+       and neither the command source nor S1 holds an ARRIVE.
    * - ``h_holders_seen``
      - The monitor's holders equal the descriptors, apart from grants whose wake is in flight,
        and a queued thread holds nothing on its own lock.
    * - ``h_s1_current``
-     - The descriptor copy in S1 equals the descriptor, and S1 knows which visitors walk its
-       lock.
+     - S1's command equals the monitor's copy, its descriptor copies equal the descriptor, it
+       knows which visitors walk its lock, the pool's match is the node lock compare, and a
+       refused or close deadline is a real one.
    * - ``h_walks_sound``
-     - A walk visits a linked node of its own lock, which has no writer, with a current copy of
-       the node, at most one walk per lock, a resume point on the same lock, and no more walks
+     - A walk visits a linked node of its own lock, which has no writer, with an exact copy of
+       the node and its expired bit, a resume point on another linked node of that lock at the
+       recorded level, at most one walk per lock, and no more walks (with a RELEASE in S1)
        than walkers.
    * - ``h_queues_sound``
      - Linked nodes form one doubly linked list per lock, reached from its only head, with the
-       level, reader and run caches of each link current, readers only on reader-writer locks
-       and priority queues sorted.
+       level, reader and run caches of each link current, link fields behind a clear valid bit
+       zero, every writer its own run and every run named by its first node on the same lock,
+       readers only on reader-writer locks, priority queues sorted, and the per-node reader and
+       walk flags current.
    * - ``h_waits_sound``
      - A thread waits exactly while its node is linked and live, from expiry to its timeout
-       wake, or until its grant wake, and the scheduler holds the deadline the thread queued
-       with.
+       wake, or until its grant wake. A grant wake goes to an unlinked live node, a newly
+       expired node is linked, a timeout wake never meets a new expiry, and the scheduler knows
+       whether the thread queued with a deadline.
+   * - ``h_deadlines_sound``
+     - From the second cycle after reset the scheduler's timebase copies lag and lead the
+       timebase by one, its S1 checks agree with the deadline, its deadlines equal the ones the
+       threads queued with, and expiry, timeout wake and grant fall on the cycles these give.
 
-Before the engine's internals changed, the helpers held in a simulation run of ``formal_lock``
-(20,000 cycles, with the helpers as concurrent SVA) and in the base cases of the induction runs.
-Checked as assertions in ``lock_bmc`` they made each step several times slower, so the bounded
-runs leave them out.
+The helpers hold in 20 seeds of the ``formal_lock`` testbench (20,000 cycles each, about 39,000
+waits and 12,600 hand-off grants in all), compiled in Verilator with ``+define+LOCK_HELPERS`` so
+that they run as concurrent SVA, and in the base cases of ``lock_induct`` and ``lockstep``.
+That build is not in the test list. Checked as assertions in ``lock_bmc`` they made each step several times slower,
+so the bounded runs leave them out.
+
+One-step proofs
+---------------
+
+The properties that need no deadline arithmetic (``a_one_writer``, ``a_writer_alone``,
+``a_wake_owed``, ``a_queue_fresh`` and ``a_one_wake_kind``) are tried unbounded with
+``FreeTime`` set. The timebase then takes a free value in every cycle, so any linked node with a
+deadline can expire in any cycle and any timed acquire can be refused or written expired. This
+contains every trace of the counting timebase, so a proof here holds for it as well. The
+scheduler's deadline and look-ahead registers are cut (their outputs are free), which leaves one
+free compare per node in place of 64-bit registers. The timing properties and
+``h_deadlines_sound`` are left out of this set.
+
+One induction step on the conjunction of the set does not finish (see Induction below), so the
+monitor also asserts each member of the set alone, after a cycle in which the whole set held
+(``s_one_writer`` to ``s_waits``). ``formal/lockstep.sby`` proves each of these by one induction
+step, and its ``base`` task checks the set in the first cycles after reset. Once every one of
+these passes, they prove the set for every reachable state: it holds after reset, and from any
+state in which it holds every member holds in the next cycle. Each query asks about one member
+only, so it is far smaller than the step on the conjunction. The walk and queue helpers are also
+asserted one fault bit at a time (``s_walk_bit`` and ``s_queue_bit``), because their whole
+queries did not finish in 10 minutes.
+
+Of the 31 runs, 21 passed, each in 48 s to 5.4 minutes including about one minute to build the
+model. Three reached their 25-minute time-out: fault bit 2 of ``h_walks_sound`` (a walk's exact
+copy of the node it visits) and fault bits 3 and 5 of ``h_queues_sound`` (a node's links to the
+next and to the previous node, with the next node's level, reader and run caches). Bits 7, 8,
+10 and 11 of ``h_queues_sound`` (run leaders, the heads and tails of each queue, and
+reachability from the head) were stopped after 18 to 24 minutes, and bits 12 to 14 were not
+run. Until all of them pass, the set is not proved, and its properties rest on ``lock_bmc``.
+The remaining walk and queue facts are the next to split, by node, visitor and field.
+
+The timing properties (``a_grant_in_time``, ``a_timeout_on_time`` and ``a_wait_bounded``) and
+``h_deadlines_sound`` have one-step checks of their own with the counting timebase, each after a
+cycle in which they and the set above held (``s_grant_in_time`` to ``s_deadlines``). The members
+of the first set would need no second proof there, because every transition of the counting
+timebase is also one of the free timebase. The step of ``a_grant_in_time`` did not finish in 16
+minutes and that of ``h_deadlines_sound`` in 13, so the timing properties stay bounded, and
+these tasks (with ``timedbase``, ``timeoutontime`` and ``waitbounded``, which were not run to
+the end) are left as trials.
+
+.. list-table:: One-step runs of the free-timebase set
+   :header-rows: 1
+   :widths: 16 52 10 22
+
+   * - Task
+     - Member
+     - Time
+     - Result
+   * - ``base``
+     - whole set after reset (bmc, depth 3)
+     - 169 s
+     - PASS
+   * - ``onewriter``
+     - ``a_one_writer``
+     - 95 s
+     - PASS
+   * - ``writeralone``
+     - ``a_writer_alone``
+     - 103 s
+     - PASS
+   * - ``wakeowed``
+     - ``a_wake_owed``
+     - 97 s
+     - PASS
+   * - ``queuefresh``
+     - ``a_queue_fresh``
+     - 124 s
+     - PASS
+   * - ``onewakekind``
+     - ``a_one_wake_kind``
+     - 117 s
+     - PASS
+   * - ``descriptors``
+     - ``h_descriptors_sound``
+     - 80 s
+     - PASS
+   * - ``holders``
+     - ``h_holders_seen``
+     - 79 s
+     - PASS
+   * - ``stage1``
+     - ``h_s1_current``
+     - 81 s
+     - PASS
+   * - ``waits``
+     - ``h_waits_sound``
+     - 82 s
+     - PASS
+   * - ``walkbit0``
+     - ``h_walks_sound``, fault bit 0
+     - 174 s
+     - PASS
+   * - ``walkbit1``
+     - ``h_walks_sound``, fault bit 1
+     - 177 s
+     - PASS
+   * - ``walkbit2``
+     - ``h_walks_sound``, fault bit 2
+     - 1501 s
+     - time-out
+   * - ``walkbit3``
+     - ``h_walks_sound``, fault bit 3
+     - 256 s
+     - PASS
+   * - ``walkbit4``
+     - ``h_walks_sound``, fault bit 4
+     - 245 s
+     - PASS
+   * - ``walkbit5``
+     - ``h_walks_sound``, fault bit 5
+     - 151 s
+     - PASS
+   * - ``walkbit8``
+     - ``h_walks_sound``, fault bit 8
+     - 161 s
+     - PASS
+   * - ``queuebit0``
+     - ``h_queues_sound``, fault bit 0
+     - 125 s
+     - PASS
+   * - ``queuebit1``
+     - ``h_queues_sound``, fault bit 1
+     - 322 s
+     - PASS
+   * - ``queuebit2``
+     - ``h_queues_sound``, fault bit 2
+     - 124 s
+     - PASS
+   * - ``queuebit3``
+     - ``h_queues_sound``, fault bit 3
+     - 1501 s
+     - time-out
+   * - ``queuebit5``
+     - ``h_queues_sound``, fault bit 5
+     - 1501 s
+     - time-out
+   * - ``queuebit6``
+     - ``h_queues_sound``, fault bit 6
+     - 48 s
+     - PASS
+   * - ``queuebit7``
+     - ``h_queues_sound``, fault bit 7
+     - -
+     - stopped after 24 min
+   * - ``queuebit8``
+     - ``h_queues_sound``, fault bit 8
+     - -
+     - stopped after 19 min
+   * - ``queuebit9``
+     - ``h_queues_sound``, fault bit 9
+     - 73 s
+     - PASS
+   * - ``queuebit10``
+     - ``h_queues_sound``, fault bit 10
+     - -
+     - stopped after 19 min
+   * - ``queuebit11``
+     - ``h_queues_sound``, fault bit 11
+     - -
+     - stopped after 18 min
+   * - ``queuebit12``
+     - ``h_queues_sound``, fault bit 12
+     - -
+     - not run
+   * - ``queuebit13``
+     - ``h_queues_sound``, fault bit 13
+     - -
+     - not run
+   * - ``queuebit14``
+     - ``h_queues_sound``, fault bit 14
+     - -
+     - not run
+
+``make -C formal lockstep`` runs the free-timebase set. It is not part of ``make formal``: the
+24 runs that ended took 7,386 s of run time together, and the four that were stopped ran for
+80 minutes more, two to eight at a time on the shared machine under a load of 20 to 50.
+``lock_induct`` (one step on the whole conjunction), ``lock_pdr`` (``abc pdr`` on one output
+that ORs every assertion), the whole ``walks`` and ``queues`` steps, and ``walkbit2bz`` and
+``queuebit3bz`` (the two first time-outs again with ``smtbmc bitwuzla``, stopped after 8
+minutes) stay in the ``.sby`` files as trials that did not finish.
 
 Results
 =======
@@ -261,16 +479,22 @@ Results
      - Result
    * - ``lock_bmc``
      - bmc
-     - ``abc bmc3``
+     - ``smtbmc bitwuzla``
      - 11
-     - 409 s
+     - 673 s
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
      - 11
-     - 17 s
+     - 103 s
      - PASS, timeout wake at step 7, hand-off grant at step 8
+   * - ``lock_prove``
+     - prove
+     - ``smtbmc yices``
+     - 1
+     - 73 s
+     - PASS, ``a_queue_fresh`` unbounded
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
@@ -291,9 +515,12 @@ Results
      - PASS, ``a_one_accept`` unbounded
 
 ``make formal`` took 6 minutes 50 seconds with two runs at a time, on a shared 8-core machine
-under a load of about 25 (9 minutes 43 seconds in an earlier run under a load of about 35). Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc``,
-600 s for ``mem_bmc``, 300 s for ``lock_cover``, 600 s for ``mem_cover`` and 120 s for
-``mem_prove``.
+under a load of about 25 (9 minutes 43 seconds in an earlier run under a load of about 35). The
+lock rows above come from ``make -C formal lock_bmc lock_cover lock_prove`` (two at a time), run
+later beside up to eight other proof runs at a load of about 45. The same ``lock_bmc`` took
+234 s in an earlier run beside fewer of them. Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc``,
+600 s for ``mem_bmc``, 300 s for ``lock_cover``, 120 s for ``lock_prove``, 600 s for
+``mem_cover`` and 120 s for ``mem_prove``.
 
 Depth
 -----
@@ -302,9 +529,13 @@ Reset takes step 0, and the first command or request is accepted at step 2.
 
 - ``lock_bmc`` at depth 11 lets eight commands reach S1. That is enough to grant a lock and
   queue seven waiters, or to queue a few waiters and run a hand-off that passes expired nodes,
-  but not to fill all eight nodes and drain them. Each further step costs three to six times
-  the one before (step 9 alone took 36 s on a lightly loaded machine), so depth 12 does not fit
-  the CI budget.
+  but not to fill one queue to eight nodes and drain it, which takes about 28 steps (see Lock
+  engine, Progress bound). Each further step costs two to four times the one before. In the
+  ``lock_bmc`` run above step 9 took 119 s and step 10 385 s. The same run taken to depth 13
+  passed step 11 after 16 minutes (step 11 alone took 13 minutes) and was stopped in step 12,
+  so depth 12 does not fit the CI budget. ``abc bmc3``, which ran this proof before, did not finish step 10 within
+  the 900 s time-out under the same load (step 9 alone took 163 s). A free timebase with the
+  deadline registers cut made a step about 40% cheaper but kept the growth.
 - ``mem_bmc`` at depth 19 accepts a request per cycle from step 2, so all eight op-table
   entries can be taken by step 11 (``c_op_table_full``). The first fill cannot return before
   step 16, so the proof sees the first responses of each line and a second response on one
@@ -318,13 +549,20 @@ Induction
 ---------
 
 Without helpers, k-induction of the lock monitor fails at once from states the engine cannot
-reach. With the helpers above, the base case passes and the counterexamples to induction at
-depths 2 to 4 were closed one by one: a queue cycle apart from the list, readers on a lock in
-another mode, a walk resuming on another lock, more walks than walkers and an ARRIVE in S1.
-The remaining induction step on the ownership properties (``sby`` depth 2, so one step) did not
-finish: ``smtbmc yices`` timed out after 15 minutes and ``smtbmc bitwuzla`` was stopped after
-10. ``abc pdr`` on every property and helper had not closed after 12 minutes (frame 8). The
-memory pipeline has no helpers, and only ``a_one_accept``, which holds in every state, closes.
+reach. After the helpers were rewritten for ``bfa_lock_visitors``, the base case passes, and the
+counterexamples to one induction step that the solver found within a minute were closed one by
+one: a head node whose stale prev field differed from the exact copy in a walk (link fields
+behind a clear valid bit are now held at zero), a timeout wake meeting a new expiry of the same
+thread, and an ARRIVE in S1's copy of the command. One step on the whole conjunction
+(``lock_induct``) then did not finish: ``smtbmc yices`` and ``smtbmc bitwuzla`` were stopped
+after 15 minutes, ``smtbmc boolector`` and Yosys's own ``sat -tempinduct`` after 10, and
+restricting the search to states without commands in S0 and S1, or without walks, did not help.
+``abc pdr`` on one output for the conjunction (``lock_pdr``) reached frame 6 in 26 minutes and
+was stopped. Split into one query per member, the step closes for all members apart from the
+two listed in Induction helpers, One-step proofs. These runs shared the 8-core machine at a load
+of 35 to 50.
+
+The memory pipeline has no helpers, and only ``a_one_accept``, which holds in every state, closes.
 
 Not covered
 ===========

@@ -33,13 +33,17 @@ Checks not yet built
 Formal proofs
 -------------
 
-- Only the dispatcher's one-accept rule is proved unbounded. The other safety properties are
-  bounded: the lock properties to depth 11, and per-line order and one response per request to
-  depth 19 (see Formal proofs, Results). The lock depth lets eight commands reach S1, which fills
-  at most seven nodes and never drains a full queue, and the memory depth fills the op table but
-  does not drain it. k-induction of the lock ownership properties with helper invariants did not
-  finish within 15 minutes, and those helpers still name engine internals from before the
-  visitors moved into ``bfa_lock_visitors``.
+- Of the memory properties only the dispatcher's one-accept rule is proved unbounded. Per-line
+  order and one response per request are bounded to depth 19 (see Formal proofs, Results), which
+  fills the op table but does not drain it.
+- Of the lock properties only ``a_queue_fresh`` is proved unbounded. The others are bounded to
+  depth 11, which lets eight commands reach S1 and fills at most seven nodes, while filling one
+  queue to eight nodes and draining it takes about 28 steps. The induction step for the
+  untimed properties, split into one query per helper fault bit with a free timebase
+  (``make -C formal lockstep``), passed for 21 of 31 queries. The walk's exact node copy and
+  the queue's link, run, head and reachability facts did not finish in 18 to 25 minutes or were
+  not run, so the set is not proved. The timing properties' steps did not finish in 13 to 16
+  minutes.
 - The progress bounds ``a_handoff_bounded`` (9 cycles) and ``a_response_in_time`` (372 cycles)
   lie beyond their proof depths, so only the simulation runs of ``formal_lock`` and
   ``formal_mem`` check them.
