@@ -562,7 +562,15 @@ was stopped. Split into one query per member, the step closes for all members ap
 two listed in Induction helpers, One-step proofs. These runs shared the 8-core machine at a load
 of 35 to 50.
 
-The memory pipeline has no helpers, and only ``a_one_accept``, which holds in every state, closes.
+The memory pipeline has no helpers in the proofs that run, and only ``a_one_accept``, which holds
+in every state, closes. We also tried nine helper invariants on the pipeline's internal state,
+with per-line order recorded as an acceptance-order matrix and the step split into two groups.
+Both groups closed in about four minutes, but a planted fault in the dispatcher (K taking a hit
+to a line that already has a tracker entry) also passed them, while ``formal_mem`` catches it in
+simulation about 75 cycles after reset. The step admitted no state in which a hit and a join
+issue together, although the simulation reaches one with every helper holding, so the proof
+did not describe the design that the simulator runs. We did not find the cause and keep that
+monitor out of the project until it is found.
 
 Not covered
 ===========

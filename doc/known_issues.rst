@@ -43,7 +43,9 @@ Formal proofs
 
 - Of the memory properties only the dispatcher's one-accept rule is proved unbounded. Per-line
   order and one response per request are bounded to depth 19 (see Formal proofs, Results), which
-  fills the op table but does not drain it.
+  fills the op table but does not drain it. An induction with nine helper invariants closed, but
+  also passed a planted dispatcher fault that simulation catches, so it is not used (see Formal
+  proofs, Induction).
 - Of the lock properties only ``a_queue_fresh`` is proved unbounded. The others are bounded to
   depth 11, which lets eight commands reach S1 and fills at most seven nodes, while filling one
   queue to eight nodes and draining it takes about 28 steps. The induction step for the
