@@ -59,6 +59,10 @@ class bfa_home;
   bit line_seen[line_addr_t];
   int rsp_wait;
   int next_snoop;
+  bfa_coh_rsp_t injected_rsps[$];  // messages the home must not send, for the error tests
+  bfa_coh_snp_t injected_snoops[$];
+  bit injected_rsp_presented;
+  bit injected_snoop_presented;
 
   // FIGURES
   int unsigned acquires;
@@ -120,8 +124,14 @@ class bfa_home;
     end
     if (coverage != null) coverage.sample_home(this);
 
-    if (vif.rsp_valid && vif.rsp_ready) data_sent();
-    if (vif.snp_valid && vif.snp_ready) snoop_sent();
+    if (vif.rsp_valid && vif.rsp_ready) begin
+      if (injected_rsp_presented) injected_rsp_presented = 0;
+      else data_sent();
+    end
+    if (vif.snp_valid && vif.snp_ready) begin
+      if (injected_snoop_presented) injected_snoop_presented = 0;
+      else snoop_sent();
+    end
     if (vif.req_valid && vif.req_ready) take_req(vif.req);
     if (vif.ack_valid && vif.ack_ready) take_ack(vif.ack);
 
@@ -392,8 +402,18 @@ class bfa_home;
     vif.req_ready <= ($urandom_range(99) < req_ready_percent);
     vif.ack_ready <= ($urandom_range(99) < ack_ready_percent);
 
+    // Injected messages go out as soon as their channel is free
+    if (answer_presented == null && !injected_rsp_presented && injected_rsps.size() != 0) begin
+      vif.rsp <= injected_rsps.pop_front();
+      injected_rsp_presented = 1;
+    end
+    if (snoop_presented == null && !injected_snoop_presented && injected_snoops.size() != 0) begin
+      vif.snp <= injected_snoops.pop_front();
+      injected_snoop_presented = 1;
+    end
+
     // DATA_UNIQUE in req order, each after the latency and after its line's snoop
-    if (answer_presented == null && answers.size() != 0 && answers[0].due <= cycle + 1 &&
+    if (answer_presented == null && !injected_rsp_presented && answers.size() != 0 && answers[0].due <= cycle + 1 &&
         !snoop_of_line.exists(
             answers[0].line
         )) begin
@@ -411,18 +431,19 @@ class bfa_home;
         vif.rsp <= message;
       end
     end
-    vif.rsp_valid <= (answer_presented != null);
+    vif.rsp_valid <= (answer_presented != null) || injected_rsp_presented;
 
     // Snoops, those of the tests first
-    if (snoop_presented == null && snoop_queue.size() != 0 && !line_busy(
+    if (snoop_presented == null && !injected_snoop_presented && snoop_queue.size() != 0 && !line_busy(
             snoop_queue[0].line
         ) && snoop_queue[0].not_before <= cycle && snoop_by_number.size() < 256) begin
       present_snoop(snoop_queue.pop_front());
-    end else if (snoop_presented == null && $urandom_range(999) < snoop_per_mille) begin
+    end else if (snoop_presented == null && !injected_snoop_presented &&
+                 $urandom_range(999) < snoop_per_mille) begin
       bfa_home_snoop snoop;
       if (choose_own_snoop(snoop)) present_snoop(snoop);
     end
-    vif.snp_valid <= (snoop_presented != null);
+    vif.snp_valid <= (snoop_presented != null) || injected_snoop_presented;
 
     if ($urandom_range(999) < change_per_mille) change_line();
   endfunction
@@ -446,6 +467,10 @@ class bfa_home;
     after_comp_ack.delete();
     snoop_presented  = null;
     answer_presented = null;
+    injected_rsps.delete();
+    injected_snoops.delete();
+    injected_rsp_presented = 0;
+    injected_snoop_presented = 0;
     idle();
   endfunction
 endclass
