@@ -280,6 +280,8 @@ class bfa_mem_model extends bfa_axi_observer;
   longint stamp_origin;  // first cycle after reset, where the unit's stamps start
   bit page_through[int];
   longint page_changed[int];
+  longint page_history[int][$];  // every change of each page's attribute
+  localparam longint PageSettleCycles = 4;
   longint now;
 
   function new(bfa_home home_model);
@@ -308,6 +310,7 @@ class bfa_mem_model extends bfa_axi_observer;
     last_accept_stamp = -1;
     page_through.delete();
     page_changed.delete();
+    page_history.delete();
   endfunction
 
   // PAGES
@@ -315,15 +318,20 @@ class bfa_mem_model extends bfa_axi_observer;
   function void set_page(int page, bit through, longint cycle);
     page_through[page] = through;
     page_changed[page] = cycle;
+    page_history[page].push_back(cycle);
   endfunction
 
-  // Operations near a change of their page's attribute may behave either way
+  // An operation stamped before a change of its page's attribute may issue on either side of
+  // it. One stamped a few cycles after the change issues after it and takes the new attribute,
+  // which add_op has already given it.
   function bit mode_unsure(bfa_mem_op op);
     int page = page_of(op.line);
-    longint distance;
-    if (!page_changed.exists(page)) return 0;
-    distance = op.stamp - page_changed[page];
-    return distance < 2000 && distance > -2000;
+    if (!page_history.exists(page)) return 0;
+    for (int index = 0; index < page_history[page].size(); index++) begin
+      longint distance = op.stamp - page_history[page][index];
+      if (distance <= PageSettleCycles && distance > -2000) return 1;
+    end
+    return 0;
   endfunction
 
   function int page_of(line_addr_t line);
