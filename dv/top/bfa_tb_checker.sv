@@ -125,6 +125,7 @@ module bfa_tb_checker
         bfa_report::fail("AWREADY, ARREADY or a coherence rsp or snp READY high in the first cycle after reset");
       if (cycles_up == 1 && !all_ready)
         bfa_report::fail("AWREADY, ARREADY and the coherence rsp and snp READYs not all high in the second cycle after reset");
+      if (cycles_up == 2 && !coh_rsp_ready_i) bfa_report::fail("coh_rsp_ready_o low after the second cycle after reset");
       if (cycles_up < 2) cycles_up <= cycles_up + 1;
 
       if (apb_req_i.psel && apb_req_i.penable) begin
