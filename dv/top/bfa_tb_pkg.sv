@@ -43,5 +43,6 @@ package bfa_tb_pkg;
   `include "sync_tests.svh"
   `include "bfa_coverage_tests.svh"
   `include "bfa_directed_tests.svh"
+  `include "bfa_spec_tests.svh"
 
 endpackage

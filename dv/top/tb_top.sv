@@ -167,6 +167,7 @@ module tb_top;
     if (test == null) test = sync_tests::create(name);
     if (test == null) test = bfa_directed_tests::create(name);
     if (test == null) test = bfa_coverage_tests::create(name);
+    if (test == null) test = bfa_spec_tests::create(name);
     if (test == null) begin
       $error("no test named %s", name);
       $finish;
