@@ -193,6 +193,59 @@ checked by the reference models like every other top-level test.
      - APB transfers at offsets that are not word aligned, and a rejected sync command whose
        error capture meets that of a refused APB transfer.
 
+Tests from the interface specification
+--------------------------------------
+
+These tests were written from the interface specification alone, for rules that no earlier test
+reached or checked. The reference models check them as they check every other test, and each
+names the cases it must reach.
+
+.. list-table:: Specification tests
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus
+   * - ``top_refused_access``
+     - Every plain burst, atomic and sync aperture access that the decode rules refuse, and
+       accesses outside both apertures, one of each error code, mixed on all four ports with
+       random traffic to the same lines. Plain writes with AWATOP[3:0] not zero, and atomics with
+       random strobes. ``top_refused_access_short`` runs it without refused atomics of more than
+       one R beat.
+   * - ``top_long_bursts``
+     - INCR bursts of 17 to 256 beats, more than a port's response slots, read and written on
+       all four ports while atomics hit the same lines.
+   * - ``top_id_order``
+     - Two IDs per port for all traffic, so that fast DECERR and SLVERR answers, sync commands and
+       status reads share an ID with slow misses from an 80-cycle home.
+   * - ``top_page_flip``
+     - Page attributes flipped every 30 to 160 cycles under traffic to those pages, with snoops,
+       home changes and req held back. An operation stamped more than 4 cycles after a flip
+       must follow it.
+   * - ``top_word_storm``
+     - Every atomic type, size, byte order and offset, plain writes and reads, on two words (one
+       on a write-through page) from all four ports with no gaps, while the home snoops both
+       lines.
+   * - ``top_data_not_acquiring``
+     - DATA_UNIQUE for a tracker that is not acquiring, with the unit quiet and beside an open
+       acquire. The capture is checked, and the open miss must complete on its own data.
+   * - ``top_data_duplicate``
+     - DATA_UNIQUE again for a tracker whose fill data waits for an ack credit, with ack held
+       low behind 120 misses.
+   * - ``top_second_snoop``
+     - A second snoop to a line one cycle after the first, with the first answer held on ack.
+   * - ``top_stalled_port``
+     - Each manager in turn holds BREADY and RREADY low for 1,000 cycles under random memory,
+       lock and barrier traffic. The other ports must finish at least 40 transactions each in
+       that time.
+   * - ``sync_timeout_high``, ``sync_barrier_high``
+     - ``sync_timeout`` and ``sync_barrier`` with the timebase starting 512 cycles below 2^63, so
+       deadlines and release times straddle the top bit of the unsigned compares.
+   * - ``top_all_pressure``
+     - Memory traffic on four ports, lock and barrier threads, rejected and malformed sync
+       commands, and back-to-back APB transfers with every kind of refusal, with BREADY, RREADY,
+       req, ack and rsp all held back at random.
+
 Mutants
 =======
 
