@@ -26,6 +26,11 @@ class bfa_mem_op;
   int             index;  // place in its line's execution order
   bit             executed;
   bit             through;  // on a write-through page when its data completed
+  longint         answer_cycle = -1;  // first B or R that shows it executed
+
+  function void answered(longint cycle);
+    if (answer_cycle < 0) answer_cycle = cycle;
+  endfunction
 
   function bit writes();
     return kind != MemRead;

@@ -319,16 +319,21 @@ class bfa_mem_model extends bfa_axi_observer;
     page_through[page] = through;
     page_changed[page] = cycle;
     page_history[page].push_back(cycle);
+    if (bfa_report::verbosity > 1)
+      bfa_report::note($sformatf("page %0d set to %s in cycle %0d", page, choose(through, "write-through", "write-back"),
+                                 cycle));
   endfunction
 
   // An operation stamped before a change of its page's attribute may issue on either side of
-  // it. One stamped a few cycles after the change issues after it and takes the new attribute,
-  // which add_op has already given it.
+  // it, unless its response came before the change. One stamped a few cycles after the change
+  // issues after it and takes the new attribute, which add_op has already given it.
   function bit mode_unsure(bfa_mem_op op);
     int page = page_of(op.line);
     if (!page_history.exists(page)) return 0;
     for (int index = 0; index < page_history[page].size(); index++) begin
-      longint distance = op.stamp - page_history[page][index];
+      longint change = page_history[page][index];
+      longint distance = op.stamp - change;
+      if (op.answer_cycle >= 0 && op.answer_cycle <= change) continue;
       if (distance <= PageSettleCycles && distance > -2000) return 1;
     end
     return 0;
@@ -358,6 +363,8 @@ class bfa_mem_model extends bfa_axi_observer;
   // free order may or may not.
   function void write_clean(line_addr_t line, line_mask_t mask, line_data_t data);
     bfa_line_record record_of_line = record(line);
+    if (bfa_report::verbosity > 1)
+      bfa_report::note($sformatf("WRITE_CLEAN line %010h mask %016h in cycle %0d", line, mask, now));
     for (int index = record_of_line.clean_cursor; index < record_of_line.ops.size(); index++) begin
       bfa_mem_op op = record_of_line.ops[index];
       bit unsure = mode_unsure(op);
@@ -643,11 +650,15 @@ class bfa_mem_model extends bfa_axi_observer;
     if (txn.access != AccessMemory) return;
     if (write_ops.exists(name)) begin
       bfa_mem_op beats[$] = write_ops[name];
-      foreach (beats[index]) lines[beats[index].line].mark_executed(beats[index]);
+      foreach (beats[index]) begin
+        lines[beats[index].line].mark_executed(beats[index]);
+        beats[index].answered(cycle);
+      end
       write_ops.delete(name);
     end
     if (txn_ops.exists(name)) begin
       lines[txn_ops[name].line].mark_executed(txn_ops[name]);
+      txn_ops[name].answered(cycle);
       if (!txn.expects_r()) txn_ops.delete(name);
     end
   endfunction
@@ -685,6 +696,7 @@ class bfa_mem_model extends bfa_axi_observer;
     end
     op = txn_ops[name];
     lines[op.line].mark_executed(op);
+    op.answered(cycle);
     if (lines[op.line].check_result(op, txn.rdata[beat], op.target, expected)) begin
       atomics_checked++;
       bfa_report::pass();
