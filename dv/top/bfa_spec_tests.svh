@@ -256,7 +256,7 @@ class bfa_spec_test extends bfa_directed_test;
   // A response class of each transaction, to show that every kind was answered
   function string answer_name(bfa_axi_txn txn);
     bench.model.decode(txn);
-    return $sformatf("%s %s", txn.write ? (txn.is_atomic() ? "atomic" : "write") : "read",
+    return $sformatf("%s %s", choose(txn.write, choose(txn.is_atomic(), "atomic", "write"), "read"),
                      choose(txn.expected_resp == RespOkay, "okay", choose(txn.expected_resp == RespSlverr, "slverr",
                                                                           "decerr")));
   endfunction
@@ -365,7 +365,7 @@ class bfa_long_bursts extends bfa_spec_test;
           end
           if (write) foreach (txn.wstrb[beat]) if ($urandom_range(3) != 0) txn.wstrb[beat] = '1;
           foreach (txn.data_delay[beat]) txn.data_delay[beat] = ($urandom_range(7) == 0) ? $urandom_range(3) : 0;
-          if (len + 1 > 64) reach(write ? "write of more beats than slots" : "read of more beats than slots");
+          if (len + 1 > 64) reach(choose(write, "write of more beats than slots", "read of more beats than slots"));
           issue(port, txn, 4);
           for (int extra = 0; extra < 3; extra++) begin
             bfa_axi_txn other = traffic.next();
@@ -496,7 +496,7 @@ class bfa_page_flip extends bfa_spec_test;
           repeat ($urandom_range(160, 30)) @(posedge bench.unit.clk);
           if (stop_flips) break;
           bench.set_page_mode(page, through);
-          reach(through ? "flip to write-through" : "flip to write-back");
+          reach(choose(through, "flip to write-through", "flip to write-back"));
         end
         running--;
       end
@@ -560,7 +560,7 @@ class bfa_word_storm extends bfa_spec_test;
       0, 1: begin
         bit [5:0] atop = {($urandom_range(1) == 1) ? AtopLoad : AtopStore, 1'($urandom), 3'($urandom)};
         txn = bfa_spec_shapes::make(1, word_addr + AddrWidth'(offset), 0, size, BurstIncr, atop);
-        reach(atop[5:4] == AtopLoad ? "load" : "store");
+        reach(choose(atop[5:4] == AtopLoad, "load", "store"));
       end
       2: begin
         txn = bfa_spec_shapes::make(1, word_addr + AddrWidth'(offset), 0, size, BurstIncr, AtopSwap);
@@ -883,7 +883,7 @@ class bfa_all_pressure extends bfa_spec_test;
             8: bench.apb.write(16'($urandom_range(32'hFFFF) | 16'h0001), $urandom, error);
             default: bench.apb.read(sync.barrier_reg(barrier, 5'(4 * $urandom_range(7))), data, error);
           endcase
-          reach(error ? "apb refused" : "apb done");
+          reach(choose(error, "apb refused", "apb done"));
         end
         running--;
       end
@@ -1148,13 +1148,106 @@ class bfa_dirty_evictions extends bfa_spec_test;
         if (message.kind != CohAcquireUnique || !message.evict_valid || message.evict_line != line) continue;
         bfa_report::check(message.evict_dirty == cases[index].dirty,
                           $sformatf("%s: line %010h evicted %s, expected %s", cases[index].name, line,
-                                    message.evict_dirty ? "dirty" : "clean",
-                                    cases[index].dirty ? "dirty" : "clean"));
+                                    choose(message.evict_dirty, "dirty", "clean"),
+                                    choose(cases[index].dirty, "dirty", "clean")));
         reach({"evicted: ", cases[index].name});
         break;
       end
     end
   endtask
+endclass
+
+// A page attribute flips while each port sends a write or atomic to its own owned line of that
+// page, the data completing from a few cycles before the flip to 20 cycles after it. Every
+// operation stamped more than 4 cycles after the flip must follow the new attribute.
+class bfa_page_flip_edge extends bfa_spec_test;
+  int rounds = 64;
+
+  function new();
+    min_checks = 500;
+    required_cases = '{"flip to write-through", "flip to write-back"};
+  endfunction
+
+  function bfa_axi_txn edge_op(bit [AddrWidth-1:0] line_addr);
+    bfa_axi_txn txn;
+    bit [2:0] size = 3'($urandom_range(3));
+    int offset = int'($urandom_range(63)) >> size << size;
+    case ($urandom_range(3))
+      0: txn = bfa_spec_shapes::make(1, line_addr + AddrWidth'(offset), 0, size, BurstIncr,
+                                     {AtopStore, 1'($urandom), 3'($urandom_range(7, 4))});
+      1: txn = bfa_spec_shapes::make(1, line_addr + AddrWidth'(offset), 0, size, BurstIncr,
+                                     {AtopLoad, 1'($urandom), 3'($urandom)});
+      2: txn = bfa_spec_shapes::make(1, line_addr + AddrWidth'(offset), 0, size, BurstIncr, AtopSwap);
+      default: begin
+        txn = bfa_spec_shapes::make(1, line_addr + AddrWidth'(16 * $urandom_range(3)), 0, 3'd4, BurstIncr);
+        txn.wstrb[0] = '1;
+      end
+    endcase
+    txn.addr_delay = 0;
+    txn.data_delay[0] = 0;
+    txn.lock = 0;
+    return txn;
+  endfunction
+
+  bit stop_misses;
+
+  // Misses to fresh lines keep the issue stage busy with victim reads, fills and replays, which
+  // all go ahead of a hit waiting in K
+  task automatic miss_stream(int port);
+    running++;
+    fork
+      begin
+        int index = 0;
+        while (!stop_misses) begin
+          bit [AddrWidth-1:0] addr = atomic_address(4096 * (32 + 8 * port + (index / 64) % 8) + 64 * (index % 64));
+          bfa_axi_txn txn;
+          if (index % 3 == 0) txn = bfa_spec_shapes::make(1, addr, 3, 3'd4, BurstIncr);
+          else txn = bfa_spec_shapes::make(0, addr, 3, 3'd4, BurstIncr);
+          txn.addr_delay = 0;
+          foreach (txn.data_delay[beat]) txn.data_delay[beat] = 0;
+          issue(port, txn, 6);
+          index++;
+        end
+        running--;
+      end
+    join_none
+  endtask
+
+  virtual task scenario(bfa_env env);
+    int page = 3;
+    bit [AddrWidth-1:0] lines[4];
+    void'($value$plusargs("count=%d", rounds));
+    if (!$test$plusargs("quiet_issue")) foreach (lines[port]) miss_stream(port);
+    env.set_backpressure(100, 0);
+    foreach (env.axi[port]) env.axi[port].w_after_aw_percent = 0;
+    env.home.latency = 10;
+    foreach (lines[port]) begin
+      lines[port] = atomic_address(4096 * page + 64 * (5 * port + 1));
+      env.axi[port].write(lines[port], '{bfa_traffic::random_beat()}, resp_unused);
+    end
+    for (int round = 0; round < rounds; round++) begin
+      bit through = (round % 2 == 0);
+      int skew = (round / 2) % 24;
+      bfa_axi_txn txns[$];
+      fork
+        env.set_page_mode(page, through);
+        begin
+          env.wait_cycles(skew);
+          foreach (lines[port]) begin
+            bfa_axi_txn txn = edge_op(lines[port]);
+            env.axi[port].send(txn);
+            txns.push_back(txn);
+          end
+        end
+      join
+      wait_txns(txns);
+      env.wait_cycles(8);
+      reach(choose(through, "flip to write-through", "flip to write-back"));
+    end
+    stop_misses = 1;
+  endtask
+
+  bit [1:0] resp_unused;
 endclass
 
 class bfa_spec_tests;
@@ -1182,6 +1275,10 @@ class bfa_spec_tests;
       end
       "top_protocol_errors": begin
         bfa_protocol_errors test = new();
+        return test;
+      end
+      "top_page_flip_edge": begin
+        bfa_page_flip_edge test = new();
         return test;
       end
       "top_dirty_evictions": begin
