@@ -108,9 +108,12 @@ Testbench
 - ``top_data_duplicate`` needs a fill whose data waits for an ack credit. It holds ack low and
   sends 120 misses, so that COMP_ACKs fill the ack queue, and fails if no fill is left waiting,
   which would happen only with an ack queue of about 90 entries or more.
-- An operation stamped up to 2,000 cycles before a change of its page's attribute may follow
-  either attribute, because the ports do not show when it issues. Only operations stamped more
-  than 4 cycles after the change are held to the new one.
+- An operation stamped up to 2,000 cycles before a change of its page's attribute, and not
+  answered before it, may follow either attribute, because the ports do not show when it issues.
+  Only operations stamped more than 4 cycles after the change are held to the new one. The
+  model gives each WRITE_CLEAN to the first operation of its line that could have sent it, so an
+  unsure operation with the same mask and data as a later one can take that one's WRITE_CLEAN
+  and make the later one look silent.
 
 Weaknesses
 ----------

@@ -222,6 +222,10 @@ names the cases it must reach.
      - Page attributes flipped every 30 to 160 cycles under traffic to those pages, with snoops,
        home changes and req held back. An operation stamped more than 4 cycles after a flip
        must follow it.
+   * - ``top_page_flip_edge``
+     - A page flips while each port sends a write or atomic to its own owned line of that page,
+       the data completing from 6 cycles before to 20 cycles after the flip, with a stream of
+       misses keeping the issue stage busy ahead of the hits.
    * - ``top_word_storm``
      - Every atomic type, size, byte order and offset, plain writes and reads, on two words (one
        on a write-through page) from all four ports with no gaps, while the home snoops both
@@ -234,6 +238,10 @@ names the cases it must reach.
        low behind 120 misses.
    * - ``top_second_snoop``
      - A second snoop to a line one cycle after the first, with the first answer held on ack.
+   * - ``top_dirty_evictions``
+     - Lines that are only read, hit only by failed compares and empty strobes, written with
+       an unchanged value, written through, or dirty when their page turns write-through, then
+       evicted by 256 misses. Each eviction must carry the dirty flag the page rules give.
    * - ``top_stalled_port``
      - Each manager in turn holds BREADY and RREADY low for 1,000 cycles under random memory,
        lock and barrier traffic. The other ports must finish at least 40 transactions each in
