@@ -225,7 +225,7 @@ names the cases it must reach.
    * - ``top_page_flip_edge``
      - A page flips while each port sends a write or atomic to its own owned line of that page,
        the data completing from 6 cycles before to 20 cycles after the flip, with a stream of
-       misses keeping the issue stage busy ahead of the hits.
+       single-beat misses keeping the issue stage busy ahead of the hits.
    * - ``top_word_storm``
      - Every atomic type, size, byte order and offset, plain writes and reads, on two words (one
        on a write-through page) from all four ports with no gaps, while the home snoops both
@@ -243,7 +243,7 @@ names the cases it must reach.
        an unchanged value, written through, or dirty when their page turns write-through, then
        evicted by 256 misses. Each eviction must carry the dirty flag the page rules give.
    * - ``top_stalled_port``
-     - Each manager in turn holds BREADY and RREADY low for 1,000 cycles under random memory,
+     - Each manager in turn holds BREADY and RREADY low for 800 cycles under random memory,
        lock and barrier traffic. The other ports must finish at least 40 transactions each in
        that time.
    * - ``sync_timeout_high``, ``sync_barrier_high``

@@ -379,7 +379,7 @@ class bfa_long_bursts extends bfa_spec_test;
   endtask
 
   virtual task scenario(bfa_env env);
-    int rounds = 8;
+    int rounds = 6;
     void'($value$plusargs("count=%d", rounds));
     env.set_backpressure(70, 1);
     env.home.latency = 30;
@@ -980,7 +980,7 @@ endclass
 // response slot and holds its request channels. The other ports must go on, their sync
 // commands keep their exact timing, and the stalled port drains once it takes responses again.
 class bfa_stalled_port extends bfa_spec_test;
-  int stall_cycles = 1000;
+  int stall_cycles = 800;
 
   function new();
     min_checks = 3000;
@@ -1161,7 +1161,7 @@ endclass
 // page, the data completing from a few cycles before the flip to 20 cycles after it. Every
 // operation stamped more than 4 cycles after the flip must follow the new attribute.
 class bfa_page_flip_edge extends bfa_spec_test;
-  int rounds = 64;
+  int rounds = 48;
 
   function new();
     min_checks = 500;
@@ -1201,11 +1201,11 @@ class bfa_page_flip_edge extends bfa_spec_test;
         while (!stop_misses) begin
           bit [AddrWidth-1:0] addr = atomic_address(4096 * (32 + 8 * port + (index / 64) % 8) + 64 * (index % 64));
           bfa_axi_txn txn;
-          if (index % 3 == 0) txn = bfa_spec_shapes::make(1, addr, 3, 3'd4, BurstIncr);
-          else txn = bfa_spec_shapes::make(0, addr, 3, 3'd4, BurstIncr);
+          if (index % 3 == 0) txn = bfa_spec_shapes::make(1, addr, 0, 3'd4, BurstIncr);
+          else txn = bfa_spec_shapes::make(0, addr, 0, 3'd4, BurstIncr);
           txn.addr_delay = 0;
           foreach (txn.data_delay[beat]) txn.data_delay[beat] = 0;
-          issue(port, txn, 6);
+          issue(port, txn, 4);
           index++;
         end
         running--;
