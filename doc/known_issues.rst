@@ -114,6 +114,10 @@ Testbench
   model gives each WRITE_CLEAN to the first operation of its line that could have sent it, so an
   unsure operation with the same mask and data as a later one can take that one's WRITE_CLEAN
   and make the later one look silent.
+- No test drives WLAST wrong. AXI requires it on the last beat only, and the port's assertion
+  ``LastMatchesLength`` fires on a manager that breaks that rule. In a trial run of
+  ``mem_random`` with a quarter of the beats' WLAST inverted, the data path ignored WLAST as the
+  specification says, and every other check passed.
 
 Weaknesses
 ----------
