@@ -254,6 +254,14 @@ names the cases it must reach.
        commands, and back-to-back APB transfers with every kind of refusal, with BREADY, RREADY,
        req, ack and rsp all held back at random.
 
+We ran each of them with ``dv/run_test.sh`` in the simulator and in Verilator on a shared machine
+at a load of about 30. All pass in both except ``top_refused_access`` and ``top_second_snoop``,
+which fail as Known issues describes. A simulator run took 5 to 44 s (``top_stalled_port`` the
+longest) and a Verilator run 0.4 to 14 s once the shared bench was built. We also ran
+``mem_random``, ``mem_reset``, ``mem_snoop_race``, ``sync_regs``, ``top_reset_everywhere``,
+``top_tracker_reuse``, ``top_write_clean_snoop`` and ``top_write_through_burst`` against the
+changed home model, memory model and protocol checker. The rest of the suite was not run.
+
 Mutants
 =======
 
