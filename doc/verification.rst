@@ -259,8 +259,11 @@ at a load of about 30. All pass in both except ``top_refused_access`` and ``top_
 which fail as Known issues describes. A simulator run took 5 to 44 s (``top_stalled_port`` the
 longest) and a Verilator run 0.4 to 14 s once the shared bench was built. We also ran
 ``mem_random``, ``mem_reset``, ``mem_snoop_race``, ``sync_regs``, ``top_reset_everywhere``,
-``top_tracker_reuse``, ``top_write_clean_snoop`` and ``top_write_through_burst`` against the
-changed home model, memory model and protocol checker. The rest of the suite was not run.
+``top_tracker_reuse``, ``top_write_clean_snoop`` and ``top_write_through_burst`` in both, and
+``mem_smoke``, ``mem_atomics``, ``tb_checker``, ``top_victim_race``, ``top_snoop_hammer``,
+``top_compare_meets_write``, ``top_release_join_race``, ``top_snoop_shared_write`` and
+``top_fill_replay_next_word`` in the simulator, against the changed home model, memory model
+and protocol checker. All passed. The rest of the suite was not run.
 
 Mutants
 =======
