@@ -284,7 +284,8 @@ the testbench observes.
 
 Every READY and VALID output of an AXI port comes straight from a register, and every input of
 the port goes into a register through a few gates only. READY therefore never depends on VALID
-or on anything else in the same cycle.
+or on anything else in the same cycle. A port takes a W beat only in a cycle after the handshake
+of its burst's AW, so a beat that a manager offers before or together with its AW waits.
 
 APB4 signals
 ------------
@@ -1417,7 +1418,13 @@ Issue stage
 
 The candidates and their order are those of the coherence section: a snoop read, a victim read,
 a fill, a replay of an owned entry, then the hit in K. Fills and replays are picked a cycle ahead
-from registered tracker state. At I the picked entry is checked again, and the operation issued
+from registered tracker state, in two separate picks: the fill pick among the entries whose
+DATA_UNIQUE has arrived, and the replay pick among the entries that own their line, have
+operations queued and have no snoop parked. Each pick goes round robin, starting after the entry
+it named last, and is made anew in every cycle, so a pick that does not issue is not held over.
+At I the picked entry is checked again against the state of that cycle. A fill or replay whose
+entry is no longer a candidate of its kind, or that meets a stall, does not issue, and the next
+candidate in the order (the replay, then the hit in K) can issue in its place. The operation issued
 is always the entry's current head, read at I. An issue updates its entry's head and list at the
 end of its own cycle, so when the pick made a cycle ahead names the entry that is issuing, the
 next issue of that entry takes the following operation, or none if the list is empty. The page attribute
@@ -1989,7 +1996,8 @@ order: ports 0 to 3, memory pipeline, coherence agent, lock engine, barrier unit
 Writing 1 to a bit of ErrStatus[4:0] clears that sticky bit, and writing 1 to ErrInfo[31] clears
 the record, so the next error is stored. Any write to ErrCount clears it. An error in the same
 cycle as a clearing write sets its sticky bit and is counted, but it does not become the record
-when that write clears the record.
+when that write clears the record. Clearing changes only ErrInfo[31]. The class, code, source and
+address keep the last error stored, or zero after reset, until the next one is stored.
 
 ``irq_o`` is high in exactly the cycles in which ErrStatus[4:0] AND ErrEnable[4:0], as they read
 in that cycle, is not zero.

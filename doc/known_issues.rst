@@ -48,24 +48,40 @@ Formal proofs
 Models and coverage
 -------------------
 
-- The pipeline model picks fills and replays from the state at the start of the cycle, while the
-  RTL picks them a cycle ahead and checks the pick again at I. That check, and any issue order
-  that only the one-cycle-old pick gives, are covered by simulation alone. The D queue is not
-  modelled either (see Protocol models, Pipeline model).
+- The pipeline model has the fill and replay pick made a cycle ahead with its check at I, and the
+  D queue, but snoops still act between its edges without passing T and K, the ack credit of a
+  fill is left out, and the order among fills or replays is fixed (fills first, lower entry
+  first). Those cases are covered by simulation alone (see Protocol models, Pipeline model).
+- At the three operations of ``make model`` the second D queue entry is never filled. The run
+  with a fourth operation there found no error but took 48 minutes on a loaded machine, so it
+  was made once by hand and is not part of ``make model``.
+- ``make model`` was measured only at a load average near 40, where the pipeline model took
+  934 s. Whether it stays under five minutes on a quiet machine is estimated from its state
+  count, not measured.
+- The specification does not say whether the hit in K may issue in a cycle whose pick is
+  refused at I, nor whether the pick looks at more than tracker state. The pipeline model lets
+  the hit issue and picks from tracker state only. ``top_last_replay_join`` drives the refused
+  pick at the ports.
 - Verilator puts no line point on a continuous assignment and measures no expressions or
   toggles, so the line and branch figures of ``make coverage`` say nothing about logic written
   as plain ``assign`` statements (about 560 of them in ``rtl/``).
 - ErrCount saturation in ``bfa_regs`` needs 2^32 errors, so no test reaches it. It is counted as
   missed, not excluded.
-- Two branches are never taken in the suite: a closing ARRIVE whose release time is forwarded
-  from a register write in the same cycle (``bfa_barrier``), and a walker applying S1's insertion
-  ahead of its own position (``bfa_lock_walker``). Both are counted as missed (``make coverage``,
-  99.8% of branches).
-- Two cover points judge their case from the ports. A snoop between two queued operations of
-  one line is counted when a snoop is answered with data while the reference model still holds
-  operations to that line and the line is acquired again within 256 cycles. Two atomics on one
-  word count when both are in flight together. DR-05 has no cover point, because the ports do
-  not show it.
+- One branch is never taken in the suite: a walker applying S1's insertion ahead of its own
+  position (``bfa_lock_walker``). Waiters queued ahead of and behind running walks in every mode
+  and at every cycle of the walk (``sync_walk_insert``, ``sync_walk_join``, ``sync_walk_end``)
+  do not reach it, so the case that needs it is not known from the specification. It is counted
+  as missed. The
+  other branch that the last ``make coverage`` run missed, a closing ARRIVE whose release time is
+  forwarded (``bfa_barrier``), is taken by ``sync_release_write_at_close``, as seen in that test's
+  own coverage data. The 99.8% of branches predates that test.
+- Several cover points judge their case from the ports. A snoop between two queued operations
+  of one line is counted when a snoop is answered with data while the reference model still
+  holds operations to that line and the line is acquired again within 256 cycles. Two atomics on
+  one word count when both are in flight together. The bins of DR-20 to DR-24 stand in the same
+  way for cases inside the memory pipeline (see Verification, Cover points). DR-05 has no cover
+  point, because the ports do not show it, and DR-32 and DR-38 have none, because they need a
+  timebase that wraps.
 
 Mutants
 -------
@@ -74,9 +90,6 @@ Mutants
   before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``, which ``make
   mutants`` runs. The proofs start registers without a reset at zero in both designs, rather
   than at arbitrary equal values, and run at the formal sizes.
-- The ``mem_pipe`` bench prints an error in every cycle after its first mismatch and runs on to
-  its end, so under heavy load a mutant that it catches (m011) can run past the time limit and
-  count as a survivor, which fails ``make mutants``.
 
 Testbench
 ---------
@@ -86,7 +99,8 @@ Testbench
   arrival gives, and it checks ``irq_o`` only in cycles in which every error is known to be
   visible or not.
 - WREADY after reset is not checked for its first rising cycle, because the specification says
-  only that it rises after AW has been taken.
+  only that it rises after AW has been taken. The protocol checker fails a W handshake that no
+  AW taken in an earlier cycle owes a beat to, which covers the first two cycles after reset.
 - ``top_write_clean_victim`` needs its miss to evict the line it has just written, and the
   specification leaves the victim free. The test writes the held line whose ACQUIRE_UNIQUE is
   oldest, which the present victim order evicts in every round. Another order would leave the
@@ -138,6 +152,11 @@ Weaknesses
   is the deepest path left in the port adapter.
 - R beats pass a read stage and a register slice, so they leave one cycle later than before. The
   64 response slots hide that from the throughput targets.
+- A sync command shares its port's AW channel with memory traffic. Under full traffic on all
+  four ports in ``sync_storm``, a command took about 40 cycles on average and up to 180 from
+  the testbench's issue to its AW handshake, against 3 from its data handshake to acceptance.
+  The first figure includes the wait behind earlier bursts of the same manager. An acquire
+  whose deadline is a few dozen cycles ahead can therefore be refused as a failed try-lock.
 - An acquire held at S0 (its thread's expired node still linked) holds the whole sync lane,
   barrier commands included, until the unlinker removes that node.
 - An ARRIVE that follows an ACQUIRE or ACQUIRE_SHARED of the same thread by one cycle is held

@@ -10,7 +10,8 @@ MODELS := coh_messages mem_pipeline
 
 # Copies with one constant changed. Each must fail with the message given.
 VARIANTS := coh_messages_split mem_pipeline_dr04 mem_pipeline_dr05 mem_pipeline_dr07 \
-            mem_pipeline_fill_hold mem_pipeline_fill_after_hit mem_pipeline_witness_dr04 \
+            mem_pipeline_fill_hold mem_pipeline_fill_after_hit mem_pipeline_recheck \
+            mem_pipeline_head_at_pick mem_pipeline_d_ready mem_pipeline_witness_dr04 \
             mem_pipeline_witness_dr05 mem_pipeline_witness_dr07
 
 coh_messages_split_EDIT := s/SHARED_REQ_QUEUE: true;/SHARED_REQ_QUEUE: false;/
@@ -25,6 +26,12 @@ mem_pipeline_fill_hold_EDIT := s/FILL_HOLDS_LINE: true;/FILL_HOLDS_LINE: false;/
 mem_pipeline_fill_hold_EXPECT := operation reads a line before its fill
 mem_pipeline_fill_after_hit_EDIT := s/FILL_AFTER_HIT: true;/FILL_AFTER_HIT: false;/
 mem_pipeline_fill_after_hit_EXPECT := operation executes ahead of an older one of its line
+mem_pipeline_recheck_EDIT := s/RECHECK_AT_I: true;/RECHECK_AT_I: false;/
+mem_pipeline_recheck_EXPECT := replay of a freed op-table entry
+mem_pipeline_head_at_pick_EDIT := s/HEAD_AT_I: true;/HEAD_AT_I: false;/
+mem_pipeline_head_at_pick_EXPECT := replay of a freed op-table entry
+mem_pipeline_d_ready_EDIT := s/D_READY_REGISTERED: true;/D_READY_REGISTERED: false;/
+mem_pipeline_d_ready_EXPECT := D queue overflow
 mem_pipeline_witness_dr04_EDIT := s/WITNESS: 0;/WITNESS: 4;/
 mem_pipeline_witness_dr04_EXPECT := witness case reached
 mem_pipeline_witness_dr05_EDIT := s/WITNESS: 0;/WITNESS: 5;/
@@ -32,10 +39,16 @@ mem_pipeline_witness_dr05_EXPECT := witness case reached
 mem_pipeline_witness_dr07_EDIT := s/WITNESS: 0;/WITNESS: 7;/
 mem_pipeline_witness_dr07_EXPECT := witness case reached
 
-.PHONY: all clean
+.PHONY: all dqueue clean
 .SECONDARY:
 
 all: $(MODELS:%=$(BUILD)/%.passed) $(VARIANTS:%=$(BUILD)/%.failed)
+
+# The pipeline model with a fourth operation in the second D queue entry. It takes far
+# longer than the five minutes that a model may run, so it is not part of all.
+mem_pipeline_dqueue_EDIT := s/D_EXTRA: 0;/D_EXTRA: 1;/
+
+dqueue: $(BUILD)/mem_pipeline_dqueue.passed
 
 $(BUILD):
 	mkdir -p $@

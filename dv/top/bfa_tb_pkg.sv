@@ -44,5 +44,7 @@ package bfa_tb_pkg;
   `include "bfa_coverage_tests.svh"
   `include "bfa_directed_tests.svh"
   `include "bfa_spec_tests.svh"
+  `include "bfa_pick_tests.svh"
+  `include "sync_stress_tests.svh"
 
 endpackage
