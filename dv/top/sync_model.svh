@@ -1130,10 +1130,25 @@ class sync_model;
     foreach (record_options[previous]) begin
       for (int subset = 0; subset < (1 << early.size()); subset++) begin
         sync_record_option option = record_options[previous].copy();
+        bit stored = 0;
         option.valid = 0;
         option.gone.delete();
         foreach (early[index]) if (subset[index]) option.gone[early[index]] = 1;
-        cleared.push_back(option);
+
+        // An empty record stores the first of the errors that came before the clear, and the
+        // clear then keeps its fields
+        if (!record_options[previous].valid)
+          foreach (error_log[index]) begin
+            sync_record_option taken;
+            if (!option.gone.exists(error_log[index].serial) ||
+                record_options[previous].gone.exists(error_log[index].serial))
+              continue;
+            taken = option.copy();
+            taken.error = error_log[index];
+            cleared.push_back(taken);
+            stored = 1;
+          end
+        if (!stored) cleared.push_back(option);
       end
     end
     if (early.size() != 0) race("error_record_clear_meets_error");
