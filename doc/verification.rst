@@ -383,6 +383,10 @@ names the cases it must reach.
    * - ``sync_barrier_high``
      - ``sync_barrier`` with the timebase starting 512 cycles below 2^63, so release times
        straddle the top bit of the unsigned compares.
+   * - ``mem_random_clear_race``
+     - ``mem_random`` with a seed in which an error is stored in an empty record and cleared by
+       a write to ErrInfo[31] within its window, so a later read sees its fields with the valid
+       bit clear.
    * - ``top_all_pressure``
      - Memory traffic on four ports, lock and barrier threads, rejected and malformed sync
        commands, and back-to-back APB transfers with every kind of refusal, with BREADY, RREADY,
