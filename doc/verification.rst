@@ -327,6 +327,82 @@ of them passed, so no seed was added: ``sync_random`` on ten (two with twice the
 rounds. ``sync_timeout``, ``sync_random``, ``sync_modes``, ``sync_barrier`` and ``sync_storm``
 also passed with the timebase starting just below 2^63 or 2^64.
 
+Tests from the interface specification
+--------------------------------------
+
+These tests were written from the interface specification alone, for rules that no earlier test
+reached or checked. The reference models check them as they check every other test, and each
+names the cases it must reach.
+
+.. list-table:: Specification tests
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus
+   * - ``top_refused_access``
+     - Every plain burst, atomic and sync aperture access that the decode rules refuse, and
+       accesses outside both apertures, one of each error code, mixed on all four ports with
+       random traffic to the same lines. Plain writes with AWATOP[3:0] not zero, and atomics with
+       random strobes. ``top_refused_access_short`` runs it without refused atomics of more than
+       one R beat.
+   * - ``top_long_bursts``
+     - INCR bursts of 17 to 256 beats, more than a port's response slots, read and written on
+       all four ports while atomics hit the same lines.
+   * - ``top_id_order``
+     - Two IDs per port for all traffic, so that fast DECERR and SLVERR answers, sync commands and
+       status reads share an ID with slow misses from an 80-cycle home.
+   * - ``top_page_flip``
+     - Page attributes flipped every 30 to 160 cycles under traffic to those pages, with snoops,
+       home changes and req held back. An operation stamped more than 4 cycles after a flip
+       must follow it.
+   * - ``top_page_flip_edge``
+     - A page flips while each port sends a write or atomic to its own owned line of that page,
+       the data completing from 6 cycles before to 20 cycles after the flip, with a stream of
+       single-beat misses keeping the issue stage busy ahead of the hits.
+   * - ``top_word_storm``
+     - Every atomic type, size, byte order and offset, plain writes and reads, on two words (one
+       on a write-through page) from all four ports with no gaps, while the home snoops both
+       lines.
+   * - ``top_data_not_acquiring``
+     - DATA_UNIQUE for a tracker that is not acquiring, with the unit quiet and beside an open
+       acquire. The capture is checked, and the open miss must complete on its own data.
+   * - ``top_data_duplicate``
+     - DATA_UNIQUE again for a tracker whose fill data waits for an ack credit, with ack held
+       low behind 120 misses.
+   * - ``top_second_snoop``
+     - A second snoop to a line one cycle after the first, with the first answer held on ack.
+   * - ``top_dirty_evictions``
+     - Lines that are only read, hit only by failed compares and empty strobes, written with
+       an unchanged value, written through, or dirty when their page turns write-through, then
+       evicted by 256 misses. Each eviction must carry the dirty flag the page rules give.
+   * - ``top_stalled_port``
+     - Each manager in turn holds BREADY and RREADY low for 800 cycles under random memory,
+       lock and barrier traffic. The other ports must finish at least 40 transactions each in
+       that time.
+   * - ``sync_barrier_high``
+     - ``sync_barrier`` with the timebase starting 512 cycles below 2^63, so release times
+       straddle the top bit of the unsigned compares.
+   * - ``mem_random_clear_race``
+     - ``mem_random`` with a seed in which an error is stored in an empty record and cleared by
+       a write to ErrInfo[31] within its window, so a later read sees its fields with the valid
+       bit clear.
+   * - ``top_all_pressure``
+     - Memory traffic on four ports, lock and barrier threads, rejected and malformed sync
+       commands, and back-to-back APB transfers with every kind of refusal, with BREADY, RREADY,
+       req, ack and rsp all held back at random.
+
+We ran each of them with ``dv/run_test.sh`` in the simulator and in Verilator on a shared machine
+at a load of about 30. All pass in both except ``top_refused_access`` and ``top_second_snoop``,
+which fail as Known issues describes. A simulator run took 5 to 44 s (``top_stalled_port`` the
+longest) and a Verilator run 0.4 to 14 s once the shared bench was built. We also ran
+``mem_random``, ``mem_reset``, ``mem_snoop_race``, ``sync_regs``, ``top_reset_everywhere``,
+``top_tracker_reuse``, ``top_write_clean_snoop`` and ``top_write_through_burst`` in both, and
+``mem_smoke``, ``mem_atomics``, ``tb_checker``, ``top_victim_race``, ``top_snoop_hammer``,
+``top_compare_meets_write``, ``top_release_join_race``, ``top_snoop_shared_write`` and
+``top_fill_replay_next_word`` in the simulator, against the changed home model, memory model
+and protocol checker. All passed. The rest of the suite was not run.
+
 Mutants
 =======
 
