@@ -125,14 +125,6 @@ Testbench
 - ``mem_snoop_race`` never lands a snoop between two secondary operations, because its snoop
   after COMP_ACK comes after all of them have executed. ``top_snoop_between_secondaries`` and
   ``top_snoop_between_ops`` reach that case.
-- ``top_refused_access`` is marked ``xfail``. A refused or unmapped AtomicLoad, AtomicSwap or
-  AtomicCompare with AWLEN above 0 returns one R beat, where the specification asks for AWLEN + 1
-  beats (half that, rounded up, for AtomicCompare). ``top_refused_access_short``,
-  ``top_id_order`` and ``top_all_pressure`` run with ``+short_failures``, which leaves such
-  atomics out, so that the rest of their checks keep running until the fix is merged.
-- ``top_second_snoop`` is marked ``xfail``. A second snoop to a line, taken one cycle after the
-  first while the answer to the first is held on ack, is answered like a normal snoop instead of
-  being dropped and captured with code SecondSnoop.
 - ``top_data_duplicate`` needs a fill whose data waits for an ack credit. It holds ack low and
   sends 120 misses, so that COMP_ACKs fill the ack queue, and fails if no fill is left waiting,
   which would happen only with an ack queue of about 90 entries or more.

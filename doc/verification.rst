@@ -344,8 +344,7 @@ names the cases it must reach.
      - Every plain burst, atomic and sync aperture access that the decode rules refuse, and
        accesses outside both apertures, one of each error code, mixed on all four ports with
        random traffic to the same lines. Plain writes with AWATOP[3:0] not zero, and atomics with
-       random strobes. ``top_refused_access_short`` runs it without refused atomics of more than
-       one R beat.
+       random strobes.
    * - ``top_long_bursts``
      - INCR bursts of 17 to 256 beats, more than a port's response slots, read and written on
        all four ports while atomics hit the same lines.
@@ -393,8 +392,9 @@ names the cases it must reach.
        req, ack and rsp all held back at random.
 
 We ran each of them with ``dv/run_test.sh`` in the simulator and in Verilator on a shared machine
-at a load of about 30. All pass in both except ``top_refused_access`` and ``top_second_snoop``,
-which fail as Known issues describes. A simulator run took 5 to 44 s (``top_stalled_port`` the
+at a load of about 30. ``top_refused_access`` and ``top_second_snoop`` first failed on two design
+faults, a refused atomic with AWLEN above 0 that returned one R beat and a second snoop that was
+answered, and pass since both were fixed. A simulator run took 5 to 44 s (``top_stalled_port`` the
 longest) and a Verilator run 0.4 to 14 s once the shared bench was built. We also ran
 ``mem_random``, ``mem_reset``, ``mem_snoop_race``, ``sync_regs``, ``top_reset_everywhere``,
 ``top_tracker_reuse``, ``top_write_clean_snoop`` and ``top_write_through_burst`` in both, and

@@ -226,25 +226,6 @@ endclass
 
 // Base of the tests written from the interface specification
 class bfa_spec_test extends bfa_directed_test;
-  bit short_failures;  // refused atomics return at most one R beat
-
-  function new();
-    short_failures = $test$plusargs("short_failures");
-  endfunction
-
-  // A refused atomic that must return more than one R beat
-  function bit long_failure(bfa_axi_txn txn);
-    bfa_axi_txn copy = new();
-    copy.write = txn.write;
-    copy.addr = txn.addr;
-    copy.len = txn.len;
-    copy.size = txn.size;
-    copy.burst = txn.burst;
-    copy.atop = txn.atop;
-    copy.wstrb = txn.wstrb;
-    bench.model.decode(copy);
-    return copy.write && copy.access != AccessMemory && copy.expected_r_beats > 1;
-  endfunction
 
   // Issues on `port` once fewer than `depth` transactions are open there
   task automatic issue(int port, bfa_axi_txn txn, int depth);
@@ -288,10 +269,6 @@ class bfa_refused_access extends bfa_spec_test;
             5: txn = bfa_spec_shapes::atop_low_write(line_addr);
             default: txn = traffic.next();
           endcase
-          if (short_failures && long_failure(txn)) begin
-            index--;
-            continue;
-          end
           bfa_spec_shapes::scramble_strobes(txn);
           issue(port, txn, 8);
           reach(answer_name(txn));
@@ -442,10 +419,6 @@ class bfa_id_order extends bfa_spec_test;
         for (int index = 0; index < count_per_port; index++) begin
           string kind;
           bfa_axi_txn txn = next_txn(port, traffic, kind);
-          if (short_failures && long_failure(txn)) begin
-            index--;
-            continue;
-          end
           txn.auto_id = 0;
           txn.id = 8'($urandom_range(1));
           issue(port, txn, 12);
@@ -938,7 +911,7 @@ class bfa_all_pressure extends bfa_spec_test;
         for (int index = 0; index < count; index++) begin
           bfa_axi_txn txn;
           repeat ($urandom_range(30, 5)) @(posedge sync.probe.clk);
-          do txn = bfa_spec_shapes::bad_sync(); while (short_failures && long_failure(txn));
+          txn = bfa_spec_shapes::bad_sync();
           issue(port, txn, 8);
         end
         running--;
