@@ -1420,9 +1420,11 @@ The candidates and their order are those of the coherence section: a snoop read,
 a fill, a replay of an owned entry, then the hit in K. Fills and replays are picked a cycle ahead
 from registered tracker state, in two separate picks: the fill pick among the entries whose
 DATA_UNIQUE has arrived, and the replay pick among the entries that own their line, have
-operations queued and have no snoop parked. Each pick goes round robin, starting after the entry
-it named last, and is made anew in every cycle, so a pick that does not issue is not held over.
-At I the picked entry is checked again against the state of that cycle. A fill or replay whose
+operations queued and have no snoop parked. A pick names the same entry again until that entry
+issues or stops being a candidate of its kind, and then goes round robin, starting after it. This
+keeps an entry that waits for a credit or for a place at I from being passed over, so every
+candidate issues once the credits it needs return. At I the picked entry is checked again against
+the state of that cycle, and a snoop that parks in K in the same cycle does not stop it. A fill or replay whose
 entry is no longer a candidate of its kind, or that meets a stall, does not issue, and the next
 candidate in the order (the replay, then the hit in K) can issue in its place. The operation issued
 is always the entry's current head, read at I. An issue updates its entry's head and list at the
@@ -1431,7 +1433,8 @@ next issue of that entry takes the following operation, or none if the list is e
 that I reads is a registered copy, so a page attribute write takes effect at I one cycle after
 it takes effect in the register block. A join in K links behind the entry's tail whenever the
 entry's list was not empty at the start of the cycle, even if I pops that tail in the same cycle.
-The popped entry is free by then, and its link field is never read again.
+The popped entry is free by then, and its link field is never read again. When that pop empties
+the list, the joining operation becomes its head.
 
 The updates that an issue makes to the op table's free list and to the victim choice land one
 cycle late, because they would otherwise wait for the final select. A popped op-table entry can
@@ -1674,7 +1677,8 @@ The home node is a testbench model, and it must keep these rules.
    issues, so a tracker number can appear in a new ACQUIRE_UNIQUE before the COMP_ACK of its
    previous use has been sent.
 8. It resets its record of the unit with the unit (see `Reset`_).
-9. It does not reuse a snoop number until the answer to that snoop has been taken on ack.
+9. It does not reuse a snoop number until the answer to that snoop has been taken on ack. A snoop
+   that the unit dropped as a second snoop, or that a reset ended, leaves its number free.
 
 Within these rules the home may snoop any line at any time, lines the unit does not hold
 included, to stand for other agents. It may change a line's memory while it records the unit as
@@ -1704,7 +1708,10 @@ Races
    * - Snoop to a line whose tracker entry owns it and is still replaying queued operations
      - The snoop is parked. Replays stop, the operations already issued finish, and the snoop is
        answered with the current line. The entry then sends a new ACQUIRE_UNIQUE (same tracker,
-       same line, no eviction), and the remaining operations execute on its DATA_UNIQUE.
+       same line, no eviction), and the remaining operations execute on its DATA_UNIQUE. An
+       operation that issues in the cycle in which the snoop parks executes before the answer.
+       When none remain, because the last one issued in that cycle, the entry is released and
+       sends no ACQUIRE_UNIQUE.
    * - Snoop to a unique line without a tracker entry while hits are in flight
      - The line is marked snoop-pending and answered with data once those hits have finished.
        Later operations to the line miss and queue behind the snoop in a new tracker entry, whose
@@ -1721,7 +1728,9 @@ Races
 When the home changes a line while the unit does not hold it, the change falls between the
 operations whose effects reached the home (through the snoop response or eviction that took the
 line) and the operations that execute on the next DATA_UNIQUE. The data in that response shows
-which prefix of the line's operations it holds, and the scoreboard places the change there.
+which prefix of the line's operations it holds, and the scoreboard places the change there. A
+read, or a write that leaves the line as it was, leaves no sign in that data, so it may fall on
+either side of the change.
 
 Write-back and write-through pages
 ----------------------------------
@@ -2000,7 +2009,8 @@ that the coherence agent raises in one cycle, the SecondSnoop error comes first.
 Writing 1 to a bit of ErrStatus[4:0] clears that sticky bit, and writing 1 to ErrInfo[31] clears
 the record, so the next error is stored. Any write to ErrCount clears it. An error in the same
 cycle as a clearing write sets its sticky bit and is counted, but it does not become the record
-when that write clears the record. Clearing changes only ErrInfo[31]. The class, code, source and
+when that write clears the record. A write of 1 to ErrInfo[31] clears the record whether or not
+it was valid. Clearing changes only ErrInfo[31]. The class, code, source and
 address keep the last error stored, or zero after reset, until the next one is stored.
 
 ``irq_o`` is high in exactly the cycles in which ErrStatus[4:0] AND ErrEnable[4:0], as they read
@@ -2012,6 +2022,11 @@ for a write, AR for a read, the acceptance for a sync command and the message ha
 protocol error. A CONFIG error is captured in the second access cycle of its transfer, the
 cycle in which PSLVERR is high, and is visible from the cycle after it. A read whose first
 access cycle follows that cycle, as every later transfer's does, sees it.
+
+The capture cycle within that window is not specified. Where the windows of two errors overlap,
+or an error's window contains a clearing write, the record may show any outcome that some order
+of capture within the windows gives, and so may the sticky bits and ErrCount while the window
+lasts.
 
 
 Performance targets
