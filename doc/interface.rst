@@ -1421,9 +1421,8 @@ a fill, a replay of an owned entry, then the hit in K. Fills and replays are pic
 from registered tracker state, in two separate picks: the fill pick among the entries whose
 DATA_UNIQUE has arrived, and the replay pick among the entries that own their line, have
 operations queued and have no snoop parked. A pick names the same entry again until that entry
-issues or stops being a candidate of its kind, and then goes round robin, starting after it. This
-keeps an entry that waits for a credit or for a place at I from being passed over, so every
-candidate issues once the credits it needs return. At I the picked entry is checked again against
+issues or stops being a candidate of its kind, and then goes round robin, starting after it, so
+an entry that waits for a credit or for a place at I is never passed over by others of its kind. At I the picked entry is checked again against
 the state of that cycle, and a snoop that parks in K in the same cycle does not stop it. A fill or replay whose
 entry is no longer a candidate of its kind, or that meets a stall, does not issue, and the next
 candidate in the order (the replay, then the hit in K) can issue in its place. The operation issued
