@@ -313,3 +313,75 @@ same review of the specification found the cases below in those parts.
      - The compare stays unsigned. The specification requires that ``timebase_i`` never wraps
        while the unit is out of reset, and the limit is listed in the known issues.
      - None. It is a rule for the integrator, and the tests start the timebase far below 2^63.
+
+Snoop intake, error capture and issue picks
+-------------------------------------------
+
+The second-snoop check moved from the dispatcher into the coherence agent's snoop intake, the
+error record's rules were completed, and the issue stage's two picks were written down. A
+reviewer who read only the requirements and the specification worked cases through these rules.
+
+.. list-table:: Snoop, error and pick faults
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-40
+     - high
+     - A snoop parks in K on an owned entry in the cycle in which I issues that entry's last
+       queued operation. The text left open whether the operation goes first, and said that the
+       entry then re-acquires the line for its remaining operations, of which there are none.
+       An acquire with no operation behind it never sends COMP_ACK and would hold the line at
+       the home.
+     - The operation issued in the park cycle executes before the answer, and an entry left
+       with no operations is released and sends no ACQUIRE_UNIQUE. The design already worked
+       this way, so only the specification changed.
+     - Random snoops in ``mem_pipe`` and ``top_snoop_hammer``. No directed test aims at the
+       cycle.
+   * - DR-41
+     - high
+     - Two entries wait for fills. The home frees an ack entry only in cycles in which the fill
+       pick names the other entry, so the first is refused for want of a credit every time it is
+       named and the rotation passes it over for good.
+     - A pick names the same entry again until it issues or stops being a candidate, and only
+       then moves past it.
+     - The assertions ``a_fill_pick_stays`` and ``a_replay_pick_stays`` in every memory test.
+       No test drives a credit pattern aimed at one entry.
+   * - DR-42
+     - medium
+     - A second snoop and a DATA_UNIQUE error come in one cycle, and an ErrInfo clear falls
+       inside their windows. Which error the record shows depends on capture cycles that the
+       text only bounded.
+     - The capture cycle within the window is unspecified, and the record, the sticky bits and
+       ErrCount may show any outcome that some order of capture within the windows gives.
+     - The testbench's error model, which accepts exactly those outcomes
+       (``sync_error_collisions``, ``top_all_pressure``, ``mem_random_clear_race``).
+   * - DR-43
+     - medium
+     - A write of 1 to ErrInfo[31] while the record is not valid, with an error in the same
+       cycle. Whether that write clears the record, and so keeps the error out, was open.
+     - Such a write clears the record whether or not it was valid.
+     - The testbench's error model. No test aims at the cycle.
+   * - DR-44
+     - medium
+     - A parked snoop's answer and a later home change of the line, where the entry's next
+       operation is a read. The response data cannot show on which side of the change the read
+       fell.
+     - A read, or a write that leaves the line as it was, may fall on either side of the change.
+     - Specification only.
+   * - DR-45
+     - medium
+     - K joins operation J behind the only queued operation while I pops it. The text said the
+       popped entry's link is never read again, which left J unreachable.
+     - When that pop empties the list, J becomes its head. The design already did this.
+     - ``top_last_replay_join``
+   * - DR-46
+     - low
+     - A snoop number of a dropped second snoop, or of a snoop ended by reset, could never be
+       reused under the home's new rule.
+     - Both leave their number free.
+     - Specification only.
