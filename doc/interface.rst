@@ -1419,10 +1419,13 @@ Issue stage
 The candidates and their order are those of the coherence section: a snoop read, a victim read,
 a fill, a replay of an owned entry, then the hit in K. Fills and replays are picked a cycle ahead
 from registered tracker state, in two separate picks: the fill pick among the entries whose
-DATA_UNIQUE has arrived, and the replay pick among the entries that own their line, have
-operations queued and have no snoop parked. A pick names the same entry again until that entry
-issues or stops being a candidate of its kind, and then goes round robin, starting after it, so
-an entry that waits for a credit or for a place at I is never passed over by others of its kind. At I the picked entry is checked again against
+DATA_UNIQUE has arrived and whose fill has not issued, and the replay pick among the entries that
+own their line, have operations queued and have no snoop parked. The pick for the next cycle is
+made at the end of each cycle from the state at its start. When the picked entry issued in that
+cycle, the pick goes round robin, starting after it. Otherwise it names the same entry again if
+that entry is still a candidate, so an entry that waits for a credit or for a place at I is never
+passed over by others of its kind. After a fill the entry is no longer a fill candidate, so a
+fill pick that names it again in the next cycle does not issue. At I the picked entry is checked again against
 the state of that cycle, and a snoop that parks in K in the same cycle does not stop it. A fill or replay whose
 entry is no longer a candidate of its kind, or that meets a stall, does not issue, and the next
 candidate in the order (the replay, then the hit in K) can issue in its place. The operation issued
@@ -1709,8 +1712,11 @@ Races
        answered with the current line. The entry then sends a new ACQUIRE_UNIQUE (same tracker,
        same line, no eviction), and the remaining operations execute on its DATA_UNIQUE. An
        operation that issues in the cycle in which the snoop parks executes before the answer.
-       When none remain, because the last one issued in that cycle, the entry is released and
-       sends no ACQUIRE_UNIQUE.
+       When none remain, because the last one issued in that cycle, and no operation in T or K
+       names the entry, it is released and sends no ACQUIRE_UNIQUE. The snoop then waits at the
+       line's slot as snoop-pending, and the slot is not a victim candidate until the snoop is
+       answered. An operation that T takes in the park cycle keeps the entry, joins it and
+       executes on the new DATA_UNIQUE.
    * - Snoop to a unique line without a tracker entry while hits are in flight
      - The line is marked snoop-pending and answered with data once those hits have finished.
        Later operations to the line miss and queue behind the snoop in a new tracker entry, whose
