@@ -238,15 +238,20 @@ module bfa_issue
   assign owner_index   = tracker_encode(snoop_owner);
 
   // FILL AND REPLAY PICKS
-  // Both are picked a cycle ahead from registered state, each next pick starting after
-  // the current one, so the head lookups below start at flops. A pick whose tracker
-  // changed in between is checked again here and waits.
+  // Both are picked a cycle ahead from registered state, so the head lookups below start at
+  // flops. A pick whose tracker changed in between is checked again here and waits. A pick
+  // that did not issue names its entry again, so an entry short of a credit is never passed
+  // over, and only the final select chooses between the two rotations.
   logic [NumTrackers-1:0] fill_want;
   logic [NumTrackers-1:0] replay_want;
   logic                   fill_next_found;
   logic [TrackerBits-1:0] fill_next_index;
+  logic                   fill_stay_found;
+  logic [TrackerBits-1:0] fill_stay_index;
   logic                   replay_next_found;
   logic [TrackerBits-1:0] replay_next_index;
+  logic                   replay_stay_found;
+  logic [TrackerBits-1:0] replay_stay_index;
   logic                   fill_pick_valid_q;
   logic [TrackerBits-1:0] fill_pick_q;
   logic                   replay_pick_valid_q;
@@ -271,11 +276,29 @@ module bfa_issue
 
   bfa_rotate_pick #(
       .Width(NumTrackers)
+  ) u_fill_stay (
+      .request_i(fill_want),
+      .pointer_i(fill_pick_q),
+      .found_o  (fill_stay_found),
+      .index_o  (fill_stay_index)
+  );
+
+  bfa_rotate_pick #(
+      .Width(NumTrackers)
   ) u_replay_pick (
       .request_i(replay_want),
       .pointer_i(replay_pick_q + 1'b1),
       .found_o  (replay_next_found),
       .index_o  (replay_next_index)
+  );
+
+  bfa_rotate_pick #(
+      .Width(NumTrackers)
+  ) u_replay_stay (
+      .request_i(replay_want),
+      .pointer_i(replay_pick_q),
+      .found_o  (replay_stay_found),
+      .index_o  (replay_stay_index)
   );
 
   // The page attributes are registered on entry, so a change reaches I one cycle late
@@ -524,12 +547,24 @@ module bfa_issue
       if (acquire_select) begin
         acquire_pointer_q <= acquire_index + 1'b1;
       end
-      fill_pick_valid_q   <= fill_next_found;
-      fill_pick_q         <= fill_next_index;
-      fill_pick_hit_q     <= tracker_decode(fill_next_index);
-      replay_pick_valid_q <= replay_next_found;
-      replay_pick_q       <= replay_next_index;
-      replay_pick_hit_q   <= tracker_decode(replay_next_index);
+      if (fill_select) begin
+        fill_pick_valid_q <= fill_next_found;
+        fill_pick_q       <= fill_next_index;
+        fill_pick_hit_q   <= tracker_decode(fill_next_index);
+      end else begin
+        fill_pick_valid_q <= fill_stay_found;
+        fill_pick_q       <= fill_stay_index;
+        fill_pick_hit_q   <= tracker_decode(fill_stay_index);
+      end
+      if (replay_select) begin
+        replay_pick_valid_q <= replay_next_found;
+        replay_pick_q       <= replay_next_index;
+        replay_pick_hit_q   <= tracker_decode(replay_next_index);
+      end else begin
+        replay_pick_valid_q <= replay_stay_found;
+        replay_pick_q       <= replay_stay_index;
+        replay_pick_hit_q   <= tracker_decode(replay_stay_index);
+      end
     end
   end
 
@@ -581,6 +616,21 @@ module bfa_issue
 
   a_one_snoop_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(snoop_owner));
+
+  // A candidate that did not issue is named again
+  a_fill_pick_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_pick_valid_q && fill_want[fill_pick_q] && !fill_select
+      |=> fill_pick_valid_q && fill_pick_q == $past(
+      fill_pick_q
+  ));
+
+  a_replay_pick_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_pick_valid_q && replay_want[replay_pick_q] && !replay_select
+      |=> replay_pick_valid_q && replay_pick_q == $past(
+      replay_pick_q
+  ));
 `endif
 
 endmodule
