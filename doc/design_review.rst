@@ -385,3 +385,51 @@ reviewer who read only the requirements and the specification worked cases throu
        reused under the home's new rule.
      - Both leave their number free.
      - Specification only.
+
+A second reviewer then worked the issue-stage change and the parked-snoop rules through.
+
+.. list-table:: Issue-stage faults
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-47
+     - high
+     - A snoop parks on entry E while I issues E's last operation, and T takes an operation O
+       of the same line whose match names E. The text released E, which would leave O joined to
+       a freed entry.
+     - E is released only when no operation in T or K names it. Otherwise O joins E, and E
+       answers the snoop, re-acquires and executes O on the new DATA_UNIQUE. The design already
+       holds every entry named in T or K.
+     - Random snoops in ``mem_pipe`` and ``top_snoop_hammer``. No directed test aims at the
+       cycle.
+   * - DR-48
+     - high
+     - Read with the pick made from registered state alone, a pick that stays on its entry would
+       name an entry again in the cycle after its fill, so fills of two entries could not follow
+       each other and the miss rate would fall to about 0.33 per cycle.
+     - The next pick is made at the end of the cycle and moves past an entry that issued in it.
+     - ``top_miss_rate_wb``, ``top_miss_rate_wt``, ``mem_pipe``
+   * - DR-49
+     - medium
+     - The fill candidates were defined only by an arrived DATA_UNIQUE, so an entry whose fill
+       had issued still looked like one.
+     - A fill candidate's fill has not issued.
+     - The fill check at I in every memory test.
+   * - DR-50
+     - medium
+     - Where a parked snoop waits when its entry is released, and whether the slot can become a
+       victim before the answer, were not given.
+     - The snoop waits at the slot as snoop-pending, and the slot is no victim candidate until
+       it is answered. The design already did this.
+     - ``mem_pipe`` (snoop answers checked against the home's record)
+   * - DR-51
+     - low
+     - A home that snoops in every cycle keeps T from taking operations, because snoops take T
+       first.
+     - None. It is listed in the known issues.
+     - None.

@@ -142,6 +142,9 @@ Testbench
 Weaknesses
 ----------
 
+- Snoops take T ahead of operations, so a home that sends a snoop in every cycle stops all
+  memory operations for as long as it does (DR-51).
+
 - The fill and replay picks move on to the next waiting tracker entry in every cycle, whether or
   not the entry they named issued. A fill or write-through replay that finds its ack or
   write-clean credit taken in exactly the cycles in which it is named can therefore wait while
