@@ -13,13 +13,11 @@ Timing margins
   synthesis estimate of the layout (wires, clock tree and port buffers). The worst estimated path
   is the lock engine's descriptor read at acceptance (the sync lane's command register to the S1
   reader flags). No unit has been routed yet, so the margin is unconfirmed after layout.
-- Before repair, with ideal clocks and wires by fan-out alone, the same run misses by 313 ps. That
-  path enters at ``coh_rsp_i`` and ends at the coherence agent's fill-arrived flags, because every
-  input carries 0.40 of the period. The worst path between registers misses by 302 ps, from the
-  waiter pool's registered lock match through the S1 insertion to the node update, and the hand-off
-  visit into the node update follows it. No path of the memory pipeline is among the 100 worst
-  endpoints, of which the last misses by 258 ps. The ideal figure moves by tens of picoseconds
-  between runs, because the unrepaired netlist sizes some high-fan-out drivers weakly.
+- Before repair, with ideal clocks and wires by fan-out alone, the worst path misses by a few
+  hundred picoseconds, and the figure moves from run to run, because the unrepaired netlist
+  drives some high-fan-out nets with weak cells. Three runs of the same logic gave -313 ps,
+  -488 ps and -586 ps, the worst of them on a lock path (a walker's insertion flag into the
+  waiter pool's node update). No path of the memory pipeline is among the 100 worst endpoints.
 - The unit runs carry 0.40 of the period on every port, which is harsher than the units see
   inside the top. ``make synth-unit UNIT=bfa_mem_pipe`` misses by 132 ps (the tracker's line
   through the page attribute to the write-clean take output). Its worst path between registers
@@ -144,13 +142,6 @@ Weaknesses
 
 - Snoops take T ahead of operations, so a home that sends a snoop in every cycle stops all
   memory operations for as long as it does (DR-51).
-
-- The fill and replay picks move on to the next waiting tracker entry in every cycle, whether or
-  not the entry they named issued. A fill or write-through replay that finds its ack or
-  write-clean credit taken in exactly the cycles in which it is named can therefore wait while
-  other entries are served. Only a home whose credit returns keep that period could hold it
-  back for long. This was found by reading, no test or proof shows it, and it weakens the
-  argument behind the 372-cycle response bound of the formal monitor.
 
 - The miss-rate margin is small: 0.354 per cycle on write-through pages against 0.35. Each extra
   cycle of tracker lifetime costs about 0.004.
