@@ -15,7 +15,7 @@ Timing margins
   reader flags). No unit has been routed yet, so the margin is unconfirmed after layout.
 - Before repair, with ideal clocks and wires by fan-out alone, the worst path misses by a few
   hundred picoseconds, and the figure moves from run to run, because the unrepaired netlist
-  drives some high-fan-out nets with weak cells. Three runs of the same logic gave -313 ps,
+  drives some high-fan-out nets with weak cells. Three runs during the last changes gave -313 ps,
   -488 ps and -586 ps, the worst of them on a lock path (a walker's insertion flag into the
   waiter pool's node update). No path of the memory pipeline is among the 100 worst endpoints.
 - The unit runs carry 0.40 of the period on every port, which is harsher than the units see
