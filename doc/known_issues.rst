@@ -79,14 +79,6 @@ Models and coverage
   as plain ``assign`` statements (about 560 of them in ``rtl/``).
 - ErrCount saturation in ``bfa_regs`` needs 2^32 errors, so no test reaches it. It is counted as
   missed, not excluded.
-- One branch is never taken in the suite: a walker applying S1's insertion ahead of its own
-  position (``bfa_lock_walker``). Waiters queued ahead of and behind running walks in every mode
-  and at every cycle of the walk (``sync_walk_insert``, ``sync_walk_join``, ``sync_walk_end``)
-  do not reach it, so the case that needs it is not known from the specification. It is counted
-  as missed. The
-  other branch that the last ``make coverage`` run missed, a closing ARRIVE whose release time is
-  forwarded (``bfa_barrier``), is taken by ``sync_release_write_at_close``, as seen in that test's
-  own coverage data. The 99.8% of branches predates that test.
 - Several cover points judge their case from the ports. A snoop between two queued operations
   of one line is counted when a snoop is answered with data while the reference model still
   holds operations to that line and the line is acquired again within 256 cycles. Two atomics on

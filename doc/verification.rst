@@ -60,8 +60,8 @@ threads and trackers at the default configuration, and no bench runs those units
 Figures
 -------
 
-We measured these in a CI run of the whole suite, in which all 53 ``v`` tests passed and
-contributed data.
+We measured these with ``make coverage`` after ``make test`` of the whole suite, in which all 70
+``v`` tests passed in Verilator and contributed data.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -73,36 +73,29 @@ contributed data.
      - Make target
    * - Lines
      - at least 90%
-     - 99.9% (1,404 of 1,406)
+     - 99.9% (1,516 of 1,518)
      - ``make coverage``
    * - Branches
      - at least 90%
-     - 99.8% (857 of 859)
+     - 100.0% (933 of 933)
      - ``make coverage``
    * - Cover point bins
      - every bin
-     - 305 of 305
+     - 323 of 323 in 13 covergroups
      - ``make coverage``
 
 The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The missed lines
 and branches are listed in ``build/coverage/missed.txt`` after each run.
 
-The run above missed two branches. Since then ``sync_release_write_at_close`` takes the first,
-a closing ARRIVE whose release time is forwarded from a write in the same cycle (``bfa_barrier``,
-the ``release_forward`` arm). It is taken when two episodes of a timed barrier of one close in
+Two branches that earlier runs missed are now taken. A closing ARRIVE whose release time is
+forwarded from a write in the same cycle (``bfa_barrier``, the ``release_forward`` arm) is taken
+by ``sync_release_write_at_close`` when two episodes of a timed barrier of one close in
 consecutive cycles, so the second uses R as the first close advanced it by P. A
 BarrierReleaseHigh write next to a closing ARRIVE never takes it, because the Busy rule refuses
-every such write from the ARRIVE's acceptance to its release. The second, a walker applying S1's
-insertion ahead of its own position (``bfa_lock_walker``, the ``insert_ahead`` arm), is still
-not taken, although ``sync_walk_insert``, ``sync_walk_join`` and ``sync_walk_end`` queue
-waiters ahead of and behind running walks in every mode, from the first visit to after the last
-and around a granting visit, in consecutive cycles and beside a second walk.
-
-The covergroups now hold 323 bins, 18 more than in the run above (``design_review_cg``,
-``sync_review_cg`` and ``w_offer_cg``). We read these results from the coverage data of single
-Verilator runs of the tests concerned, with every new bin hit by at least one of them.
-``make coverage`` has not been run over the whole suite since the new tests and bins were added,
-so the table still gives the figures of the run above.
+every such write from the ARRIVE's acceptance to its release. A walker applying S1's insertion
+ahead of its own position (``bfa_lock_walker``, the ``insert_ahead`` arm) is taken in the whole
+suite since the walkers were retimed and the walk tests were added. We did not find out which
+test takes it.
 
 Cost
 ----
