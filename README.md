@@ -44,12 +44,12 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Atomics on one word | 1 per 2 cycles | 0.500 per cycle | `make test` (top_same_word_rate) |
 | Primary misses, 80-cycle home, write-back pages | at least 0.35 per cycle | 0.360 per cycle | `make test` (top_miss_rate_wb) |
 | Primary misses, 80-cycle home, write-through pages | at least 0.35 per cycle | 0.354 per cycle | `make test` (top_miss_rate_wt) |
-| Release to wake of the next waiter, full traffic on four ports | exactly 4 cycles, 4 + k with k expired nodes ahead | 352 of 352 hand-offs on target, k up to 21 | `make test` (sync_handoff) |
+| Release to wake of the next waiter, full traffic on four ports | exactly 4 cycles, 4 + k with k expired nodes ahead | 360 of 360 hand-offs on target, k up to 16 | `make test` (sync_handoff) |
 | Timeout wake | timebase D + 2, all 128 in one cycle | every timeout on target, 128 in one cycle | `make test` (sync_timeout) |
 | Timed and counting barriers | all participants in one cycle at max(R, a + 3) | 157 of 157 wakes on target, 128 in one cycle | `make test` (sync_barrier) |
-| Clock, ASAP7 slow corner | about 600 MHz (1,667 ps) | met with 2 ps to spare by the layout estimate of synthesis | `make synth` |
-| Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines, 99.8% of branches, all 305 cover bins hit | `make coverage` |
-| Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one rule unbounded, the rest bounded (depth 11 locks, 19 memory) | `make formal` |
+| Clock, ASAP7 slow corner | about 600 MHz (1,667 ps) | met with 6 ps to spare by the layout estimate of synthesis (738,629 cells) | `make synth` |
+| Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines, 100% of branches, all 323 cover bins hit | `make coverage` |
+| Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | two rules unbounded (one-accept, no second queueing of a waiting thread), the rest bounded (depth 11 locks, 19 memory) | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Place and route | every net routed, no DRC, no negative slack at both corners | not run | none yet |
 
@@ -62,6 +62,6 @@ coverage figures count only procedural code and `?:` operators, as Verilator mea
 `make lint test elab coverage formal mutants` is the check that CI runs (`.ci/run` installs what it
 needs and calls it). `make coverage` reads the Verilator runs that `make test` leaves behind, so it
 runs after it. `make model` runs the Murphi models of the coherence messages and the memory
-pipeline (about 15 minutes), `make synth` synthesizes the full design and
+pipeline (43 minutes on a heavily loaded machine), `make synth` synthesizes the full design and
 `make synth-unit UNIT=name` one unit. The tools behind each step, and their versions, are listed
 in `tools/README.rst`.
