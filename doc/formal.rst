@@ -518,7 +518,10 @@ Results
 under a load of about 25 (9 minutes 43 seconds in an earlier run under a load of about 35). The
 lock rows above come from ``make -C formal lock_bmc lock_cover lock_prove`` (two at a time), run
 later beside up to eight other proof runs at a load of about 45. The same ``lock_bmc`` took
-234 s in an earlier run beside fewer of them. Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc``,
+234 s in an earlier run beside fewer of them. The last ``make formal``, after the issue stage
+was changed to keep its picks on a waiting entry, took 4 minutes 30 seconds beside a mutant run
+on four jobs (``lock_bmc`` 108 s, ``lock_cover`` 24 s, ``lock_prove`` 11 s, ``mem_bmc`` 79 s,
+``mem_cover`` 159 s, ``mem_prove`` 11 s), all PASS. Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc``,
 600 s for ``mem_bmc``, 300 s for ``lock_cover``, 120 s for ``lock_prove``, 600 s for
 ``mem_cover`` and 120 s for ``mem_prove``.
 
