@@ -35,7 +35,7 @@ Checks not yet built
   netlist has run neither a top-level test nor the start from unknown values. Only
   ``bfa_atomic_alu`` (met, +68 ps) and ``bfa_thread_status`` (-157 ps on its read mux, before
   its read index was registered) were taken through the stock flow by hand. The full block is
-  about 700,000 cells, so layout must go unit by unit or at reduced sizes.
+  about 740,000 cells, so layout must go unit by unit or at reduced sizes.
 
 Formal proofs
 -------------
@@ -63,17 +63,15 @@ Models and coverage
 - The pipeline model has the fill and replay pick made a cycle ahead with its check at I, and the
   D queue, but snoops still act between its edges without passing T and K, the ack credit of a
   fill is left out, and the order among fills or replays is fixed (fills first, lower entry
-  first). Those cases are covered by simulation alone (see Protocol models, Pipeline model).
+  first). The model keeps one pick where the specification has a fill pick and a replay pick,
+  and it picks anew in every cycle, where the specification keeps a pick on an entry that did
+  not issue. Those cases are covered by simulation alone (see Protocol models, Pipeline model).
 - At the three operations of ``make model`` the second D queue entry is never filled. The run
   with a fourth operation there found no error but took 48 minutes on a loaded machine, so it
   was made once by hand and is not part of ``make model``.
 - ``make model`` was measured only at a load average near 40, where the pipeline model took
   934 s. Whether it stays under five minutes on a quiet machine is estimated from its state
   count, not measured.
-- The specification does not say whether the hit in K may issue in a cycle whose pick is
-  refused at I, nor whether the pick looks at more than tracker state. The pipeline model lets
-  the hit issue and picks from tracker state only. ``top_last_replay_join`` drives the refused
-  pick at the ports.
 - Verilator puts no line point on a continuous assignment and measures no expressions or
   toggles, so the line and branch figures of ``make coverage`` say nothing about logic written
   as plain ``assign`` statements (about 560 of them in ``rtl/``).
@@ -134,7 +132,6 @@ Weaknesses
 
 - Snoops take T ahead of operations, so a home that sends a snoop in every cycle stops all
   memory operations for as long as it does (DR-51).
-
 - The miss-rate margin is small: 0.354 per cycle on write-through pages against 0.35. Each extra
   cycle of tracker lifetime costs about 0.004.
 - ``req_ready_o`` of the memory pipeline follows the port heads through the age pick in the same

@@ -113,7 +113,8 @@ specification leaves the pick open, the model takes these choices:
   according to the entry's state at I. A fill pick and a replay pick of two different
   entries in one cycle are therefore left out.
 - A refused pick is not held over, and the hit in K issues in its place when its own
-  stalls allow.
+  stalls allow. The specification now keeps a pick on an entry that did not issue (DR-41),
+  which the model leaves out.
 
 Sizes:
 
