@@ -60,7 +60,7 @@ threads and trackers at the default configuration, and no bench runs those units
 Figures
 -------
 
-We measured these with ``make coverage`` after ``make test`` of the whole suite, in which all 70
+We measured these in a CI run (``.ci/run`` in a clean clone), in which all 70
 ``v`` tests passed in Verilator and contributed data.
 
 .. list-table:: Coverage of the RTL
@@ -73,11 +73,11 @@ We measured these with ``make coverage`` after ``make test`` of the whole suite,
      - Make target
    * - Lines
      - at least 90%
-     - 99.9% (1,516 of 1,518)
+     - 99.9% (1,466 of 1,468)
      - ``make coverage``
    * - Branches
      - at least 90%
-     - 100.0% (933 of 933)
+     - 100.0% (915 of 915)
      - ``make coverage``
    * - Cover point bins
      - every bin
