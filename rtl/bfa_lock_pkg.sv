@@ -46,21 +46,24 @@ package bfa_lock_pkg;
   // Hand-off position: the node visited this cycle with a copy of its state, and where the
   // walk resumes after visiting a node that S1 linked ahead of it. The copy is taken one cycle
   // early, so a visit decides from flops. The copy leaves out the insertion that S1 makes in the
-  // cycle it is taken, and the last three fields say how that insertion, if it happened, changes
-  // the visit.
+  // cycle it is taken.
   typedef struct packed {
     logic                     valid;
     logic [LockIdWidth-1:0]   lock;
     logic [ThreadIdWidth-1:0] node;
     bfa_waiter_node_t         state;
     logic                     expired;
-    logic                     readers;        // readers hold the lock
+    logic                     readers;       // readers hold the lock
     logic                     resume_valid;
     logic [ThreadIdWidth-1:0] resume;
     logic [LevelWidth-1:0]    resume_level;
-    logic                     insert_first;   // the new node is visited first
-    logic                     insert_behind;  // the new node follows the visited one
-    logic                     insert_ahead;   // the new node precedes the visited one
   } bfa_walk_t;
+
+  // How the insertion left out of a walk copy changes the visit, if S1 made it
+  typedef struct packed {
+    logic first;   // the new node is visited first
+    logic behind;  // the new node follows the visited one
+    logic ahead;   // the new node precedes the visited one
+  } bfa_walk_insert_t;
 
 endpackage

@@ -47,11 +47,13 @@ module bfa_lock_visitors
 
   logic              [NumVisitors-1:0] load_visitor;
   bfa_walk_t         [NumVisitors-1:0] load_walk;
+  bfa_walk_insert_t  [NumVisitors-1:0] load_insert;
   bfa_walk_t         [NumVisitors-1:0] walks;
   logic              [NumVisitors-1:0] continues;
   // Only S2's next position is read here, as walkers keep their own
   /* verilator lint_off UNUSEDSIGNAL */
   bfa_walk_t         [NumVisitors-1:0] next_walks;
+  bfa_walk_insert_t  [NumVisitors-1:0] next_inserts;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LAST CYCLE'S INSERTION
@@ -76,6 +78,7 @@ module bfa_lock_visitors
         .rst_ni                  (rst_ni),
         .load_i                  (load_visitor[v]),
         .load_walk_i             (load_walk[v]),
+        .load_insert_i           (load_insert[v]),
         .walk_o                  (walks[v]),
         .nodes_i                 (nodes_i),
         .expired_i               (expired_i),
@@ -90,6 +93,7 @@ module bfa_lock_visitors
         .inserted_fresh_expired_i(inserted_fresh_expired_q),
         .continues_o             (continues[v]),
         .next_walk_o             (next_walks[v]),
+        .next_insert_o           (next_inserts[v]),
         .writer_grant_o          (writer_grant_o[v]),
         .reader_grant_o          (reader_grant_o[v]),
         .granted_o               (granted_o[v]),
@@ -126,11 +130,15 @@ module bfa_lock_visitors
       seen_high = seen_high || walker_free[NumWalkers-1-w];
     end
 
+    // A new walk has no insertion to apply, because S1 is releasing that lock or, for an unlink,
+    // works on another lock
     load_visitor[0] = release_start_i;
     load_walk[0] = release_walk_i;
+    load_insert[0] = '0;
     for (int unsigned w = 0; w < NumWalkers; w++) begin
       load_visitor[w+1] = (continues[0] && pass_pick[w]) || (unlink_start_i && start_pick[w]);
       load_walk[w+1] = (continues[0] && pass_pick[w]) ? next_walks[0] : unlink_walk_i;
+      load_insert[w+1] = (continues[0] && pass_pick[w]) ? next_inserts[0] : '0;
     end
   end
 

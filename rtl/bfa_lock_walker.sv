@@ -9,9 +9,10 @@ module bfa_lock_walker
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic      load_i,
-    input  bfa_walk_t load_walk_i,
-    output bfa_walk_t walk_o,
+    input  logic             load_i,
+    input  bfa_walk_t        load_walk_i,
+    input  bfa_walk_insert_t load_insert_i,
+    output bfa_walk_t        walk_o,
 
     input bfa_waiter_node_t [Cfg.num_threads-1:0] nodes_i,
     input logic             [Cfg.num_threads-1:0] expired_i,
@@ -34,6 +35,7 @@ module bfa_lock_walker
     // Result of this cycle's visit
     output logic continues_o,
     output bfa_walk_t next_walk_o,
+    output bfa_walk_insert_t next_insert_o,
     output logic writer_grant_o,
     output logic reader_grant_o,
     output logic [Cfg.num_threads-1:0] granted_o,
@@ -92,9 +94,6 @@ module bfa_lock_walker
         walk.state.prev = inserted_insert_i.node;
       end
     end
-    walk.insert_first  = 1'b0;
-    walk.insert_behind = 1'b0;
-    walk.insert_ahead  = 1'b0;
   end
 
   assign walk_o  = walk;
@@ -165,10 +164,11 @@ module bfa_lock_walker
     next_walk_o.expired = |(continue_hit & (expired_i | expiring_i));
     next_walk_o.resume = continue_node;
     next_walk_o.resume_level = continue_level;
-    next_walk_o.insert_first = insert_i.lock == walk.lock && insert_i.mode == LockPriority &&
+
+    next_insert_o.first = insert_i.lock == walk.lock && insert_i.mode == LockPriority &&
         insert_i.level > continue_level;
-    next_walk_o.insert_behind = |(insert_prev_hit_i & continue_hit);
-    next_walk_o.insert_ahead = |(insert_next_hit_i & continue_hit);
+    next_insert_o.behind = |(insert_prev_hit_i & continue_hit);
+    next_insert_o.ahead = |(insert_next_hit_i & continue_hit);
   end
 
   // GRANT AND CUT
@@ -221,14 +221,18 @@ module bfa_lock_walker
   end
 
   // WALK REGISTER
-  bfa_walk_t walk_d;
+  bfa_walk_t        walk_d;
+  bfa_walk_insert_t insert_d;
 
   always_comb begin
-    walk_d = '0;
+    walk_d   = '0;
+    insert_d = '0;
     if (load_i) begin
-      walk_d = load_walk_i;
+      walk_d   = load_walk_i;
+      insert_d = load_insert_i;
     end else if (Keep && continues_o) begin
-      walk_d = next_walk_o;
+      walk_d   = next_walk_o;
+      insert_d = next_insert_o;
     end
   end
 
@@ -242,9 +246,9 @@ module bfa_lock_walker
       insert_ahead_q  <= 1'b0;
     end else begin
       walk_q          <= walk_d;
-      insert_first_q  <= insert_valid_i && walk_d.insert_first;
-      insert_behind_q <= insert_valid_i && walk_d.insert_behind;
-      insert_ahead_q  <= insert_valid_i && walk_d.insert_ahead;
+      insert_first_q  <= insert_valid_i && insert_d.first;
+      insert_behind_q <= insert_valid_i && insert_d.behind;
+      insert_ahead_q  <= insert_valid_i && insert_d.ahead;
     end
   end
 
