@@ -182,6 +182,14 @@ package bfa_pkg;
     bfa_axi_r_t r;
   } bfa_axi_rsp_t;
 
+  // PORT RESPONSES
+  // Atomic with read data, queued in AW order for the R channel. A refused one has extra_beats
+  // zero beats after the first (AWLEN, halved and rounded down for AtomicCompare).
+  typedef struct packed {
+    logic [7:0]               extra_beats;
+    logic [RespSlotWidth-1:0] slot;
+  } bfa_atomic_read_t;
+
   // APB4
   localparam int unsigned ApbAddrWidth = 16;
 

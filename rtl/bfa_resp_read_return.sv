@@ -32,9 +32,9 @@ module bfa_resp_read_return
     input logic        [ SlotWidth-1:0]                read_alloc_slot_i,
 
     // Atomic R beats, in AW order
-    input  logic                 atomic_valid_i,
-    input  logic [SlotWidth+7:0] atomic_i,        // zero beats after the first, then the slot
-    output logic                 atomic_pop_o,
+    input  logic             atomic_valid_i,
+    input  bfa_atomic_read_t atomic_i,
+    output logic             atomic_pop_o,
 
     // Slot data written by completions
     input logic                 ram_write_i,
@@ -72,9 +72,8 @@ module bfa_resp_read_return
   } beat_t;
 
   logic [SlotWidth-1:0] atomic_slot;
-  logic [          7:0] atomic_beats;
 
-  assign {atomic_beats, atomic_slot} = atomic_i;
+  assign atomic_slot = atomic_i.slot[SlotWidth-1:0];
 
   function automatic logic [NumSlots-1:0] decode(input logic [SlotWidth-1:0] index);
     return NumSlots'(1) << index;
@@ -140,7 +139,7 @@ module bfa_resp_read_return
       grant_valid_q  <= list_any || atomic_request;
       grant_atomic_q <= pick_atomic;
       grant_slot_q   <= pick_atomic ? atomic_slot : list_pick;
-      grant_beats_q  <= atomic_beats;
+      grant_beats_q  <= atomic_i.extra_beats;
       if (list_any && !pick_atomic) begin
         read_last_pick_q <= list_pick;
       end

@@ -266,20 +266,20 @@ module bfa_resp_slots
   );
 
   // ATOMIC R QUEUE
-  logic                                 atomic_valid;
-  logic [                SlotWidth+7:0] atomic_entry;  // R beats after the first, then the slot
-  logic                                 atomic_pop;
-  logic [$clog2(AtomicReadDepth+1)-1:0] unused_atomic_count;
+  logic                                             atomic_valid;
+  bfa_atomic_read_t                                 atomic_entry;
+  logic                                             atomic_pop;
+  logic             [$clog2(AtomicReadDepth+1)-1:0] unused_atomic_count;
 
   bfa_fifo #(
       .Depth(AtomicReadDepth),
-      .T    (logic [SlotWidth+7:0])
+      .T    (bfa_atomic_read_t)
   ) u_atomic_reads (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(write_alloc_i && write_alloc_read_i),
       .push_ready_o(atomic_read_space_o),
-      .push_data_i ({write_alloc_beats_i, high_q}),
+      .push_data_i ('{extra_beats: write_alloc_beats_i, slot: RespSlotWidth'(high_q)}),
       .pop_valid_o (atomic_valid),
       .pop_ready_i (atomic_pop),
       .pop_data_o  (atomic_entry),
@@ -520,7 +520,7 @@ module bfa_resp_slots
                      count_q[write_done_slot_i] == '0);
 
   logic [SlotWidth-1:0] atomic_head;
-  assign atomic_head = atomic_entry[SlotWidth-1:0];
+  assign atomic_head = atomic_entry.slot[SlotWidth-1:0];
 
   AtomicPopOwed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
