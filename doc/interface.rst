@@ -158,6 +158,12 @@ use ``BfaFormalCfg`` (2 ports, 4 trackers, 8 operations, 4 locks, 8 threads, 2 b
    * - ``num_lines``
      - 64
      - Lines held by the unit
+   * - ``ack_queue_depth``
+     - 8
+     - Entries of the ack queue, shared by COMP_ACKs and snoop answers
+   * - ``write_clean_credits``
+     - 8
+     - WRITE_CLEANs created and not yet sent on req
    * - ``num_pages``
      - 256
      - 4 KB pages of the atomic region
@@ -1379,8 +1385,9 @@ Dispatcher and D queue
 ``req_ready_o[p]`` is asserted for exactly the port that the pick chooses, and only while the D
 queue holds fewer than two operations at the start of the cycle. It depends on the port heads
 and on that registered count and on nothing behind them, so a stall at K or I never reaches the
-ports in the same cycle. T takes the head of the D queue when no snoop needs T and K is empty or
-finishes in the same cycle. An operation that is accepted while T is stalled waits in the second
+ports in the same cycle. T takes the head of the D queue when no snoop holds T and K is empty or
+finishes in the same cycle. How often a snoop may hold T is given in `Lookup and
+classification`_. An operation that is accepted while T is stalled waits in the second
 entry, and the ports see ``req_ready_o`` low from the next cycle until T takes an operation again.
 The D queue keeps acceptance order, so the acceptance observation point keeps its meaning.
 
@@ -1409,7 +1416,18 @@ which the tables change between T and K are settled as follows.
 - A victim is never a slot with an item from R to W, a tracker entry, a pending snoop or an
   eviction under way. A victim read therefore never waits for the execute stages.
 
-Snoops take T ahead of operations. The coherence agent passes a snoop to the pipeline only when
+Snoops take T ahead of operations, with one limit. A snoop that holds T in a cycle that starts
+with an operation in the D queue keeps every snoop out of T in the next cycle, so the head of the
+D queue is passed over by at most one snoop in a row. Of any two consecutive cycles in which K is
+empty or finishes, the head of the D queue therefore takes T in at least one, however often
+snoops arrive. The limit holds a snoop back for at most one cycle, because no snoop holds T in
+that cycle.
+
+The limit acts at the pipeline's snoop input. A snoop taken there
+(``u_mem_pipe.snoop_valid_i && u_mem_pipe.snoop_ready_o``) in cycle c holds T in c + 1, and the
+input takes no snoop in c + 1 when the D queue holds an operation at the start of c + 1. The
+input also refuses a snoop while the answer queue of the execute stages has no room for it and
+for every snoop already in T and K. The coherence agent passes a snoop to the pipeline only when
 an ack entry is reserved for its answer, so an answer made in K or A always has a place (see
 `Coherence`_).
 
@@ -1417,7 +1435,8 @@ Issue stage
 -----------
 
 The candidates and their order are those of the coherence section: a snoop read, a victim read,
-a fill, a replay of an owned entry, then the hit in K. Fills and replays are picked a cycle ahead
+a fill, a replay of an owned entry, then the hit in K, except that a replay can take the turn
+(see below). Fills and replays are picked a cycle ahead
 from registered tracker state, in two separate picks: the fill pick among the entries whose
 DATA_UNIQUE has arrived and whose fill has not issued, and the replay pick among the entries that
 own their line, have operations queued and have no snoop parked. The pick for the next cycle is
@@ -1437,6 +1456,14 @@ it takes effect in the register block. A join in K links behind the entry's tail
 entry's list was not empty at the start of the cycle, even if I pops that tail in the same cycle.
 The popped entry is free by then, and its link field is never read again. When that pop empties
 the list, the joining operation becomes its head.
+
+A replay that could issue in a cycle in which a victim read or a fill issues takes the turn. In
+the cycles in which it holds the turn, no victim read or fill issues, so the replay issues unless
+a snoop read goes first. The turn ends in the cycle in which the replay issues or cannot issue (its
+entry is no longer the pick's candidate, a stall holds it, or it lacks a write-clean credit). A
+replay is therefore passed over by at most one victim read or fill in a row. Without the turn, a
+stream of misses, or of re-acquires after snoops, could keep I busy with victim reads and fills
+for as long as the ports and the home sustain it.
 
 The updates that an issue makes to the op table's free list and to the victim choice land one
 cycle late, because they would otherwise wait for the final select. A popped op-table entry can
@@ -1488,7 +1515,9 @@ Stalls
 This list is complete.
 
 1. D stops accepting while the D queue holds two operations.
-2. T waits while a snoop takes T, or while K holds an operation that does not finish.
+2. T waits while a snoop holds T, or while K holds an operation that does not finish. When a
+   snoop holds T in a cycle that starts with an operation in the D queue, no snoop holds T in the
+   next cycle.
 3. K stalls a primary miss without a free tracker entry, a free op-table entry or a victim, and
    a join without a free op-table entry. A hit waits in K until I takes it.
 4. At I, an operation waits one cycle when the operation in R is on its slot and word, or is a
@@ -1497,7 +1526,12 @@ This list is complete.
    in K is never on that slot, because the slot is snoop-pending, evicting or owned by a
    tracker entry, and an operation on such a slot joins the entry or misses.
 6. A fill issues only after its entry's victim has been read, and only with an ack credit.
+   Snoops never take the last free ack entry (see `Coherence`_).
 7. A write to a write-through page issues only with a write-clean credit.
+8. The snoop input refuses a snoop in a cycle that starts with a snoop in T and an operation in
+   the D queue, and while the answer queue lacks room (see `Lookup and classification`_).
+9. A victim read or a fill waits in a cycle in which a replay holds the turn (see `Issue
+   stage`_).
 
 Two operations on one word therefore run one every two cycles, whatever their kinds, sizes and
 offsets, and operations on different words of owned lines run one per cycle.
@@ -1628,9 +1662,14 @@ go into registers through a few gates only.
 
 A snoop reaches the memory pipeline only after it has reserved an entry of the unit's ack queue
 for its answer, and a COMP_ACK reserves its entry when its fill issues, so an answer never waits
-for room. While every entry is reserved, for example because the home holds ``coh_ack_ready_i``
-low, snoops wait in a two-entry buffer at the port, and ``coh_snp_ready_o`` is low while that
-buffer is full.
+for room. The queue has 8 entries, and snoops may reserve at most 7 of them, so the last free
+entry is always left to a COMP_ACK. A fill is therefore refused its ack credit only while all 8
+entries are reserved, at least one of them by a COMP_ACK. It gets the credit in the cycle after
+the next handshake on ack, because no snoop can take the entry that this handshake frees. While
+7 or more entries are reserved, for example because the home holds ``coh_ack_ready_i`` low,
+snoops wait in a two-entry buffer at the port, and ``coh_snp_ready_o`` is low while that buffer
+is full. At most 9 snoops are therefore open at the unit at once, 7 with a reserved entry and 2 in
+the buffer.
 
 Obligations of the unit
 -----------------------
@@ -1736,6 +1775,72 @@ line) and the operations that execute on the next DATA_UNIQUE. The data in that 
 which prefix of the line's operations it holds, and the scoreboard places the change there. A
 read, or a write that leaves the line as it was, leaves no sign in that data, so it may fall on
 either side of the change.
+
+Progress under snoops
+---------------------
+
+Within its rules the home may snoop in every cycle, and the unit still executes every operation.
+Three rules keep snoops from starving operations:
+
+- A snoop passes over the head of the D queue at most once in a row (see `Lookup and
+  classification`_).
+- Snoops never take the last free ack entry, which a fill needs for its COMP_ACK.
+- A replay is passed over by at most one victim read or fill in a row (see `Issue stage`_), so
+  the re-acquires and fills that snoops cause on other lines cannot hold it back.
+
+Snoop reads at I need no rule of their own. Each one answers a snoop to a unique line and leaves
+the line invalid or shared, and only a fill makes a line unique again.
+
+The wait of an operation can only be bounded per ownership. A snoop that finds the line owned by
+a tracker entry is answered after the operations already issued, and the entry then acquires the
+line again. The fill of each ownership executes the entry's oldest operation (obligation 6 of the
+unit), so an operation with k older operations queued on its line may need k + 1 ownerships,
+each costing a round trip through the home.
+
+The bound below assumes a home that keeps ``coh_req_ready_i`` and ``coh_ack_ready_i`` high and
+sends each DATA_UNIQUE at most H cycles after the handshake of its ACQUIRE_UNIQUE, including any
+time for which it holds the acquire behind an open transaction of the line. Under these
+assumptions, an operation accepted in cycle t executes (``u_mem_pipe.resp_valid_o`` with its tag)
+no later than cycle t + (Q + 1) x (H + G), whatever snoops the home sends within its rules.
+
+.. list-table:: Terms of the progress bound
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Term
+     - Meaning
+   * - Q
+     - Operations of any line accepted before cycle t that have not executed by cycle t
+   * - H
+     - The home's longest time from an ACQUIRE_UNIQUE handshake to its DATA_UNIQUE
+   * - G
+     - ``num_trackers`` x (``ack_queue_depth`` + 4 x ``write_clean_credits`` + 48) + 4 x
+       ``num_lines`` + ``write_clean_credits`` + 32, which is 3,112 cycles by default
+
+The bound is conservative and follows the oldest operation not yet executed. In D or K that
+operation has nothing older ahead of it, so it finds a free tracker entry, op-table entry and
+victim, and as a hit it waits at I only for snoop reads. Queued in a tracker entry, it needs at
+most the rest of one ownership, in which a snoop can park before its replay, and one full
+ownership, whose fill executes it. G is the unit's share of that time:
+
+- the replay, behind at most one replay of every other entry, each passed over by at most one
+  victim read or fill in a row, or the snoop read that answers a parked snoop;
+- the victim read, behind at most two victim reads of every other entry, each of which waits for
+  room in req;
+- the ACQUIRE_UNIQUE's place in req, behind at most ``write_clean_credits`` + 2 messages;
+- the fill, behind at most one fill of every other entry, each of which can wait for an ack
+  credit and a write-clean credit;
+- the snoop reads that go ahead at I, at most ``num_lines`` plus one for each fill in each of
+  these steps, and the five stages from I to W.
+
+An operation that is not the oldest waits at most H + G for each older one, which gives the
+factor Q + 1. A home that holds req or ack back delays the unit by as long as it does, and no
+bound is given for it.
+
+A snoop is held back by these rules for at most one cycle at the snoop input. In the ack queue it
+has no fixed bound against fills, because fills can keep 7 or more entries reserved for as long as
+the home answers acquires fast enough to sustain them. The home, which sends both, decides how
+long.
 
 Write-back and write-through pages
 ----------------------------------
