@@ -82,8 +82,8 @@ module bfa_coh_agent
   localparam logic [3:0] CohErrFillBuffered = 4'd2;
   localparam logic [3:0] CohErrBadTracker = 4'd3;
 
-  if (CleanCredits < 1 || AckDepth < 1 || NumTrackers < 1) begin : g_bad_config
-    $error("bfa_coh_agent needs at least one write-clean credit, ack entry and tracker");
+  if (CleanCredits < 1 || AckDepth < 2 || NumTrackers < 1) begin : g_bad_config
+    $error("bfa_coh_agent needs a write-clean credit, two ack entries and a tracker");
   end
 
   // A WRITE_CLEAN holds the bytes of one operation, so one 16-byte word of the line is kept
@@ -492,7 +492,6 @@ module bfa_coh_agent
 
   bfa_coh_snp_t                     snoop_in;
   bfa_coh_snp_t                     snoop_head;
-  logic                             snoop_waiting_next;
   logic                             snoop_pass;
   logic                             snoop_load;
   logic                             snoop_valid_q;
@@ -509,28 +508,28 @@ module bfa_coh_agent
     snoop_in.line  = coh_snp_i.line;
   end
 
-  // A snoop goes to the pipeline only with an ack entry reserved for its answer. A second
-  // snoop to a line leaves the buffer without one.
+  // A snoop goes to the pipeline only with an ack entry reserved for its answer, and never
+  // takes the last free one, which stays for a fill's COMP_ACK. A second snoop to a line
+  // leaves the buffer without one.
   assign snoop_load = snoop_pass && (!snoop_valid_q || snoop_ready_i) &&
-      ack_reserved_q < AckCountWidth'(AckDepth);
+      ack_reserved_q < AckCountWidth'(AckDepth - 1);
   assign snoop_close = ack_send && ack_out_q.kind != AckCompAck;
 
   bfa_snoop_intake #(
       .OpenDepth(AckDepth)
   ) u_snoop_intake (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .snp_valid_i      (coh_snp_valid_i),
-      .snp_ready_o      (coh_snp_ready_o),
-      .snp_i            (snoop_in),
-      .head_valid_next_o(snoop_waiting_next),
-      .head_pass_o      (snoop_pass),
-      .head_load_i      (snoop_load),
-      .head_o           (snoop_head),
-      .close_valid_i    (snoop_close),
-      .close_snoop_i    (ack_out_q.snoop),
-      .error_valid_o    (snoop_error_valid_o),
-      .error_o          (snoop_error_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .snp_valid_i  (coh_snp_valid_i),
+      .snp_ready_o  (coh_snp_ready_o),
+      .snp_i        (snoop_in),
+      .head_pass_o  (snoop_pass),
+      .head_load_i  (snoop_load),
+      .head_o       (snoop_head),
+      .close_valid_i(snoop_close),
+      .close_snoop_i(ack_out_q.snoop),
+      .error_valid_o(snoop_error_valid_o),
+      .error_o      (snoop_error_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -572,9 +571,8 @@ module bfa_coh_agent
   logic       [    LineWidth-1:0] ack_data;
 
   // Credit
-  // A waiting snoop holds back one credit, so a take and a snoop load in the same cycle
-  // always fit. A second snoop holds one back too, for a cycle, so that the check stays off
-  // this path. The credit is registered from the next state, like the request side's.
+  // Snoops leave the last entry free, so a take and a snoop load in the same cycle always
+  // fit. The credit is registered from the next state, like the request side's.
   logic       [AckCountWidth-1:0] ack_reserved_d;
   logic                           ack_credit_q;
 
@@ -589,8 +587,7 @@ module bfa_coh_agent
       ack_credit_q   <= 1'b0;
     end else begin
       ack_reserved_q <= ack_reserved_d;
-      ack_credit_q   <= snoop_waiting_next ? ack_reserved_d < AckCountWidth'(AckDepth - 1) :
-          ack_reserved_d < AckCountWidth'(AckDepth);
+      ack_credit_q   <= ack_reserved_d < AckCountWidth'(AckDepth);
     end
   end
 
@@ -754,6 +751,19 @@ module bfa_coh_agent
 
   a_ack_take_with_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_take_i |-> ack_credit_o);
+
+  // A fill is refused its credit only while every entry is reserved, one by a COMP_ACK, and
+  // gets it in the cycle after the next ack handshake
+  a_ack_credit_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_credit_o == (ack_reserved_q < AckCountWidth'(AckDepth)));
+
+  a_snoop_leaves_last_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_load |-> ack_reserved_q < AckCountWidth'(AckDepth - 1));
+
+  a_credit_after_ack_send :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_send |=> ack_credit_o);
 
   a_counts_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -202,13 +202,16 @@ module bfa_dispatch
 
   // SNOOP INPUT
   // Snoops take T ahead of operations and never wait in K, so one snoop per cycle
-  // can enter while the answer queue has room for every snoop in flight.
+  // can enter while the answer queue has room for every snoop in flight. A snoop in T
+  // that passes over a waiting operation keeps the next one out, so T alternates.
   logic                           snoop_valid_q;
   bfa_coh_snp_t                   snoop_q;
   logic         [            2:0] snoops_in_flight;
+  logic                           snoop_yield;
 
   assign snoops_in_flight = 3'(snoop_valid_q) + 3'(k_snoop_valid_q);
-  assign snoop_ready_o = rst_ni && answer_free_i > snoops_in_flight;
+  assign snoop_yield = snoop_valid_q && d_count_q != '0;
+  assign snoop_ready_o = rst_ni && !snoop_yield && answer_free_i > snoops_in_flight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -481,6 +484,15 @@ module bfa_dispatch
 
   a_winner_when_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |req_valid_i |-> |winner);
+
+  // An operation waiting at the head of the D queue is passed over by one snoop at most
+  a_snoop_passes_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t_snoop && arbiter_valid |=> !t_snoop);
+
+  // Passed over once while K is free, the head takes T in the next cycle
+  a_head_waits_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arbiter_valid && (!k_op_valid_q || k_op_done) && !t_op_take |=> t_op_take);
 
   a_d_queue_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

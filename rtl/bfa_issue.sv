@@ -394,18 +394,25 @@ module bfa_issue
   assign hit_go = hit_valid_i && !hit_interlock && (!hit_write_through || write_clean_credit_i);
 
   // SELECTION
-  // Oldest kind first: snoop read, victim read, fill, replay, hit.
+  // Oldest kind first: snoop read, victim read, fill, replay, hit. A replay passed over by a
+  // victim read or fill takes the turn from them until it issues or cannot, so a stream of
+  // misses or re-acquires never holds it back. The turn is a flop, to keep it off the picks.
   logic snoop_select;
   logic acquire_select;
   logic fill_select;
   logic replay_select;
   logic hit_select;
+  logic acquire_take;
+  logic fill_take;
+  logic replay_turn_q;
 
+  assign acquire_take   = acquire_go && !replay_turn_q;
+  assign fill_take      = fill_go && !replay_turn_q;
   assign snoop_select   = snoop_found;
-  assign acquire_select = !snoop_select && acquire_go;
-  assign fill_select    = !snoop_select && !acquire_go && fill_go;
-  assign replay_select  = !snoop_select && !acquire_go && !fill_go && replay_go;
-  assign hit_select     = !snoop_select && !acquire_go && !fill_go && !replay_go && hit_go;
+  assign acquire_select = !snoop_select && acquire_take;
+  assign fill_select    = !snoop_select && !acquire_take && fill_take;
+  assign replay_select  = !snoop_select && !acquire_take && !fill_take && replay_go;
+  assign hit_select     = !snoop_select && !acquire_take && !fill_take && !replay_go && hit_go;
 
   logic [TrackerBits-1:0] pop_index;
   logic [   SlotBits-1:0] acquire_slot;
@@ -537,8 +544,11 @@ module bfa_issue
       replay_pick_valid_q <= 1'b0;
       replay_pick_q       <= '0;
       replay_pick_hit_q   <= '0;
+      replay_turn_q       <= 1'b0;
     end else begin
       r_valid_q <= snoop_select || acquire_select || fill_select || replay_select || hit_select;
+      replay_turn_q <= replay_go && !replay_select
+          && (acquire_select || fill_select || replay_turn_q);
       r_slots_q <= issue_slots;
       a_slots_q <= r_slots_q;
       x1_slots_q <= a_slots_q;
@@ -608,6 +618,11 @@ module bfa_issue
 
   a_acquire_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_select |-> acquire_room_i);
+
+  // A ready replay is passed over by one victim read or fill in a row at most
+  a_replay_passed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    replay_go && (acquire_select || fill_select) ##1 replay_go |-> !acquire_select && !fill_select);
 
   a_acquire_pick_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

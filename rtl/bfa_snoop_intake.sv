@@ -13,8 +13,7 @@ module bfa_snoop_intake
     input  bfa_coh_snp_t snp_i,
 
     // Buffer head
-    output logic         head_valid_next_o,
-    output logic         head_pass_o,        // the head goes on to the pipeline
+    output logic         head_pass_o,  // the head goes on to the pipeline
     input  logic         head_load_i,
     output bfa_coh_snp_t head_o,
 
@@ -67,7 +66,6 @@ module bfa_snoop_intake
   assign valid_d[1] = valid_q[1] ? !head_free : take && !head_free;
 
   assign snp_ready_o = ready_q;
-  assign head_valid_next_o = valid_d[0];
   assign head_o = entry_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
