@@ -753,10 +753,12 @@ module bfa_coh_agent
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_take_i |-> ack_credit_o);
 
   // A fill is refused its credit only while every entry is reserved, one by a COMP_ACK, and
-  // gets it in the cycle after the next ack handshake
+  // gets it in the cycle after the next ack handshake. The credit is low in the first cycle
+  // after reset.
   a_ack_credit_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ack_credit_o == (ack_reserved_q < AckCountWidth'(AckDepth)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> ack_credit_o == (ack_reserved_q < AckCountWidth'(AckDepth)));
 
   a_snoop_leaves_last_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
