@@ -14,6 +14,8 @@ module tb_bfa_coh_agent;
   localparam int unsigned RandomCycles = 40000;
   localparam int unsigned ResetAt = 20000;  // random cycle that meets a reset
   localparam int unsigned DrainCycles = 2000;
+  localparam int unsigned StormCycles = 4000;  // a snoop offered in every cycle
+  localparam int unsigned StormCreditWait = AckDepth + 4;  // longest wait of a fill for its credit
   localparam int unsigned WatchdogCycles = 60000;
   localparam int unsigned ReportsMax = 10;
 
@@ -235,6 +237,15 @@ module tb_bfa_coh_agent;
     return cycle % AckStallPeriod < AckStallLength;
   endfunction
 
+  // SNOOP STORM
+  // The home offers a snoop in every cycle and takes ack in every cycle, while fills wait for
+  // their ack credit. Snoops must leave the last ack entry to the fills.
+  bit          storm = 1'b0;
+  int unsigned storm_snoops = 0;
+  int unsigned storm_fills = 0;
+  int unsigned storm_credit_wait = 0;
+  int unsigned storm_credit_wait_max = 0;
+
   task automatic fail(input string message);
     failures++;
     if (failures <= ReportsMax) $error("cycle %0d: %s", cycle, message);
@@ -434,6 +445,17 @@ module tb_bfa_coh_agent;
       end
     end
 
+    if (storm) begin
+      if (fill_arrived != '0 && !ack_credit) begin
+        storm_credit_wait++;
+        if (storm_credit_wait > storm_credit_wait_max) storm_credit_wait_max = storm_credit_wait;
+      end else begin
+        storm_credit_wait = 0;
+      end
+      if (coh_snp_valid && coh_snp_ready) storm_snoops++;
+      if (fill_read_valid) storm_fills++;
+    end
+
     // Snoop handed to the pipeline
     if (snoop_valid && snoop_ready) begin
       if (expected_snoop.size() == 0) begin
@@ -584,7 +606,7 @@ module tb_bfa_coh_agent;
         coh_snp.snoop = number;
         coh_snp.line = random_line();
         // Now and then a second snoop to a line that has one open
-        if (open_snoop_of.size() != 0 && chance(5)) begin
+        if (!storm && open_snoop_of.size() != 0 && chance(5)) begin
           int unsigned pick = $urandom_range(0, open_snoop_of.size() - 1);
           foreach (open_snoop_of[line]) begin
             if (pick == 0) coh_snp.line = line;
@@ -703,6 +725,14 @@ module tb_bfa_coh_agent;
 
     if (directed) directed_step();
 
+    if (storm) begin
+      if (!acquire_valid) begin
+        tracker = free_tracker();
+        if (tracker >= 0) start_acquire(TrackerIdWidth'(tracker));
+      end
+      if (!coh_snp_valid) start_snoop();
+    end
+
     // A reset in random traffic is followed by transfers presented in the first cycle, and a
     // write-clean take in the second, once the credit is there
     if (traffic && cycle == 0) begin
@@ -774,7 +804,7 @@ module tb_bfa_coh_agent;
     end
 
     // Fill issue
-    if (ack_credit && chance(2)) begin
+    if (ack_credit && (storm || chance(2))) begin
       start = $urandom_range(0, NumTrackers - 1);
       for (int step = 0; step < NumTrackers; step++) begin
         if (fill_arrived[(start+step)%NumTrackers]) begin
@@ -790,7 +820,12 @@ module tb_bfa_coh_agent;
     if (req_ready_force >= 0) coh_req_ready = 1'(req_ready_force);
     else coh_req_ready = !req_stall_window() && !chance(4);
     coh_ack_ready = !ack_stall_window() && !chance(4);
-    snoop_ready = !chance(4);
+    snoop_ready   = !chance(4);
+    if (storm) begin
+      coh_req_ready = 1'b1;
+      coh_ack_ready = 1'b1;
+      snoop_ready   = 1'b1;
+    end
 
     tracker_acquiring = acquiring;
   endtask
@@ -870,6 +905,24 @@ module tb_bfa_coh_agent;
     end
     if (!drained()) fail("traffic did not drain");
     repeat (4) @(posedge clk);
+
+    // Snoop storm
+    storm = 1'b1;
+    repeat (StormCycles) @(posedge clk);
+    storm = 1'b0;
+    for (int unsigned wait_cycle = 0; wait_cycle < DrainCycles && !drained(); wait_cycle++) begin
+      @(posedge clk);
+    end
+    if (!drained()) fail("the snoop storm did not drain");
+    repeat (4) @(posedge clk);
+    $display("snoop storm: %0d snoops and %0d fills in %0d cycles, a fill waited %0d cycles",
+             storm_snoops, storm_fills, StormCycles, storm_credit_wait_max);
+    $display("  at most for its ack credit");
+    if (storm_snoops < StormCycles / 2) fail("the snoop storm sent too few snoops");
+    if (storm_fills < 100) fail("fills starved under the snoop storm");
+    if (storm_credit_wait_max > StormCreditWait) begin
+      fail("a fill waited too long for its ack credit under the snoop storm");
+    end
 
     $display("requests %0d, acks %0d, snoops %0d, fills %0d, protocol errors %0d",
              requests_checked, acks_checked, snoops_checked, fills_checked, errors_checked);

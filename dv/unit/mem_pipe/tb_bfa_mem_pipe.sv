@@ -29,6 +29,7 @@ module tb_bfa_mem_pipe #(
   localparam int unsigned ReportsMax = 20;  // errors printed; the run stops at the next one
   localparam int unsigned SnoopAnswerMax = 24;  // cycles from the snoop handshake to its answer
   localparam int unsigned OwnedLines = NumLines >= 32 ? 16 : NumLines / 2;
+  localparam int unsigned StormCycles = 200000;  // the storm phase ends here if work is left
 
   typedef logic [LineAddrWidth-1:0] line_t;
   typedef logic [LineWidth-1:0] line_data_t;
@@ -113,6 +114,7 @@ module tb_bfa_mem_pipe #(
   int unsigned responses;
   int unsigned outstanding;
   int unsigned last_progress;
+  int unsigned wait_share_max;  // longest wait of an operation over one plus its older ones
 
   function automatic void fail(input string message);
     errors++;
@@ -169,6 +171,8 @@ module tb_bfa_mem_pipe #(
     logic [DataWidth-1:0] data;
     logic [StrbWidth-1:0] strb;
     line_t                line;
+    int unsigned          accepted_at;
+    int unsigned          older;        // operations accepted before it and not yet executed
   } expect_t;
 
   pending_t port_queue[NumPorts][$];
@@ -207,6 +211,8 @@ module tb_bfa_mem_pipe #(
     entry.data = outcome.result;
     entry.strb = request.op.strb;
     entry.line = request.op.line;
+    entry.accepted_at = cycle;
+    entry.older = outstanding;
     if (expected[port][int'(request.tag.slot)].valid) begin
       fail($sformatf("port %0d slot %0d accepted twice", port, request.tag.slot));
     end
@@ -243,6 +249,9 @@ module tb_bfa_mem_pipe #(
              ));
       end
     end
+    if ((cycle - entry.accepted_at) / (entry.older + 1) > wait_share_max) begin
+      wait_share_max = (cycle - entry.accepted_at) / (entry.older + 1);
+    end
     expected[port][slot].valid = 1'b0;
     line_busy[entry.line]--;
     slot_busy[port][slot] = 1'b0;
@@ -274,26 +283,30 @@ module tb_bfa_mem_pipe #(
     bfa_snp_e kind;
   } snoop_request_t;
 
-  home_line_t                       home                  [     line_t];
-  line_data_t                       fill_buffer           [NumTrackers];
-  logic           [NumTrackers-1:0] arrived;
-  logic           [NumTrackers-1:0] granted;
-  line_t                            snoop_line            [        256];
-  bit             [          255:0] snoop_open;
-  logic           [            7:0] snoop_number;
-  snoop_request_t                   snoop_requests        [          $];
-  int unsigned                      write_clean_credits;
-  int unsigned                      ack_credits;
-  int unsigned                      write_clean_returns   [          $];
-  int unsigned                      ack_returns           [          $];
-  int unsigned                      write_cleans_owed;
-  int unsigned                      snoops_sent;
-  int unsigned                      snoops_answered;
-  int unsigned                      snoop_accept_cycle    [        256];
-  int unsigned                      snoop_offer_cycle     [        256];
-  int unsigned                      snoop_latency_max;
-  int unsigned                      other_writes;
-  int unsigned                      other_write_per_mille;
+  home_line_t home[line_t];
+  line_data_t fill_buffer[NumTrackers];
+  logic [NumTrackers-1:0] arrived;
+  logic [NumTrackers-1:0] granted;
+  line_t snoop_line[256];
+  bit [255:0] snoop_open;
+  logic [7:0] snoop_number;
+  snoop_request_t snoop_requests[$];
+  int unsigned write_clean_credits;
+  int unsigned ack_credits;
+  int unsigned write_clean_returns[$];
+  int unsigned ack_returns[$];
+  int unsigned write_cleans_owed;
+  int unsigned snoops_sent;
+  int unsigned snoops_answered;
+  int unsigned snoop_accept_cycle[256];
+  int unsigned snoop_offer_cycle[256];
+  int unsigned snoop_latency_max;
+  int unsigned other_writes;
+  int unsigned other_write_per_mille;
+  int unsigned acquire_taken[NumTrackers];
+  int unsigned home_latency_max;  // acquire handshake to DATA_UNIQUE
+  bit storm;  // a snoop offered in every cycle
+  line_t storm_lines[$];
 
   function automatic home_line_t home_of(input line_t line);
     home_line_t record;
@@ -341,6 +354,7 @@ module tb_bfa_mem_pipe #(
     end
     record.pending = 1'b1;
     record.tracker = 32'(message.tracker);
+    acquire_taken[int'(message.tracker)] = cycle;
     record.due = cycle + $urandom_range(latency_max, latency_min);
     home[message.line] = record;
   endfunction
@@ -362,6 +376,10 @@ module tb_bfa_mem_pipe #(
         home[line].state = HomeGrant;
         fill_buffer[tracker] = home_memory[line];
         arrived[tracker] = 1'b1;
+        // The pipeline sees the fill from the next cycle
+        if (cycle + 1 - acquire_taken[tracker] > home_latency_max) begin
+          home_latency_max = cycle + 1 - acquire_taken[tracker];
+        end
         granted[tracker] = 1'b1;
       end
     end
@@ -638,6 +656,23 @@ module tb_bfa_mem_pipe #(
             // The line left the unit before its turn came
             void'(snoop_requests.pop_front());
           end
+        end else if (storm) begin
+          // Any line without an open transaction, held or not, as the home's rules allow
+          line_t chosen[$];
+          chosen.delete();
+          foreach (storm_lines[index]) begin
+            home_line_t record;
+            record = home_of(storm_lines[index]);
+            if (record.state == HomeIdle && !record.pending) begin
+              chosen.push_back(storm_lines[index]);
+            end
+          end
+          if (chosen.size() > 0) begin
+            snoop_request_t request;
+            request.line = chosen[$urandom_range(chosen.size()-1, 0)];
+            request.kind = $urandom_range(1, 0) == 1 ? SnpShared : SnpInvalidate;
+            offer_snoop(request);
+          end
         end else if ($urandom_range(999, 0) < snoop_per_mille) begin
           line_t chosen[$];
           chosen.delete();
@@ -702,6 +737,8 @@ module tb_bfa_mem_pipe #(
   int unsigned interlock_stalls;
   int unsigned fills;
   int unsigned release_holds;
+  int unsigned snoop_yields;
+  int unsigned replay_turns;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -717,6 +754,8 @@ module tb_bfa_mem_pipe #(
       if (u_dut.u_dispatch.k_snoop_valid_q && u_dut.u_dispatch.snoop_mark) snoop_marks++;
       if (u_dut.u_issue.hit_valid_i && u_dut.u_issue.hit_interlock) interlock_stalls++;
       if (u_dut.u_issue.fill_select) fills++;
+      if (u_dut.u_dispatch.snoop_yield) snoop_yields++;
+      if (u_dut.u_issue.replay_turn_q) replay_turns++;
       for (int tracker = 0; tracker < NumTrackers; tracker++) begin
         if (u_dut.u_tables.u_line_tracker.valid_q[tracker] && !u_dut.u_tables.u_line_tracker.listed_next[tracker]
             && u_dut.hold[tracker]) begin
@@ -1316,6 +1355,71 @@ module tb_bfa_mem_pipe #(
     apply_reset(3);
   endtask
 
+  // The home offers a snoop in every cycle while the ports send operations to the snooped
+  // lines. Every operation must execute within the progress bound of the specification,
+  // (older + 1) x (H + G), with H the home's longest answer time in the phase.
+  task automatic test_snoop_storm(input int unsigned count);
+    int unsigned start;
+    int unsigned snoops_before;
+    int unsigned progress_cost;
+    $display("cycle %0d: snoop storm", cycle);
+    latency_min = 4;
+    latency_max = 30;
+    acquire_ready_percent = 100;
+    ack_credits_max = Cfg.ack_queue_depth;
+    credit_delay_max = 2;
+    apply_reset(3);
+    storm_lines.delete();
+    for (int index = 0; index < 6; index++) begin
+      storm_lines.push_back(line_at(index));
+    end
+    for (int index = 0; index < 12; index++) begin
+      storm_lines.push_back(line_at(400 + index));
+    end
+    wait_share_max = 0;
+    home_latency_max = 0;
+    snoops_before = snoops_sent;
+    start = cycle;
+    storm = 1'b1;
+    for (int index = 0; index < count; index++) begin
+      int unsigned line_index;
+      line_index = $urandom_range(99, 0) < 70 ? $urandom_range(5, 0) : 6 + $urandom_range(40, 0);
+      enqueue($urandom_range(NumPorts - 1, 0), random_op(
+              line_at(line_index), $urandom_range(WordsPerLine - 1, 0)), 0);
+      if (index == count / 2) begin
+        page_write_through[0] = 1'b1;
+      end
+      if (index % 32 == 31) begin
+        while (port_queue[0].size() + port_queue[1].size() > 24 && cycle - start < StormCycles) begin
+          @(negedge clk);
+        end
+      end
+    end
+    while ((!queues_empty() || outstanding != 0) && cycle - start < StormCycles) begin
+      @(negedge clk);
+    end
+    storm = 1'b0;
+    progress_cost = home_latency_max + NumTrackers
+        * (Cfg.ack_queue_depth + 4 * Cfg.write_clean_credits + 48)
+        + 4 * NumLines + Cfg.write_clean_credits + 32;
+    $display("snoop storm: %0d snoops in %0d cycles, home answer %0d cycles at most,",
+             snoops_sent - snoops_before, cycle - start, home_latency_max);
+    $display("  longest wait per older operation %0d cycles against H + G = %0d", wait_share_max,
+             progress_cost);
+    if (outstanding != 0 || !queues_empty()) begin
+      fail($sformatf("%0d operations starved under the snoop storm", outstanding));
+    end
+    if (wait_share_max > progress_cost) begin
+      fail("an operation waited past the progress bound under the snoop storm");
+    end
+    if ((snoops_sent - snoops_before) * 3 < cycle - start) begin
+      fail("the snoop storm sent fewer than one snoop per three cycles");
+    end
+    page_write_through = '0;
+    drain_and_compare();
+    default_knobs();
+  endtask
+
   task automatic test_random(input int unsigned count, input bit with_reset);
     $display("cycle %0d: random", cycle);
     latency_min = 4;
@@ -1387,6 +1491,7 @@ module tb_bfa_mem_pipe #(
     test_acquire_burst(acquire_rate);
     test_snoop_spacing();
     test_burst_miss();
+    test_snoop_storm(3000);
     test_random(RandomOps, 1'b1);
     test_miss_throughput(1'b0, miss_rate);
     test_miss_throughput(1'b1, miss_rate_write_through);
@@ -1413,8 +1518,10 @@ module tb_bfa_mem_pipe #(
     if (acquire_rate < 0.5) fail("acquire burst below one per two cycles");
     if (snoops_sent != snoops_answered) fail("snoop answers do not match snoops");
     if (checks < ChecksMin) fail($sformatf("only %0d data checks", checks));
+    $display("snoop yields at T %0d, replay turns at I %0d", snoop_yields, replay_turns);
     if (hits == 0 || joins == 0 || misses_keep == 0 || dirty_victims == 0 || parks == 0
-        || snoop_marks == 0 || interlock_stalls == 0 || other_writes == 0) begin
+        || snoop_marks == 0 || interlock_stalls == 0 || other_writes == 0 || snoop_yields == 0
+        || replay_turns == 0) begin
       fail("a pipeline case was never reached");
     end
     if (errors == 0) begin
