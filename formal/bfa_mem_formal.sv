@@ -373,6 +373,39 @@ module bfa_mem_formal
     end
   end
 
+  // FAIR TURNS
+  // Read inside the pipeline: the snoop and the operation that meet at T, and the replay that
+  // meets a victim read or fill at I. Each flag notes one side passed over in the last cycle.
+  logic t_snoop;
+  logic t_head_waiting;
+  logic t_head_taken;
+  logic k_free;
+  logic replay_ready;
+  logic replay_passed;
+  logic snoop_passed_q;
+  logic head_passed_q;
+  logic replay_passed_q;
+
+  assign t_snoop = u_mem_pipe.u_dispatch.t_snoop;
+  assign t_head_waiting = u_mem_pipe.u_dispatch.arbiter_valid;
+  assign t_head_taken = u_mem_pipe.u_dispatch.t_op_take;
+  assign k_free = !u_mem_pipe.u_dispatch.k_op_valid_q || u_mem_pipe.u_dispatch.k_op_done;
+  assign replay_ready = u_mem_pipe.u_issue.replay_go;
+  assign replay_passed = replay_ready &&
+      (u_mem_pipe.u_issue.acquire_select || u_mem_pipe.u_issue.fill_select);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_passed_q  <= 1'b0;
+      head_passed_q   <= 1'b0;
+      replay_passed_q <= 1'b0;
+    end else begin
+      snoop_passed_q  <= t_snoop && t_head_waiting;
+      head_passed_q   <= t_head_waiting && k_free && !t_head_taken;
+      replay_passed_q <= replay_passed;
+    end
+  end
+
 `ifdef FORMAL
   // ENVIRONMENT
   logic initial_q = 1'b1;
@@ -418,6 +451,15 @@ module bfa_mem_formal
   a_response_in_time :
   assert property (@(posedge clk_i) !rst_ni || response_in_time);
 
+  a_snoop_passes_once :
+  assert property (@(posedge clk_i) !rst_ni || !(snoop_passed_q && t_snoop));
+
+  a_head_waits_once :
+  assert property (@(posedge clk_i) !rst_ni || !head_passed_q || t_head_taken);
+
+  a_replay_passed_once :
+  assert property (@(posedge clk_i) !rst_ni || !(replay_passed_q && replay_passed));
+
   // Reached within the proof depth
   c_op_table_full :
   cover property (@(posedge clk_i) rst_ni && $countones(outstanding_q) == Cfg.num_ops);
@@ -425,6 +467,9 @@ module bfa_mem_formal
   c_second_response :
   cover property (@(posedge clk_i)
     rst_ni && resp_valid && resp_known && slot_sequence_q[resp_port][resp_slot] == 5'd1);
+
+  c_snoop_passes_head :
+  cover property (@(posedge clk_i) rst_ni && snoop_passed_q && t_head_taken);
 `else
   // SIMULATION
   a_one_accept :
@@ -436,6 +481,16 @@ module bfa_mem_formal
   a_response_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     resp_valid && resp_known |-> resp_in_order);
+
+  a_snoop_passes_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t_snoop && t_head_waiting |=> !t_snoop);
+
+  a_head_waits_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    t_head_waiting && k_free && !t_head_taken |=> t_head_taken);
+
+  a_replay_passed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_passed |=> !replay_passed);
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_check
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot_check
