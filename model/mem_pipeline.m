@@ -21,6 +21,7 @@ const
   RECHECK_AT_I: true;         -- the pick made a cycle ahead is checked again at I
   HEAD_AT_I: true;            -- the operation issued is the head read at I, not at the pick
   D_READY_REGISTERED: true;   -- D accepts only while the queue held fewer than two
+  REPLAY_TURN: true;          -- a replay passed over by a victim read or fill goes next
 
   -- 4, 5 or 7 turns that case's cover into a failing assertion to print a trace
   WITNESS: 0;
@@ -139,6 +140,7 @@ var
   t_reg: front_t;             -- head of the D queue, which T compares
   d_next: front_t;            -- second entry of the D queue
   pick_reg: pick_t;
+  replay_turn: boolean;       -- a replay was passed over in the previous cycle
   k_reg: front_t;
   i_reg: front_t;
   r_reg: work_rec_t;
@@ -318,12 +320,21 @@ begin
   return trk[t].valid & trk[t].phase = TRK_OWNED & !trk[t].parked & trk[t].count > 0;
 end;
 
--- fills first, then replays
-function early_pick(): pick_t;
+-- fills first, then replays, and replays first while a replay holds the turn
+function early_pick(turn: boolean): pick_t;
 var p: pick_t;
 begin
   undefine p;
   p.valid := false;
+  if REPLAY_TURN & turn then
+    for t: tracker_t do
+      if !p.valid & replay_ready(t) then
+        p.valid := true;
+        p.tracker := t;
+        if !RECHECK_AT_I then p.fill := false; endif;
+      endif;
+    endfor;
+  endif;
   for t: tracker_t do
     if !p.valid & fill_ready(t) then
       p.valid := true;
@@ -358,6 +369,30 @@ begin
   return false;
 end;
 
+-- A replay of entry t could issue at I in this cycle but for the items ranked above it
+function replay_could_issue(t: tracker_t): boolean;
+begin
+  return replay_ready(t) & op_may_issue(entry[trk[t].head].op);
+end;
+
+-- The issue passes over a replay that could go: a victim read while the pick names the
+-- replay, or a fill while another entry could replay, which the separate replay pick of
+-- the specification would have named.
+function replay_passed(c: issue_t): boolean;
+var passed: boolean;
+begin
+  passed := false;
+  if c.kind = ISSUE_VICTIM_READ & pick_reg.valid then
+    passed := replay_could_issue(pick_reg.tracker);
+  endif;
+  if c.kind = ISSUE_FILL then
+    for u: tracker_t do
+      if u != c.tracker & replay_could_issue(u) then passed := true; endif;
+    endfor;
+  endif;
+  return passed;
+end;
+
 -- ISSUE CHOICE, OLDEST KIND FIRST
 function issue_choice(): issue_t;
 var c: issue_t; t: tracker_t;
@@ -381,8 +416,8 @@ begin
   if c.kind != ISSUE_NONE then return c; endif;
 
   for t: tracker_t do
-    if c.kind = ISSUE_NONE & trk[t].valid & trk[t].victim = VICTIM_DIRTY &
-       read_clear(trk[t].victim_line) then
+    if c.kind = ISSUE_NONE & !(REPLAY_TURN & replay_turn) & trk[t].valid &
+       trk[t].victim = VICTIM_DIRTY & read_clear(trk[t].victim_line) then
       c.kind := ISSUE_VICTIM_READ;
       c.tracker := t;
     endif;
@@ -605,6 +640,7 @@ begin
   clear_front(d_next);
   undefine pick_reg;
   pick_reg.valid := false;
+  replay_turn := false;
   clear_front(k_reg);
   clear_front(i_reg);
   clear_work(r_reg);
@@ -652,9 +688,24 @@ var
   found: boolean;
   operand: boolean;
   next_pick: pick_t;
+  passed: boolean;
+  next_turn: boolean;
 begin
   pick := issue_choice();
-  next_pick := early_pick();
+
+  -- A replay is passed over by at most one victim read or fill in a row. Passed over, it
+  -- keeps the turn while only snoop reads go ahead of it.
+  passed := replay_passed(pick);
+  assert !(replay_turn & passed) "replay passed over twice in a row";
+  if passed then
+    cover "replay passed over once" true;
+  endif;
+  next_turn := passed;
+  if replay_turn & (pick.kind = ISSUE_SNOOP_READ | pick.kind = ISSUE_PARKED_READ) &
+     pick_reg.valid then
+    next_turn := replay_could_issue(pick_reg.tracker);
+  endif;
+  next_pick := early_pick(next_turn);
   k_moves := k_advances(pick);
   -- Without D_EXTRA the second entry is never used, and these covers hold trivially.
   cover "D queue full" D_EXTRA = 0 | (t_reg.valid & d_next.valid);
@@ -1062,6 +1113,7 @@ begin
     next_pick.valid := false;
   endif;
   pick_reg := next_pick;
+  replay_turn := next_turn;
 
   -- IDLE SLOTS
   -- An invalid slot keeps its data only for a read still in flight or a dirty victim
