@@ -382,9 +382,6 @@ module bfa_mem_formal
   logic k_free;
   logic replay_ready;
   logic replay_passed;
-  logic snoop_passed_q;
-  logic head_passed_q;
-  logic replay_passed_q;
 
   assign t_snoop = u_mem_pipe.u_dispatch.t_snoop;
   assign t_head_waiting = u_mem_pipe.u_dispatch.arbiter_valid;
@@ -393,6 +390,12 @@ module bfa_mem_formal
   assign replay_ready = u_mem_pipe.u_issue.replay_go;
   assign replay_passed = replay_ready &&
       (u_mem_pipe.u_issue.acquire_select || u_mem_pipe.u_issue.fill_select);
+
+`ifdef FORMAL
+  // The last cycle's turns, for the properties of one expression
+  logic snoop_passed_q;
+  logic head_passed_q;
+  logic replay_passed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -406,7 +409,6 @@ module bfa_mem_formal
     end
   end
 
-`ifdef FORMAL
   // ENVIRONMENT
   logic initial_q = 1'b1;
 
