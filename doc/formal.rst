@@ -164,19 +164,33 @@ tag appears.
    * - ``a_response_in_order``
      - Responses on one line come back in acceptance order.
    * - ``a_response_in_time``
-     - Every accepted request is answered within 372 cycles of its acceptance.
+     - Every accepted request is answered within 431 cycles of its acceptance.
+   * - ``a_snoop_passes_once``
+     - A snoop that holds T while the D queue holds an operation is followed by no snoop in T
+       in the next cycle.
+   * - ``a_head_waits_once``
+     - The head of the D queue, passed over at T while K was empty or finishing, takes T in the
+       next cycle.
+   * - ``a_replay_passed_once``
+     - A replay that could issue is not passed over by a victim read or fill in two cycles in a
+       row.
 
-The cover ``c_second_response`` shows a second response on one line within the proof depth.
+The last three read the dispatcher's and the issue stage's own signals (the snoop in T, the D
+queue's head, whether K is free, the replay that could issue and the selects at I) through
+hierarchical names. For the proof each is written over a flag that the monitor registers from
+the previous cycle. The cover ``c_second_response`` shows a second response on one line within
+the proof depth, and ``c_snoop_passes_head`` shows a snoop passing over the head of the D queue
+and the head taking T in the next cycle.
 
 Response bound
 --------------
 
 The specification gives no memory latency, so the bound is built from its ordering rules and
-the environment's limits. A request reaches K within four cycles of acceptance (two older
-entries in the D queue, then D and T). Every operation in the op table needs at most one
-ownership of its line, because a line is snooped away only after its fill has executed the
-first queued operation. Eight operations, each taking one ownership in turn, bound the wait at
-4 + 8 x 46 = 372 cycles. One ownership costs at most:
+the environment's limits. A request reaches K within seven cycles of acceptance (two older
+entries in the D queue, then D and T, and a snoop passes over each head at most once). Every
+operation in the op table needs at most one ownership of its line, because a line is snooped
+away only after its fill has executed the first queued operation. Eight operations, each taking
+one ownership in turn, bound the wait at 7 + 8 x 53 = 431 cycles. One ownership costs at most:
 
 .. list-table:: Cycles per ownership
    :header-rows: 1
@@ -196,8 +210,9 @@ first queued operation. Eight operations, each taking one ownership in turn, bou
      - 5
      - The environment's fill delay (4) and the fill flag (1)
    * - Fill issue
-     - 10
-     - Older candidates at I: three snoop reads, four victim reads and three other fills
+     - 17
+     - Older candidates at I: three snoop reads, four victim reads and three other fills, and a
+       replay holding the turn after each of those victim reads and fills
    * - Execution
      - 8
      - A write-clean credit (2), then R, A, X1, X2, W and the response register (6)
@@ -545,7 +560,7 @@ Reset takes step 0, and the first command or request is accepted at step 2.
   line, but not the drain of a full op table, which needs about eight more steps. Step 19
   alone did not finish in 18 minutes with ``smtbmc bitwuzla``, and ``abc bmc3`` was slower
   (40 s for step 17, growing about 3.5 times per step).
-- The progress bounds (9 cycles and 372 cycles) lie beyond these depths, so the bounded proofs
+- The progress bounds (9 cycles and 431 cycles) lie beyond these depths, so the bounded proofs
   cannot break them. The simulation runs check both.
 
 Induction

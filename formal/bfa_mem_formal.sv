@@ -35,18 +35,20 @@ module bfa_mem_formal
   localparam int unsigned SequenceWidth = 5;
 
   // RESPONSE BOUND
-  // A request reaches K within four cycles of acceptance. Every operation in the op table needs
-  // at most one ownership of its line, because a snoop is answered only after the fill's first
-  // operation. One ownership costs at most the snoop it queues behind, the acquire, the home's
-  // delay, the fill's wait at I and the execution from I to the response.
+  // A request reaches K within seven cycles of acceptance, because a snoop passes over each
+  // head of the D queue at most once. Every operation in the op table needs at most one
+  // ownership of its line, because a snoop is answered only after the fill's first operation.
+  // One ownership costs at most the snoop it queues behind, the acquire, the home's delay, the
+  // fill's wait at I and the execution from I to the response. A victim read or fill ahead of
+  // the fill can hand the turn to a replay, which adds one cycle for each.
   localparam int unsigned SnoopCycles = 6 + 5 + (NumWatched - 1) + StallMax;
   localparam int unsigned AcquireCycles = 5 + 1 + StallMax;
   localparam int unsigned HomeCycles = FillDelayMax + 1;
-  localparam int unsigned FillWaitCycles = NumWatched + 2 * NumTrackers - 1;
+  localparam int unsigned FillWaitCycles = NumWatched + 2 * NumTrackers - 1 + 2 * NumTrackers - 1;
   localparam int unsigned ExecuteCycles = 6 + StallMax;
   localparam int unsigned OwnershipCycles =
       SnoopCycles + AcquireCycles + HomeCycles + FillWaitCycles + ExecuteCycles;
-  localparam int unsigned ResponseBound = 4 + Cfg.num_ops * OwnershipCycles;
+  localparam int unsigned ResponseBound = 7 + Cfg.num_ops * OwnershipCycles;
   localparam int unsigned AgeWidth = $clog2(ResponseBound + 2);
   localparam int unsigned StallWidth = $clog2(StallMax + 2);
   localparam int unsigned DelayWidth = $clog2(FillDelayMax + 2);
@@ -382,6 +384,7 @@ module bfa_mem_formal
   logic k_free;
   logic replay_ready;
   logic replay_passed;
+  logic d_queue_sane;  // count and room flag agree, so the induction starts from a real queue
 
   assign t_snoop = u_mem_pipe.u_dispatch.t_snoop;
   assign t_head_waiting = u_mem_pipe.u_dispatch.arbiter_valid;
@@ -390,6 +393,8 @@ module bfa_mem_formal
   assign replay_ready = u_mem_pipe.u_issue.replay_go;
   assign replay_passed = replay_ready &&
       (u_mem_pipe.u_issue.acquire_select || u_mem_pipe.u_issue.fill_select);
+  assign d_queue_sane = u_mem_pipe.u_dispatch.d_count_q <= 2'd2 &&
+      u_mem_pipe.u_dispatch.room_q == (u_mem_pipe.u_dispatch.d_count_q < 2'd2);
 
 `ifdef FORMAL
   // The last cycle's turns, for the properties of one expression
@@ -459,6 +464,9 @@ module bfa_mem_formal
   a_head_waits_once :
   assert property (@(posedge clk_i) !rst_ni || !head_passed_q || t_head_taken);
 
+  a_d_queue_sane :
+  assert property (@(posedge clk_i) !rst_ni || d_queue_sane);
+
   a_replay_passed_once :
   assert property (@(posedge clk_i) !rst_ni || !(replay_passed_q && replay_passed));
 
@@ -493,6 +501,9 @@ module bfa_mem_formal
 
   a_replay_passed_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_passed |=> !replay_passed);
+
+  a_d_queue_sane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d_queue_sane);
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_check
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot_check

@@ -1,6 +1,6 @@
 # The bounded proof runs to depth 19. No response can come before step 16, because every
-# line starts invalid and misses. The one-accept rule holds in every state, so it closes at
-# induction depth 1.
+# line starts invalid and misses. The one-accept rule holds in every state, and the three turn
+# rules follow from the cycle before, so they close at induction depth 2.
 [tasks]
 bmc
 cover
@@ -12,7 +12,7 @@ bmc: depth 19
 cover: mode cover
 cover: depth 22
 prove: mode prove
-prove: depth 1
+prove: depth 2
 bmc: timeout 600
 cover: timeout 600
 prove: timeout 120
