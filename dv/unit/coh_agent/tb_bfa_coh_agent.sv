@@ -726,7 +726,7 @@ module tb_bfa_coh_agent;
     if (directed) directed_step();
 
     if (storm) begin
-      if (!acquire_valid) begin
+      if (!acquire_valid && chance(8)) begin
         tracker = free_tracker();
         if (tracker >= 0) start_acquire(TrackerIdWidth'(tracker));
       end
@@ -919,7 +919,7 @@ module tb_bfa_coh_agent;
              storm_snoops, storm_fills, StormCycles, storm_credit_wait_max);
     $display("  at most for its ack credit");
     if (storm_snoops < StormCycles / 2) fail("the snoop storm sent too few snoops");
-    if (storm_fills < 100) fail("fills starved under the snoop storm");
+    if (storm_fills < StormCycles / 20) fail("fills starved under the snoop storm");
     if (storm_credit_wait_max > StormCreditWait) begin
       fail("a fill waited too long for its ack credit under the snoop storm");
     end
