@@ -390,7 +390,7 @@ module bfa_mem_formal
   assign t_head_waiting = u_mem_pipe.u_dispatch.arbiter_valid;
   assign t_head_taken = u_mem_pipe.u_dispatch.t_op_take;
   assign k_free = !u_mem_pipe.u_dispatch.k_op_valid_q || u_mem_pipe.u_dispatch.k_op_done;
-  assign replay_ready = u_mem_pipe.u_issue.replay_go;
+  assign replay_ready = u_mem_pipe.u_issue.replay_ready;
   assign replay_passed = replay_ready &&
       (u_mem_pipe.u_issue.acquire_select || u_mem_pipe.u_issue.fill_select);
   assign d_queue_sane = u_mem_pipe.u_dispatch.d_count_q <= 2'd2 &&

@@ -296,13 +296,20 @@ begin
   return true;
 end;
 
--- interlock against R, and the write-clean credit
-function op_may_issue(o: op_t): boolean;
+-- interlock against R
+function op_clear_of_r(o: op_t): boolean;
 begin
   if work_has_op(r_reg) & r_reg.line = o.line then
     if r_reg.op.word = o.word then return false; endif;
     if FILL_HOLDS_LINE & r_reg.kind = WORK_FILL then return false; endif;
   endif;
+  return true;
+end;
+
+-- interlock against R, and the write-clean credit
+function op_may_issue(o: op_t): boolean;
+begin
+  if !op_clear_of_r(o) then return false; endif;
   if o.kind = OP_WRITE_THROUGH & credits_taken = WRITE_CLEAN_CREDITS then return false; endif;
   return true;
 end;
@@ -369,10 +376,11 @@ begin
   return false;
 end;
 
--- A replay of entry t could issue at I in this cycle but for the items ranked above it
+-- A replay of entry t could issue at I in this cycle but for the items ranked above it and
+-- a write-clean credit, which it waits for with the turn
 function replay_could_issue(t: tracker_t): boolean;
 begin
-  return replay_ready(t) & op_may_issue(entry[trk[t].head].op);
+  return replay_ready(t) & op_clear_of_r(entry[trk[t].head].op);
 end;
 
 -- The issue passes over a replay that could go: a victim read while the pick names the

@@ -395,8 +395,10 @@ module bfa_issue
 
   // SELECTION
   // Oldest kind first: snoop read, victim read, fill, replay, hit. A replay passed over by a
-  // victim read or fill takes the turn from them until it issues or cannot, so a stream of
-  // misses or re-acquires never holds it back. The turn is a flop, to keep it off the picks.
+  // victim read or fill takes the turn from them until it issues or stops being ready, so a
+  // stream of misses or re-acquires never holds it back. It keeps the turn while it waits for a
+  // write-clean credit, so fills cannot take every credit that returns. The turn is a flop, to
+  // keep it off the picks.
   logic snoop_select;
   logic acquire_select;
   logic fill_select;
@@ -547,7 +549,7 @@ module bfa_issue
       replay_turn_q       <= 1'b0;
     end else begin
       r_valid_q <= snoop_select || acquire_select || fill_select || replay_select || hit_select;
-      replay_turn_q <= replay_go && !replay_select
+      replay_turn_q <= replay_ready && !replay_select
           && (acquire_select || fill_select || replay_turn_q);
       r_slots_q <= issue_slots;
       a_slots_q <= r_slots_q;
@@ -619,10 +621,12 @@ module bfa_issue
   a_acquire_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acquire_select |-> acquire_room_i);
 
-  // A ready replay is passed over by one victim read or fill in a row at most
+  // A ready replay is passed over by one victim read or fill in a row at most, even while it
+  // waits for a write-clean credit
   a_replay_passed_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    replay_go && (acquire_select || fill_select) ##1 replay_go |-> !acquire_select && !fill_select);
+    replay_ready && (acquire_select || fill_select) ##1 replay_ready |->
+      !acquire_select && !fill_select);
 
   a_acquire_pick_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
