@@ -494,6 +494,9 @@ module bfa_coh_agent
   bfa_coh_snp_t                     snoop_head;
   logic                             snoop_pass;
   logic                             snoop_load;
+  logic                             snoop_wants;  // the head could go but for an ack entry
+  logic                             snoop_turn_q;  // the head was refused an entry and waits
+  logic                             snoop_turn_d;
   logic                             snoop_valid_q;
   bfa_coh_snp_t                     snoop_q;
   logic                             snoop_close;
@@ -508,11 +511,14 @@ module bfa_coh_agent
     snoop_in.line  = coh_snp_i.line;
   end
 
-  // A snoop goes to the pipeline only with an ack entry reserved for its answer, and never
-  // takes the last free one, which stays for a fill's COMP_ACK. A second snoop to a line
-  // leaves the buffer without one.
-  assign snoop_load = snoop_pass && (!snoop_valid_q || snoop_ready_i) &&
-      ack_reserved_q < AckCountWidth'(AckDepth - 1);
+  // A snoop goes to the pipeline only with an ack entry reserved for its answer. The last free
+  // entry goes to a fill's COMP_ACK, except that a snoop refused in the cycle before takes it
+  // first, so neither side waits for more than one turn. A second snoop to a line leaves the
+  // buffer without one.
+  assign snoop_wants = snoop_pass && (!snoop_valid_q || snoop_ready_i);
+  assign snoop_load = snoop_wants &&
+      ack_reserved_q < (snoop_turn_q ? AckCountWidth'(AckDepth) : AckCountWidth'(AckDepth - 1));
+  assign snoop_turn_d = snoop_pass && !snoop_load && (snoop_turn_q || snoop_wants);
   assign snoop_close = ack_send && ack_out_q.kind != AckCompAck;
 
   bfa_snoop_intake #(
@@ -571,8 +577,9 @@ module bfa_coh_agent
   logic       [    LineWidth-1:0] ack_data;
 
   // Credit
-  // Snoops leave the last entry free, so a take and a snoop load in the same cycle always
-  // fit. The credit is registered from the next state, like the request side's.
+  // The credit leaves the last entry to a snoop that holds the turn, so a take and a snoop load
+  // in the same cycle always fit. It is registered from the next state, like the request
+  // side's.
   logic       [AckCountWidth-1:0] ack_reserved_d;
   logic                           ack_credit_q;
 
@@ -585,9 +592,12 @@ module bfa_coh_agent
     if (!rst_ni) begin
       ack_reserved_q <= '0;
       ack_credit_q   <= 1'b0;
+      snoop_turn_q   <= 1'b0;
     end else begin
       ack_reserved_q <= ack_reserved_d;
-      ack_credit_q   <= ack_reserved_d < AckCountWidth'(AckDepth);
+      ack_credit_q   <= ack_reserved_d <
+          (snoop_turn_d ? AckCountWidth'(AckDepth - 1) : AckCountWidth'(AckDepth));
+      snoop_turn_q <= snoop_turn_d;
     end
   end
 
@@ -752,20 +762,27 @@ module bfa_coh_agent
   a_ack_take_with_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_take_i |-> ack_credit_o);
 
-  // A fill is refused its credit only while every entry is reserved, one by a COMP_ACK, and
-  // gets it in the cycle after the next ack handshake. The credit is low in the first cycle
-  // after reset.
+  // A fill is refused its credit only while every entry is reserved, or while a snoop that
+  // was refused holds the turn for the last one. The credit is low in the first cycle after
+  // reset.
   a_ack_credit_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni
-  ) |-> ack_credit_o == (ack_reserved_q < AckCountWidth'(AckDepth)));
+  ) |-> ack_credit_o ==
+      (ack_reserved_q < (snoop_turn_q ? AckCountWidth'(AckDepth - 1) : AckCountWidth'(AckDepth))));
 
   a_snoop_leaves_last_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snoop_load |-> ack_reserved_q < AckCountWidth'(AckDepth - 1));
+    snoop_load && !snoop_turn_q |-> ack_reserved_q < AckCountWidth'(AckDepth - 1));
 
-  a_credit_after_ack_send :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_send |=> ack_credit_o);
+  // A snoop that holds the turn takes the next entry that frees, and a fill the one after
+  a_snoop_turn_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_turn_q && snoop_wants && ack_reserved_q < AckCountWidth'(AckDepth) |-> snoop_load);
+
+  a_credit_after_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_send && !snoop_turn_d |=> ack_credit_o);
 
   a_counts_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
