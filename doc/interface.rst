@@ -125,7 +125,7 @@ Configuration
 
 ``Cfg`` is a ``bfa_cfg_t``. The top-level testbench runs with ``BfaDefaultCfg``. The formal builds
 use ``BfaFormalCfg`` (2 ports, 4 trackers, 8 operations, 4 locks, 8 threads, 2 barriers,
-2 walkers). Every count in this document is the default and scales with the field named here.
+2 walkers, 4 ack entries, 2 write-clean credits). Every count in this document is the default and scales with the field named here.
 
 .. list-table:: Configuration fields seen at the ports
    :header-rows: 1
@@ -1343,8 +1343,8 @@ Stages
      - Accept the oldest port head (equal stamps in port order) while the D queue has room
      - D queue, two entries
    * - T
-     - Compare the line of the D queue's head (or of a snoop, which goes first) with the 32
-       tracker entries and the 64 slot tags
+     - Compare the line of the D queue's head (or of a snoop, which goes first within the
+       limit of `Lookup and classification`_) with the 32 tracker entries and the 64 slot tags
      - K operation or K snoop with its tracker and slot matches
    * - K
      - Join, hit, primary miss or stall, decided from the registered matches; link into the op
@@ -1416,20 +1416,32 @@ which the tables change between T and K are settled as follows.
 - A victim is never a slot with an item from R to W, a tracker entry, a pending snoop or an
   eviction under way. A victim read therefore never waits for the execute stages.
 
-Snoops take T ahead of operations, with one limit. A snoop that holds T in a cycle that starts
-with an operation in the D queue keeps every snoop out of T in the next cycle, so the head of the
-D queue is passed over by at most one snoop in a row. Of any two consecutive cycles in which K is
-empty or finishes, the head of the D queue therefore takes T in at least one, however often
-snoops arrive. The limit holds a snoop back for at most one cycle, because no snoop holds T in
-that cycle.
+A snoop never waits in T. K keeps a snoop and an operation side by side, and a snoop is decided
+in K in the cycle after T, whatever the operation in K does. A snoop taken at the pipeline's
+snoop input (``u_mem_pipe.snoop_valid_i && u_mem_pipe.snoop_ready_o``) in cycle c therefore
+holds T in c + 1 alone and is in K in c + 2.
 
-The limit acts at the pipeline's snoop input. A snoop taken there
-(``u_mem_pipe.snoop_valid_i && u_mem_pipe.snoop_ready_o``) in cycle c holds T in c + 1, and the
-input takes no snoop in c + 1 when the D queue holds an operation at the start of c + 1. The
-input also refuses a snoop while the answer queue of the execute stages has no room for it and
-for every snoop already in T and K. The coherence agent passes a snoop to the pipeline only when
-an ack entry is reserved for its answer, so an answer made in K or A always has a place (see
-`Coherence`_).
+Snoops take T ahead of operations, with one limit. The snoop input takes no snoop in a cycle
+that starts with a snoop in T and an operation in the D queue. A snoop that holds T while the
+D queue holds an operation is therefore followed by a cycle with no snoop in T, and the head of
+the D queue is passed over by at most one snoop in a row. Of any two consecutive cycles in which
+K is empty or finishes, the head of the D queue takes T in at least one, however often snoops
+arrive. The limit holds a snoop back at the input for at most one cycle.
+
+The ports show the limit in part. In a cycle in which some ``req_valid_i[p]`` is high and every
+``req_ready_o[p]`` is low, the D queue held two operations at the start of the cycle (see
+`Dispatcher and D queue`_). A snoop taken at the input in cycle c is then never followed by
+another in c + 1 when c + 1 is such a cycle. The rest of the limit, and the D queue's contents
+in other cycles, are internal and are checked by the dispatcher's assertions and the formal
+proofs.
+
+Answers without data (RSP_I, RSP_S) are made in K and wait in an answer queue of four entries
+at A. It sends one answer per cycle to the coherence agent, except in a cycle in which the data
+answer of a snoop read leaves A, which goes first. The snoop input refuses a snoop while that
+queue has no room for it and for every snoop already in T and K. Snoop reads between I and A
+make data answers, which do not use the queue. The coherence agent passes a snoop to the
+pipeline only when an ack entry is reserved for its answer, so an answer made in K or A always
+has a place (see `Coherence`_).
 
 Issue stage
 -----------
@@ -1457,13 +1469,20 @@ entry's list was not empty at the start of the cycle, even if I pops that tail i
 The popped entry is free by then, and its link field is never read again. When that pop empties
 the list, the joining operation becomes its head.
 
-A replay that could issue in a cycle in which a victim read or a fill issues takes the turn. In
-the cycles in which it holds the turn, no victim read or fill issues, so the replay issues unless
-a snoop read goes first. The turn ends in the cycle in which the replay issues or cannot issue (its
-entry is no longer the pick's candidate, a stall holds it, or it lacks a write-clean credit). A
-replay is therefore passed over by at most one victim read or fill in a row. Without the turn, a
-stream of misses, or of re-acquires after snoops, could keep I busy with victim reads and fills
-for as long as the ports and the home sustain it.
+A victim read is the item that sends an entry's ACQUIRE_UNIQUE, and the re-acquire after a
+snoop is one too, with no eviction. For the order of the candidates, the turn below and stall 9,
+a re-acquire is a victim read.
+
+A replay is ready when the replay pick names an entry that is still a replay candidate and
+stall 4 does not hold its head, whether or not it still needs a write-clean credit (stall 7). A
+ready replay takes the turn in a cycle in which a victim read or a fill issues. In the cycles in
+which it holds the turn, no victim read or fill issues, so the replay issues as soon as it has
+its credit, unless a snoop read goes first. It goes ahead of the hit in K, so the next credit
+that returns is its own. The turn ends in the cycle in which the replay issues or is no longer
+ready. A ready replay is therefore passed over by at most one victim read or fill in a row.
+Without the turn, a stream of misses, or of re-acquires after snoops, could keep I busy with
+victim reads and fills, and take every write-clean credit that returns, for as long as the ports
+and the home sustain it.
 
 The updates that an issue makes to the op table's free list and to the victim choice land one
 cycle late, because they would otherwise wait for the final select. A popped op-table entry can
@@ -1524,14 +1543,17 @@ This list is complete.
    fill of its slot.
 5. A snoop read or victim read issues only when no item from R to W is on its slot. A hit
    in K is never on that slot, because the slot is snoop-pending, evicting or owned by a
-   tracker entry, and an operation on such a slot joins the entry or misses.
+   tracker entry, and an operation on such a slot joins the entry or misses. A victim read
+   also issues only while fewer than two ACQUIRE_UNIQUE messages wait between A and the
+   coherence agent, and the agent's req queue holds fewer than two of them, which frees as
+   ACQUIRE_UNIQUE messages leave on req.
 6. A fill issues only after its entry's victim has been read, and only with an ack credit.
    Snoops never take the last free ack entry (see `Coherence`_).
 7. A write to a write-through page issues only with a write-clean credit.
 8. The snoop input refuses a snoop in a cycle that starts with a snoop in T and an operation in
    the D queue, and while the answer queue lacks room (see `Lookup and classification`_).
 9. A victim read or a fill waits in a cycle in which a replay holds the turn (see `Issue
-   stage`_).
+   stage`_). A re-acquire counts as a victim read.
 
 Two operations on one word therefore run one every two cycles, whatever their kinds, sizes and
 offsets, and operations on different words of owned lines run one per cycle.
@@ -1662,14 +1684,22 @@ go into registers through a few gates only.
 
 A snoop reaches the memory pipeline only after it has reserved an entry of the unit's ack queue
 for its answer, and a COMP_ACK reserves its entry when its fill issues, so an answer never waits
-for room. The queue has 8 entries, and snoops may reserve at most 7 of them, so the last free
-entry is always left to a COMP_ACK. A fill is therefore refused its ack credit only while all 8
-entries are reserved, at least one of them by a COMP_ACK. It gets the credit in the cycle after
-the next handshake on ack, because no snoop can take the entry that this handshake frees. While
-7 or more entries are reserved, for example because the home holds ``coh_ack_ready_i`` low,
-snoops wait in a two-entry buffer at the port, and ``coh_snp_ready_o`` is low while that buffer
-is full. At most 9 snoops are therefore open at the unit at once, 7 with a reserved entry and 2 in
-the buffer.
+for room. The queue has ``ack_queue_depth`` entries (N below, 8 by default), counted together
+for COMP_ACKs and snoop answers, and the last free entry alternates between the two kinds:
+
+- A snoop at the head of the port's buffer reserves an entry in a cycle that starts with at
+  least two entries free. A fill's credit for its COMP_ACK is given for a cycle that starts with
+  at least one free. When a snoop and a fill take an entry in the same cycle, both fit.
+- When only one entry is free, it goes to the fill, unless the snoop at the head was refused an
+  entry in the cycle before. That snoop holds the turn and takes the next entry that frees, and
+  fills get no credit for the last entry while it waits.
+
+A snoop refused an entry therefore takes the first entry that frees after its refusal, and a
+fill refused its credit gets it by the cycle after the second handshake on ack after its
+refusal. While snoops or fills hold every entry, for example because the home holds
+``coh_ack_ready_i`` low, snoops wait in a two-entry buffer at the port, and
+``coh_snp_ready_o`` is low while that buffer is full. At most N + 2 snoops (10 by default) are
+therefore open at the unit at once, N with a reserved entry and 2 in the buffer.
 
 Obligations of the unit
 -----------------------
@@ -1780,27 +1810,33 @@ Progress under snoops
 ---------------------
 
 Within its rules the home may snoop in every cycle, and the unit still executes every operation.
-Three rules keep snoops from starving operations:
+These rules keep snoops from starving operations:
 
 - A snoop passes over the head of the D queue at most once in a row (see `Lookup and
   classification`_).
-- Snoops never take the last free ack entry, which a fill needs for its COMP_ACK.
-- A replay is passed over by at most one victim read or fill in a row (see `Issue stage`_), so
-  the re-acquires and fills that snoops cause on other lines cannot hold it back.
+- The last free ack entry alternates between a refused snoop and the fills, so neither a fill
+  waiting for its COMP_ACK's entry nor a snoop waiting for its answer's entry waits for more
+  than one turn of the other.
+- A ready replay is passed over by at most one victim read or fill in a row, and keeps its turn
+  while it waits for a write-clean credit (see `Issue stage`_). The re-acquires and fills that
+  snoops cause on other lines therefore cannot hold it back.
 
 Snoop reads at I need no rule of their own. Each one answers a snoop to a unique line and leaves
 the line invalid or shared, and only a fill makes a line unique again.
 
 The wait of an operation can only be bounded per ownership. A snoop that finds the line owned by
 a tracker entry is answered after the operations already issued, and the entry then acquires the
-line again. The fill of each ownership executes the entry's oldest operation (obligation 6 of the
-unit), so an operation with k older operations queued on its line may need k + 1 ownerships,
-each costing a round trip through the home.
+line again. The fill of each ownership issues the entry's head, which is its oldest operation
+(see `Issue stage`_), before the snoop is answered (obligation 6 of the unit). An operation with
+k older operations queued on its line may therefore need k + 1 ownerships, each costing a round
+trip through the home.
 
 The bound below assumes a home that keeps ``coh_req_ready_i`` and ``coh_ack_ready_i`` high and
-sends each DATA_UNIQUE at most H cycles after the handshake of its ACQUIRE_UNIQUE, including any
-time for which it holds the acquire behind an open transaction of the line. Under these
-assumptions, an operation accepted in cycle t executes (``u_mem_pipe.resp_valid_o`` with its tag)
+sends each DATA_UNIQUE at most H cycles after the handshake of its ACQUIRE_UNIQUE. H is the
+home's own time and does not count cycles in which the home holds the acquire behind a snoop of
+the line or a COMP_ACK that it still waits for from the unit. Under these assumptions every snoop
+is answered on ack within 2 x ``num_lines`` + ``ack_queue_depth`` + 36 cycles of its handshake
+on snp, and an operation accepted in cycle t executes (``u_mem_pipe.resp_valid_o`` with its tag)
 no later than cycle t + (Q + 1) x (H + G), whatever snoops the home sends within its rules.
 
 .. list-table:: Terms of the progress bound
@@ -1812,35 +1848,64 @@ no later than cycle t + (Q + 1) x (H + G), whatever snoops the home sends within
    * - Q
      - Operations of any line accepted before cycle t that have not executed by cycle t
    * - H
-     - The home's longest time from an ACQUIRE_UNIQUE handshake to its DATA_UNIQUE
+     - The home's longest own time from an ACQUIRE_UNIQUE handshake to its DATA_UNIQUE
    * - G
-     - ``num_trackers`` x (``ack_queue_depth`` + 4 x ``write_clean_credits`` + 48) + 4 x
-       ``num_lines`` + ``write_clean_credits`` + 32, which is 3,112 cycles by default
+     - ``num_trackers`` x (``ack_queue_depth`` + 4 x ``write_clean_credits`` + 48) + 6 x
+       ``num_lines`` + 2 x ``ack_queue_depth`` + ``write_clean_credits`` + 64, which is 3,288
+       cycles by default
 
 The bound is conservative and follows the oldest operation not yet executed. In D or K that
 operation has nothing older ahead of it, so it finds a free tracker entry, op-table entry and
-victim, and as a hit it waits at I only for snoop reads. Queued in a tracker entry, it needs at
-most the rest of one ownership, in which a snoop can park before its replay, and one full
-ownership, whose fill executes it. G is the unit's share of that time:
+victim, and as a hit it waits at I only for snoop reads and a write-clean credit. Queued in a
+tracker entry, it needs at most the rest of one ownership, in which a snoop can park before its
+replay, and one full ownership, whose fill issues it. The table gives the unit's share of that
+time, with T for ``num_trackers``, L for ``num_lines``, A for ``ack_queue_depth`` and W for
+``write_clean_credits``. A write-clean credit returns within W + 4 cycles, because its
+WRITE_CLEAN leaves req behind at most W + 2 messages, and an ack credit within A + 8 cycles.
 
-- the replay, behind at most one replay of every other entry, each passed over by at most one
-  victim read or fill in a row, or the snoop read that answers a parked snoop;
-- the victim read, behind at most two victim reads of every other entry, each of which waits for
-  room in req;
-- the ACQUIRE_UNIQUE's place in req, behind at most ``write_clean_credits`` + 2 messages;
-- the fill, behind at most one fill of every other entry, each of which can wait for an ack
-  credit and a write-clean credit;
-- the snoop reads that go ahead at I, at most ``num_lines`` plus one for each fill in each of
-  these steps, and the five stages from I to W.
+.. list-table:: The unit's share of the two ownerships
+   :header-rows: 1
+   :widths: 30 26 44
 
-An operation that is not the oldest waits at most H + G for each older one, which gives the
-factor Q + 1. A home that holds req or ack back delays the unit by as long as it does, and no
-bound is given for it.
+   * - Step
+     - Cycles at most
+     - Reason
+   * - Rest of the ownership in progress
+     - T x (W + 7)
+     - The replay waits behind one replay of each other entry, each with its write-clean
+       credit, its stall 4 cycle and one victim read or fill before it. A parked snoop's read
+       takes no longer.
+   * - Victim read or re-acquire
+     - 2 x T x (W + 7)
+     - Behind at most two victim reads of each other entry, each waiting for room in req
+       (stall 5) and for a replay that holds the turn
+   * - ACQUIRE_UNIQUE to its handshake
+     - W + 4
+     - Behind at most W + 2 messages in req
+   * - Hold at the home behind a snoop of the line
+     - 2 x L + A + 36
+     - The snoop's answer time above
+   * - Fill
+     - T x (A + W + 17)
+     - Behind one fill of each other entry, each with its ack credit, its write-clean credit,
+       its stall 4 cycle, a replay that holds the turn and two victim reads
+   * - Snoop reads ahead at I
+     - 3 x (L + T)
+     - In each of the three steps at I, at most one per held line and one per fill
+   * - Picks and I to W
+     - 7
+     - The pick made a cycle ahead, then I to W
 
-A snoop is held back by these rules for at most one cycle at the snoop input. In the ack queue it
-has no fixed bound against fills, because fills can keep 7 or more entries reserved for as long as
-the home answers acquires fast enough to sustain them. The home, which sends both, decides how
-long.
+The rows add up to T x (A + 4 x W + 41) + 5 x L + A + W + 47 cycles, which G rounds up. An
+operation that is not the oldest waits at most H + G for each older one, which gives the factor
+Q + 1. A home that holds req or ack back delays the unit by as long as it does, and no bound is
+given for it.
+
+The snoop's answer time is its place in the port's buffer (2 cycles), its wait for an ack
+entry, which ends at the first handshake on ack after its refusal (at most L + 20 cycles, the
+time in which the answers and COMP_ACKs already reserved are made), its way through the
+pipeline (at most L + 12 cycles, a snoop read waiting for the items on its slot and for the
+snoop reads of lower slots), and its place on ack behind at most A messages.
 
 Write-back and write-through pages
 ----------------------------------
@@ -2200,6 +2265,9 @@ rate measurements.
      - Memory operation from port p accepted by the dispatcher, in ``u_mem_pipe.req_i[p]``
    * - ``u_mem_pipe.resp_valid_o``
      - One operation executed (its W stage), tag in ``u_mem_pipe.resp_o``
+   * - ``u_mem_pipe.snoop_valid_i && u_mem_pipe.snoop_ready_o``
+     - Snoop taken by the memory pipeline, which holds T in the next cycle (see `Lookup and
+       classification`_)
    * - ``coh_req_valid_o && coh_req_ready_i`` with ``coh_req_o.kind == CohAcquireUnique``
      - One primary miss or re-acquire sent to the home
    * - ``wake_o`` and the status words
