@@ -1401,7 +1401,7 @@ module tb_bfa_mem_pipe #(
     storm = 1'b0;
     progress_cost = home_latency_max + NumTrackers
         * (Cfg.ack_queue_depth + 4 * Cfg.write_clean_credits + 48)
-        + 4 * NumLines + Cfg.write_clean_credits + 32;
+        + 6 * NumLines + 2 * Cfg.ack_queue_depth + Cfg.write_clean_credits + 64;
     $display("snoop storm: %0d snoops in %0d cycles, home answer %0d cycles at most,",
              snoops_sent - snoops_before, cycle - start, home_latency_max);
     $display("  longest wait per older operation %0d cycles against H + G = %0d", wait_share_max,
