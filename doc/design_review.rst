@@ -428,8 +428,90 @@ A second reviewer then worked the issue-stage change and the parked-snoop rules 
        it is answered. The design already did this.
      - ``mem_pipe`` (snoop answers checked against the home's record)
    * - DR-51
-     - low
+     - high
      - A home that snoops in every cycle keeps T from taking operations, because snoops take T
        first.
-     - None. It is listed in the known issues.
-     - None.
+     - The snoop input takes no snoop in a cycle that starts with a snoop in T and an operation
+       in the D queue, so the head of the D queue is passed over by at most one snoop in a row.
+     - ``top_snoop_storm`` and the snoop storm phase of ``mem_pipe`` and ``mem_pipe_small``
+       (without the fix the phase left the D queue's two operations waiting for 200,000
+       cycles), the dispatcher's assertions ``a_snoop_passes_once`` and ``a_head_waits_once``,
+       and both properties proved by ``mem_prove``
+   * - DR-52
+     - high
+     - Snoops arriving in every cycle, with ack taken in every cycle, keep seven of the eight ack
+       entries reserved, because a snoop's entry lives about seven cycles. A waiting snoop held
+       back the last credit, so a fill never got its ack credit.
+     - A snoop reserves an entry only with two free, unless it was refused and holds the turn
+       for the last one (DR-56). A fill refused its credit gets it by the cycle after the second
+       ack handshake.
+     - The snoop storm phase of ``coh_agent`` (without the fix no fill issued in 4,000 cycles),
+       and the coherence agent's assertions ``a_ack_credit_exact`` and ``a_credit_after_turn``
+   * - DR-53
+     - medium
+     - I always takes victim reads and fills ahead of replays. With the ports sending misses and
+       a fast home, or with snoops making entries acquire again, victim reads and fills can keep
+       I busy, and a replay of an owned entry waits for as long as they last.
+     - A ready replay that is passed over by a victim read or fill takes the turn, so it is
+       passed over at most once in a row.
+     - The snoop storm phase of ``mem_pipe``, the issue stage's assertion
+       ``a_replay_passed_once``, the same property proved by ``mem_prove``, and the pipeline
+       model's fair-issue check
+   * - DR-54
+     - high
+     - A write-through replay lost its turn when it had no write-clean credit, so write-through
+       fills could take every credit that returned and the replay starved.
+     - The turn is kept while the replay waits for its credit. Victim reads and fills wait, and
+       the replay goes ahead of the hit, so the next credit is its own.
+     - ``a_replay_passed_once`` and its proof, which now count a replay waiting for a credit as
+       ready, and the write-through half of the ``mem_pipe`` storm phase
+   * - DR-55
+     - medium
+     - The text capped snoops at seven entries of their own, while the design counts both kinds
+       together, and did not say who gets the last entry when a snoop and a fill want it.
+     - One count for both kinds. A snoop reserves with two entries free, a fill with one, and
+       the last entry alternates (DR-56).
+     - ``a_ack_credit_exact``, ``a_snoop_leaves_last_entry`` and the ``coh_agent`` storm phase
+   * - DR-56
+     - medium
+     - A snoop had no bound in the ack queue against fills, and the home holds an acquire of a
+       line behind an open snoop of it, so operations on that line had no bound either.
+     - A refused snoop takes the turn for the last free entry. Its answer time is bounded, H
+       leaves out holds behind the unit's own answers, and G counts them.
+     - ``a_snoop_turn_taken``, ``a_credit_after_turn``, the ``coh_agent`` storm phase and
+       ``top_snoop_storm``
+   * - DR-57
+     - medium
+     - The limit at T read as if a snoop could wait in T behind a stall in K and a second snoop
+       could enter beside it.
+     - No change to the design. K holds a snoop beside an operation, so a snoop never waits in
+       T, and the text now says so.
+     - ``a_snoop_passes_once`` (proved by ``mem_prove``) and ``top_snoop_storm``
+   * - DR-58
+     - medium
+     - The new rules named no observation point, and the D queue's contents, a snoop in T and a
+       ready replay are internal.
+     - The snoop input's handshake is an observation point. The text gives the part of the limit
+       at T that the ports show, and the rest is checked by assertions and proofs.
+     - ``top_snoop_storm``
+   * - DR-59
+     - low
+     - The turn at I named victim reads and fills but not re-acquires.
+     - A re-acquire is a victim read for the order, the turn and stall 9, which is how the
+       design issues it.
+     - ``a_replay_passed_once``
+   * - DR-60
+     - low
+     - The reasons for G did not add up. No stall gave a victim read's wait for room in req, a
+       write-through hit also waits for a credit, and the head rule was cited wrongly.
+     - Stall 5 gives the wait for room, a table of steps sums to less than G, G grows to 3,288
+       cycles to cover the hold of DR-56, and the citation names the issue stage.
+     - The bound checks of the ``mem_pipe`` storm phase and ``top_snoop_storm``
+   * - DR-61
+     - low
+     - The answer queue was not defined, the stage table still let snoops go first without a
+       limit, the formal sizes of the ack queue and credits were missing, and the ack figures did
+       not scale with the queue.
+     - The answer queue is defined, the stage table points to the limit, the formal sizes are
+       given, and the ack figures are written in terms of ``ack_queue_depth``.
+     - No test, text only

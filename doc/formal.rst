@@ -172,13 +172,16 @@ tag appears.
      - The head of the D queue, passed over at T while K was empty or finishing, takes T in the
        next cycle.
    * - ``a_replay_passed_once``
-     - A replay that could issue is not passed over by a victim read or fill in two cycles in a
-       row.
+     - A ready replay, one that waits only for items ranked above it or for a write-clean
+       credit, is not passed over by a victim read or fill in two cycles in a row.
+   * - ``a_d_queue_sane``
+     - The D queue holds at most two operations, and its room flag agrees with its count.
 
-The last three read the dispatcher's and the issue stage's own signals (the snoop in T, the D
-queue's head, whether K is free, the replay that could issue and the selects at I) through
-hierarchical names. For the proof each is written over a flag that the monitor registers from
-the previous cycle. The cover ``c_second_response`` shows a second response on one line within
+The last four read the dispatcher's and the issue stage's own signals (the snoop in T, the D
+queue's count and room flag, whether K is free, the ready replay and the selects at I) through
+hierarchical names. For the proof the first three are written over a flag that the monitor
+registers from the previous cycle, so they close by induction at depth 2, and
+``a_d_queue_sane`` is the helper that keeps the induction from starting at a count of three. The cover ``c_second_response`` shows a second response on one line within
 the proof depth, and ``c_snoop_passes_head`` shows a snoop passing over the head of the D queue
 and the head taking T in the next cycle.
 

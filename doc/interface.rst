@@ -1548,7 +1548,7 @@ This list is complete.
    coherence agent, and the agent's req queue holds fewer than two of them, which frees as
    ACQUIRE_UNIQUE messages leave on req.
 6. A fill issues only after its entry's victim has been read, and only with an ack credit.
-   Snoops never take the last free ack entry (see `Coherence`_).
+   A snoop takes the last free ack entry only after it was refused one (see `Coherence`_).
 7. A write to a write-through page issues only with a write-clean credit.
 8. The snoop input refuses a snoop in a cycle that starts with a snoop in T and an operation in
    the D queue, and while the answer queue lacks room (see `Lookup and classification`_).

@@ -53,17 +53,20 @@ Formal proofs
   the queue's link, run, head and reachability facts did not finish in 18 to 25 minutes or were
   not run, so the set is not proved. The timing properties' steps did not finish in 13 to 16
   minutes.
-- The progress bounds ``a_handoff_bounded`` (9 cycles) and ``a_response_in_time`` (372 cycles)
+- The progress bounds ``a_handoff_bounded`` (9 cycles) and ``a_response_in_time`` (431 cycles)
   lie beyond their proof depths, so only the simulation runs of ``formal_lock`` and
   ``formal_mem`` check them.
 
 Models and coverage
 -------------------
 
-- The pipeline model has the fill and replay pick made a cycle ahead with its check at I, and the
-  D queue, but snoops still act between its edges without passing T and K, the ack credit of a
-  fill is left out, and the order among fills or replays is fixed (fills first, lower entry
-  first). The model keeps one pick where the specification has a fill pick and a replay pick,
+- The pipeline model has the fill and replay pick made a cycle ahead with its check at I, the
+  D queue and the replay turn, but snoops still act between its edges without passing T and K,
+  the ack credit of a fill is left out, and the order among fills or replays is fixed (fills
+  first, lower entry first). The rule that keeps snoops from passing over an operation at T
+  more than once in a row, and the rule that alternates the last ack entry between snoops and fills, are therefore
+  not modelled, and no model can show starvation, because none has a liveness check that
+  covers it. The model keeps one pick where the specification has a fill pick and a replay pick,
   and it picks anew in every cycle, where the specification keeps a pick on an entry that did
   not issue. Those cases are covered by simulation alone (see Protocol models, Pipeline model).
 - At the three operations of ``make model`` the second D queue entry is never filled. The run
@@ -130,8 +133,15 @@ Testbench
 Weaknesses
 ----------
 
-- Snoops take T ahead of operations, so a home that sends a snoop in every cycle stops all
-  memory operations for as long as it does (DR-51).
+- The progress bound under snoops in the specification is loose. At the default sizes it allows
+  H + 3,288 cycles per older operation, where the snoop storm phase of ``mem_pipe`` saw at most
+  21. It shows that no operation starves, not how long one waits. Its table of steps and the
+  snoop's answer time were added up by hand and are checked only by the storm tests.
+- After a snoop passes over a waiting operation at T, the next snoop is kept out for a cycle
+  even when K is stalled and the operation cannot move. While operations wait, a home that
+  snoops in every cycle gets at most one snoop into the pipeline every two cycles.
+- A replay that holds the turn at I and then cannot issue (a stall or a missing write-clean
+  credit) keeps victim reads and fills waiting for that cycle.
 - The miss-rate margin is small: 0.354 per cycle on write-through pages against 0.35. Each extra
   cycle of tracker lifetime costs about 0.004.
 - ``req_ready_o`` of the memory pipeline follows the port heads through the age pick in the same

@@ -70,7 +70,8 @@ slot, phase, list head and tail, victim, fill buffer, parked snoop), the op tabl
 with its linked lists, the slots (tag, state, snoop pending, data) and a req queue
 with one write-clean credit. T registers its tracker match, slot match and hit, and
 K decides from them. The issue stage takes snoop reads, then victim reads, then the
-fill or replay picked in the previous cycle, and then the hit at I.
+fill or replay picked in the previous cycle, and then the hit at I, except that a
+replay passed over takes the turn (see the list below).
 
 The model has these stalls and bypasses and no others, apart from the rules decided
 below:
@@ -89,6 +90,13 @@ below:
 - A fill issues only after its victim has been read.
 - A write takes the write-clean credit at I when its page is write-through, and
   waits there while the credit is taken.
+- A replay that is ready in a cycle in which a victim read or a fill issues takes the
+  turn. Ready means that nothing but the items ranked above it and a write-clean credit
+  hold it. In the next cycle no victim read issues, and the pick made at the end of the
+  passing cycle names a replay ahead of any fill. The turn lasts while the replay stays
+  ready and does not issue. With one pick register, a fill passes over a replay when the pick
+  names the fill while another entry could replay, which stands for the two picks of the
+  specification.
 - K stalls a primary miss without a free tracker entry or op-table entry, and a
   join without a free op-table entry.
 - D accepts at most one operation a cycle, and only while the D queue held fewer
@@ -170,15 +178,22 @@ Checks:
 - A line never has two valid slots, a tracker entry owns one slot tagged with its
   line, and an operation completes at W only on a slot that holds its line (unique
   for a write).
+- Fair issue: a ready replay is never passed over by a victim read or a fill in two
+  cycles in a row, with only snoop reads or its wait for a credit between them.
 - Deadlock: a state in which every enabled step leaves the state unchanged is an
   error. A parked snoop that is never answered shows up this way.
 
 The model leaves out:
 
 - the dispatcher's age pick among the ports, which the D queue does not see
-- snoops passing through T and K. A snoop acts between edges and never holds T.
+- snoops passing through T and K. A snoop acts between edges and never holds T, so
+  the rule that a snoop passes over the head of the D queue at most once in a row is not
+  modelled. The dispatcher's assertions, the properties of ``make formal`` and the
+  snoop storm phase of ``mem_pipe`` check it.
 - the ack credit of a fill (stall 6). The model has no ack channel, and a fill that
-  waits for its credit only loses issue cycles.
+  waits for its credit only loses issue cycles. The rule that alternates the last ack
+  entry between a refused snoop and the fills is therefore not modelled either. The coherence agent's assertions and
+  the snoop storm phase of ``coh_agent`` check it.
 - any other order of the pick, which takes fills before replays and the lower entry
   first, where the specification rotates each pick past the entry it named last
 - the second D queue entry, which three operations never fill (``D_EXTRA`` above)
@@ -187,7 +202,9 @@ The model leaves out:
   model covers
 - a liveness property. Rumur took too long to prove one at this size, so the
   pipeline model relies on the deadlock check, and the message model proves that
-  the protocol always drains.
+  the protocol always drains. An operation passed over forever is a cycle of states and
+  not a deadlock, so the model cannot show starvation. The fair-issue check is the part
+  of the turn rule that a safety check can state.
 
 Results
 -------
