@@ -1544,9 +1544,9 @@ This list is complete.
 5. A snoop read or victim read issues only when no item from R to W is on its slot. A hit
    in K is never on that slot, because the slot is snoop-pending, evicting or owned by a
    tracker entry, and an operation on such a slot joins the entry or misses. A victim read
-   also issues only while fewer than two ACQUIRE_UNIQUE messages wait between A and the
-   coherence agent, and the agent's req queue holds fewer than two of them, which frees as
-   ACQUIRE_UNIQUE messages leave on req.
+   also issues only while fewer than two ACQUIRE_UNIQUE messages are on their way from R to
+   the coherence agent. The agent takes them while fewer than two wait in its req queue, and
+   a place there frees as one leaves on req.
 6. A fill issues only after its entry's victim has been read, and only with an ack credit.
    A snoop takes the last free ack entry only after it was refused one (see `Coherence`_).
 7. A write to a write-through page issues only with a write-clean credit.
