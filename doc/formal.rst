@@ -517,20 +517,26 @@ Results
      - bmc
      - ``smtbmc bitwuzla``
      - 19
-     - 196 s
+     - 84 s
      - PASS
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
      - 22
-     - 165 s
-     - PASS, eight requests outstanding at step 11, second response on one line at step 18
+     - 141 s
+     - PASS, a snoop passing over the D queue's head at step 5, eight requests outstanding at
+       step 11, second response on one line at step 19
    * - ``mem_prove``
      - prove
      - ``smtbmc yices``
-     - 1
-     - 11 s
-     - PASS, ``a_one_accept`` unbounded
+     - 2
+     - 15 s
+     - PASS, ``a_one_accept``, ``a_snoop_passes_once``, ``a_head_waits_once``,
+       ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
+
+The memory rows come from ``make -C formal mem_bmc mem_prove mem_cover`` (two at a time) after
+the turn rules were added, at a load average of about 10. The lock rows and the paragraph below
+are from earlier runs and were not repeated.
 
 ``make formal`` took 6 minutes 50 seconds with two runs at a time, on a shared 8-core machine
 under a load of about 25 (9 minutes 43 seconds in an earlier run under a load of about 35). The

@@ -40,9 +40,10 @@ Checks not yet built
 Formal proofs
 -------------
 
-- Of the memory properties only the dispatcher's one-accept rule is proved unbounded. Per-line
-  order and one response per request are bounded to depth 19 (see Formal proofs, Results), which
-  fills the op table but does not drain it. An induction with nine helper invariants closed, but
+- Of the memory properties only the dispatcher's one-accept rule and the three turn rules at T
+  and I (with the D queue's count as a helper) are proved unbounded. Per-line order and one
+  response per request are bounded to depth 19 (see Formal proofs, Results), which fills the op
+  table but does not drain it. An induction with nine helper invariants closed, but
   also passed a planted dispatcher fault that simulation catches, so it is not used (see Formal
   proofs, Induction).
 - Of the lock properties only ``a_queue_fresh`` is proved unbounded. The others are bounded to
