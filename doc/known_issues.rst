@@ -73,9 +73,9 @@ Models and coverage
 - At the three operations of ``make model`` the second D queue entry is never filled. The run
   with a fourth operation there found no error but took 48 minutes on a loaded machine, so it
   was made once by hand and is not part of ``make model``.
-- ``make model`` was measured only at a load average near 40, where the pipeline model took
-  934 s. Whether it stays under five minutes on a quiet machine is estimated from its state
-  count, not measured.
+- ``make model`` was measured only on a loaded machine. At a load average near 40 the pipeline
+  model took 934 s with two checker threads, and at 5 to 16 it took 677 s with one. Whether it
+  stays under five minutes on a quiet machine is estimated from its state count, not measured.
 - Verilator puts no line point on a continuous assignment and measures no expressions or
   toggles, so the line and branch figures of ``make coverage`` say nothing about logic written
   as plain ``assign`` statements (about 560 of them in ``rtl/``).

@@ -235,14 +235,27 @@ processor time.
      - 6,950,831
      - 21,752,376
      - 934 s
+   * - pipeline model with the replay turn (``make model``, one checker thread)
+     - no error
+     - 6,948,687
+     - 21,750,168
+     - 677 s
    * - pipeline model with ``D_EXTRA`` (``make -C model dqueue``)
      - no error
      - 9,579,148
      - 65,528,127
      - 2,865 s
 
-The ``D_EXTRA`` run was made once by hand, at a load average of 36 to 50, on a revision
-that differs from this one only in its covers and comments. ``make -C model dqueue`` has not
+The row with the replay turn is from the latest ``make model``, run with ``THREADS=1`` at a
+load average of 5 to 16, in which the message model took 291 s. The turn leaves the state
+count within 0.1% of the run before it, and the cover of a replay passed over once is hit 3,360
+times. A copy with the turn switched off reached 4 million states in 509 s without an error
+before it was stopped. It cannot fail at this size: a second pass in a row needs a victim read
+or fill of another entry in the next cycle, and with two tracker entries only one other entry
+exists, whose victim read and fill never issue in consecutive cycles. That copy is therefore
+not part of ``make model``. The ``D_EXTRA`` run was made once by hand, at a load average of 36
+to 50, on a revision that differs from this one only in its covers and comments and in the
+replay turn. ``make -C model dqueue`` has not
 been run, and ``make model`` leaves it out.
 
 Each of these copies changes one constant and must fail with the error given.
