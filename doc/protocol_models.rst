@@ -247,7 +247,8 @@ processor time.
      - 2,865 s
 
 The row with the replay turn is from the latest ``make model``, run with ``THREADS=1`` at a
-load average of 5 to 16, in which the message model took 291 s. The turn leaves the state
+load average of 5 to 16, in which the message model took 291 s and the whole target, every
+fault copy failing as expected, took 40 minutes. The turn leaves the state
 count within 0.1% of the run before it, and the cover of a replay passed over once is hit 3,360
 times. A copy with the turn switched off reached 4 million states in 509 s without an error
 before it was stopped. It cannot fail at this size: a second pass in a row needs a victim read
