@@ -40,9 +40,10 @@ Checks not yet built
 Formal proofs
 -------------
 
-- Of the memory properties only the dispatcher's one-accept rule is proved unbounded. Per-line
-  order and one response per request are bounded to depth 19 (see Formal proofs, Results), which
-  fills the op table but does not drain it. An induction with nine helper invariants closed, but
+- Of the memory properties only the dispatcher's one-accept rule and the three turn rules at T
+  and I (with the D queue's count as a helper) are proved unbounded. Per-line order and one
+  response per request are bounded to depth 19 (see Formal proofs, Results), which fills the op
+  table but does not drain it. An induction with nine helper invariants closed, but
   also passed a planted dispatcher fault that simulation catches, so it is not used (see Formal
   proofs, Induction).
 - Of the lock properties only ``a_queue_fresh`` is proved unbounded. The others are bounded to
@@ -53,25 +54,28 @@ Formal proofs
   the queue's link, run, head and reachability facts did not finish in 18 to 25 minutes or were
   not run, so the set is not proved. The timing properties' steps did not finish in 13 to 16
   minutes.
-- The progress bounds ``a_handoff_bounded`` (9 cycles) and ``a_response_in_time`` (372 cycles)
+- The progress bounds ``a_handoff_bounded`` (9 cycles) and ``a_response_in_time`` (431 cycles)
   lie beyond their proof depths, so only the simulation runs of ``formal_lock`` and
   ``formal_mem`` check them.
 
 Models and coverage
 -------------------
 
-- The pipeline model has the fill and replay pick made a cycle ahead with its check at I, and the
-  D queue, but snoops still act between its edges without passing T and K, the ack credit of a
-  fill is left out, and the order among fills or replays is fixed (fills first, lower entry
-  first). The model keeps one pick where the specification has a fill pick and a replay pick,
+- The pipeline model has the fill and replay pick made a cycle ahead with its check at I, the
+  D queue and the replay turn, but snoops still act between its edges without passing T and K,
+  the ack credit of a fill is left out, and the order among fills or replays is fixed (fills
+  first, lower entry first). The rule that keeps snoops from passing over an operation at T
+  more than once in a row, and the rule that alternates the last ack entry between snoops and fills, are therefore
+  not modelled, and no model can show starvation, because none has a liveness check that
+  covers it. The model keeps one pick where the specification has a fill pick and a replay pick,
   and it picks anew in every cycle, where the specification keeps a pick on an entry that did
   not issue. Those cases are covered by simulation alone (see Protocol models, Pipeline model).
 - At the three operations of ``make model`` the second D queue entry is never filled. The run
   with a fourth operation there found no error but took 48 minutes on a loaded machine, so it
   was made once by hand and is not part of ``make model``.
-- ``make model`` was measured only at a load average near 40, where the pipeline model took
-  934 s. Whether it stays under five minutes on a quiet machine is estimated from its state
-  count, not measured.
+- ``make model`` was measured only on a loaded machine. At a load average near 40 the pipeline
+  model took 934 s with two checker threads, and at 5 to 16 it took 677 s with one. Whether it
+  stays under five minutes on a quiet machine is estimated from its state count, not measured.
 - Verilator puts no line point on a continuous assignment and measures no expressions or
   toggles, so the line and branch figures of ``make coverage`` say nothing about logic written
   as plain ``assign`` statements (about 560 of them in ``rtl/``).
@@ -130,8 +134,15 @@ Testbench
 Weaknesses
 ----------
 
-- Snoops take T ahead of operations, so a home that sends a snoop in every cycle stops all
-  memory operations for as long as it does (DR-51).
+- The progress bound under snoops in the specification is loose. At the default sizes it allows
+  H + 3,288 cycles per older operation, where the snoop storm phase of ``mem_pipe`` saw at most
+  21. It shows that no operation starves, not how long one waits. Its table of steps and the
+  snoop's answer time were added up by hand and are checked only by the storm tests.
+- After a snoop passes over a waiting operation at T, the next snoop is kept out for a cycle
+  even when K is stalled and the operation cannot move. While operations wait, a home that
+  snoops in every cycle gets at most one snoop into the pipeline every two cycles.
+- A replay that holds the turn at I and then cannot issue (a stall or a missing write-clean
+  credit) keeps victim reads and fills waiting for that cycle.
 - The miss-rate margin is small: 0.354 per cycle on write-through pages against 0.35. Each extra
   cycle of tracker lifetime costs about 0.004.
 - ``req_ready_o`` of the memory pipeline follows the port heads through the age pick in the same
