@@ -1,3 +1,10 @@
+// Users extend this to hear of the end of every cycle out of reset, after the model has taken
+// the cycle's handshakes
+class bfa_cycle_observer extends bfa_axi_observer;
+  virtual function void cycle_done(longint cycle);
+  endfunction
+endclass
+
 class bfa_env;
   localparam int unsigned NumPorts = 4;
 
@@ -9,6 +16,7 @@ class bfa_env;
   bfa_coverage coverage;
   virtual sync_probe_if probe;
   sync_env sync;  // sync side of the reference model, run in every test
+  bfa_cycle_observer cycle_observers[$];
 
   longint cycle;
   longint first_cycle;  // first cycle after the last reset
@@ -64,6 +72,7 @@ class bfa_env;
           if (unit.accept[port]) model.accepted(port, unit.accept_req[port], cycle);
         end
         if (unit.executed) model.executed_count++;
+        foreach (cycle_observers[index]) cycle_observers[index].cycle_done(cycle);
       end
     end
   endtask

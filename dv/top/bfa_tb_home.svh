@@ -7,6 +7,7 @@ typedef enum int {
 class bfa_home_acquire;
   line_addr_t line;
   bit [TrackerIdWidth-1:0] tracker;
+  longint taken;
   longint due;
   bit answered;
 endclass
@@ -41,6 +42,9 @@ class bfa_home;
   int snoop_per_mille;  // chance per cycle of a snoop of its own
   int change_per_mille;  // chance per cycle of changing a line the unit does not hold
   int shared_percent = 50;  // of its own snoops, SNP_SHARED
+  bit storm;  // a snoop of its own in every cycle that the rules allow
+  int storm_seen_percent = 50;  // of the storm's snoops, to lines the ports have used
+  line_addr_t storm_lines[$];  // lines the ports never use, snooped by the storm
 
   // STATE
   line_data_t mem[line_addr_t];
@@ -72,6 +76,11 @@ class bfa_home;
   int unsigned snoops;
   int unsigned changes;
   int unsigned protocol_errors;
+  longint answer_wait_max;  // longest from an ACQUIRE_UNIQUE handshake to its DATA_UNIQUE
+  int unsigned storm_cycles;  // cycles out of reset with the storm on
+  int unsigned storm_offered;  // of those, cycles with a storm snoop on snp
+  int unsigned storm_taken;  // storm snoops taken by the unit
+  int unsigned storm_starved;  // cycles in which no line or snoop number was free
 
   function new(virtual bfa_coh_bus bus);
     vif = bus;
@@ -128,6 +137,11 @@ class bfa_home;
       if (injected_rsp_presented) injected_rsp_presented = 0;
       else data_sent();
     end
+    if (storm) begin
+      storm_cycles++;
+      if (vif.snp_valid && snoop_presented != null) storm_offered++;
+      if (vif.snp_valid && vif.snp_ready && snoop_presented != null) storm_taken++;
+    end
     if (vif.snp_valid && vif.snp_ready) begin
       if (injected_snoop_presented) injected_snoop_presented = 0;
       else snoop_sent();
@@ -159,6 +173,7 @@ class bfa_home;
         violation($sformatf("second ACQUIRE_UNIQUE open for line %010h", message.line));
       acquire.line = message.line;
       acquire.tracker = message.tracker;
+      acquire.taken = cycle;
       acquire.due = cycle + longint'(latency);
       open_acquire[message.line] = acquire;
       answers.push_back(acquire);
@@ -205,6 +220,7 @@ class bfa_home;
     acquire.answered = 1;
     record_of[acquire.line] = HomeOwner;
     data_cycle[acquire.line] = cycle;
+    if (cycle - acquire.taken > answer_wait_max) answer_wait_max = cycle - acquire.taken;
     answer_presented = null;
     rsp_wait = rsp_gap_max == 0 ? 0 : $urandom_range(rsp_gap_max);
   endfunction
@@ -374,6 +390,29 @@ class bfa_home;
     return 0;
   endfunction
 
+  // The storm tries random lines first and then every line, so that it misses no cycle in
+  // which some line and some snoop number are free
+  function bit choose_storm_snoop(output bfa_home_snoop snoop);
+    bit seen_first = ($urandom_range(99) < storm_seen_percent);
+    if (snoop_by_number.size() >= 256) return 0;
+    for (int turn = 0; turn < 2; turn++) begin
+      bit seen = (turn == 0) == seen_first;
+      int size = seen ? lines_seen.size() : storm_lines.size();
+      int start;
+      if (size == 0) continue;
+      start = $urandom_range(size - 1);
+      for (int index = 0; index < size; index++) begin
+        line_addr_t line = seen ? lines_seen[(start+index)%size] : storm_lines[(start+index)%size];
+        if (line_busy(line)) continue;
+        snoop = new();
+        snoop.line = line;
+        snoop.kind = ($urandom_range(99) < shared_percent) ? SnpShared : SnpInvalidate;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // A change that stands for another agent's write
   function void change_line();
     line_addr_t line;
@@ -438,6 +477,10 @@ class bfa_home;
             snoop_queue[0].line
         ) && snoop_queue[0].not_before <= cycle && snoop_by_number.size() < 256) begin
       present_snoop(snoop_queue.pop_front());
+    end else if (snoop_presented == null && !injected_snoop_presented && storm) begin
+      bfa_home_snoop snoop;
+      if (choose_storm_snoop(snoop)) present_snoop(snoop);
+      else storm_starved++;
     end else if (snoop_presented == null && !injected_snoop_presented &&
                  $urandom_range(999) < snoop_per_mille) begin
       bfa_home_snoop snoop;
@@ -446,6 +489,17 @@ class bfa_home;
     vif.snp_valid <= (snoop_presented != null) || injected_snoop_presented;
 
     if ($urandom_range(999) < change_per_mille) change_line();
+  endfunction
+
+  // The longest wait for DATA_UNIQUE so far, counting acquires still unanswered, which wait
+  // in req order
+  function longint answer_wait(longint now);
+    longint longest = answer_wait_max;
+    if (answer_presented != null && now - answer_presented.taken > longest)
+      longest = now - answer_presented.taken;
+    else if (answer_presented == null && answers.size() != 0 && now - answers[0].taken > longest)
+      longest = now - answers[0].taken;
+    return longest;
   endfunction
 
   // Lines the unit owns or shares, as the home records them

@@ -98,6 +98,8 @@ module tb_top;
     assign unit.accept_req[port] = dut.u_mem_pipe.req_i[port];
   end
   assign unit.executed = dut.u_mem_pipe.resp_valid_o;
+  assign unit.executed_tag = dut.u_mem_pipe.resp_o.tag;
+  assign unit.snoop_taken = dut.u_mem_pipe.snoop_valid_i && dut.u_mem_pipe.snoop_ready_o;
 
   // Acceptance points of the sync lane, and what the sync model samples with them
   sync_probe_if sync_bus (.clk(clk));
