@@ -19,7 +19,8 @@ typedef enum int {
   ReviewSnoopDuringAckStall,
   ReviewFillWithReplays,
   ReviewAcquireAfterSnoopAnswer,
-  ReviewEvictionUnderHits
+  ReviewEvictionUnderHits,
+  ReviewOperationWaitsDuringSnoops
 } bfa_review_case_e;
 
 // One finished memory transaction, kept for a while to find overlaps
@@ -153,6 +154,7 @@ class bfa_coverage extends bfa_axi_observer;
       bins dr22_fill_with_replays = {ReviewFillWithReplays};
       bins dr23_acquire_after_snoop_answer = {ReviewAcquireAfterSnoopAnswer};
       bins dr24_eviction_under_hits = {ReviewEvictionUnderHits};
+      bins dr51_operation_waits_during_snoops = {ReviewOperationWaitsDuringSnoops};
     }
   endgroup
 
