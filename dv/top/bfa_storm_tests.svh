@@ -10,6 +10,7 @@ class bfa_wait_meter extends bfa_cycle_observer;
   bfa_env env;
   bfa_cfg_t cfg = BfaDefaultCfg;
   longint slack;  // G of the progress bound
+  int open_limit;  // snoops open at the unit, all ack entries but one and the port's buffer
 
   // STATE
   bfa_storm_pending pending[int][$];  // per tag, in acceptance order
@@ -18,6 +19,7 @@ class bfa_wait_meter extends bfa_cycle_observer;
   int unsigned queue_floor;  // operations the D queue holds at least, at the start of a cycle
   bit snoop_in_t;  // a snoop taken at the snoop input in the cycle before holds T
   bit [3:0] entered_late;  // per port, a write or atomic waits at the head of its queue
+  int open_snoops;
 
   // FIGURES
   longint accept_max;
@@ -33,12 +35,15 @@ class bfa_wait_meter extends bfa_cycle_observer;
   int unsigned waits_during_snoops;  // snoop taken at the port while an operation waited
   int unsigned stalls_during_snoops;  // the same with no operation accepted in that cycle
   int unsigned limit_cycles;  // cycles in which the snoop input's limit applied
+  int open_snoops_max;
   int unsigned assumption_breaks;
 
   function new(bfa_env bench);
     env = bench;
-    slack = longint'(cfg.num_trackers) * longint'(cfg.ack_queue_depth + 4 * cfg.write_clean_credits + 48) +
-        longint'(4 * cfg.num_lines + cfg.write_clean_credits + 32);
+    slack = longint'(cfg.num_trackers) *
+        (longint'(cfg.ack_queue_depth) + 4 * longint'(cfg.write_clean_credits) + 48) +
+        4 * longint'(cfg.num_lines) + longint'(cfg.write_clean_credits) + 32;
+    open_limit = int'(cfg.ack_queue_depth) - 1 + 2;
   endfunction
 
   // Stamps count 16-bit cycles from the first cycle after reset
@@ -47,7 +52,7 @@ class bfa_wait_meter extends bfa_cycle_observer;
   endfunction
 
   function longint bound(bfa_storm_pending op, longint home_wait);
-    return op.accepted + longint'(op.older + 1) * (home_wait + slack);
+    return op.accepted + (longint'(op.older) + 1) * (home_wait + slack);
   endfunction
 
   // EVENTS OF ONE CYCLE
@@ -59,6 +64,8 @@ class bfa_wait_meter extends bfa_cycle_observer;
 
     if (!coh.req_ready || !coh.ack_ready) assumption_breaks++;
     if (coh.snp_valid && coh.snp_ready) sample_snoop(unit.accept);
+    count_open_snoops(coh.snp_valid && coh.snp_ready,
+                      coh.ack_valid && coh.ack_ready && coh.ack.kind != AckCompAck);
     if (unit.executed) executed(unit.executed_tag, cycle, home_wait);
     for (int port = 0; port < 4; port++)
     if (unit.accept[port]) accepted(port, unit.accept_req[port], cycle);
@@ -150,6 +157,15 @@ class bfa_wait_meter extends bfa_cycle_observer;
     snoop_in_t = taken;
   endfunction
 
+  // A snoop is open at the unit from its handshake on snp to the cycle before its answer's
+  // handshake on ack
+  function void count_open_snoops(bit taken, bit answered);
+    open_snoops += int'(taken) - int'(answered);
+    if (open_snoops > open_snoops_max) open_snoops_max = open_snoops;
+    bfa_report::check(open_snoops <= open_limit, $sformatf(
+                      "%0d snoops open at the unit, at most %0d can be", open_snoops, open_limit));
+  endfunction
+
   // Writes and atomics in their port queue and not accepted by the end of this cycle
   function void note_heads(longint cycle);
     for (int port = 0; port < 4; port++)
@@ -204,9 +220,10 @@ class bfa_wait_meter extends bfa_cycle_observer;
                        response_count
                        ));
     bfa_report::figure($sformatf(
-                       "snoop input: %0d snoops, %0d cycles under its limit; snoops taken at the port while an operation waited: %0d, %0d of them with none accepted",
+                       "snoop input: %0d snoops, %0d cycles under its limit, at most %0d snoops open at the unit; snoops taken at the port while an operation waited: %0d, %0d of them with none accepted",
                        pipe_snoops,
                        limit_cycles,
+                       open_snoops_max,
                        waits_during_snoops,
                        stalls_during_snoops
                        ));
@@ -247,6 +264,8 @@ class bfa_snoop_storm extends bfa_mem_test;
     int unsigned pipe_before;
     int unsigned taken;
     int unsigned cycles;
+    int unsigned snoops_in;
+    int unsigned accepted;
     void'($value$plusargs("storm_cycles=%d", storm_cycles));
     void'($value$plusargs("depth=%d", depth));
 
@@ -288,19 +307,21 @@ class bfa_snoop_storm extends bfa_mem_test;
         env.home.storm = 0;
       end
     join
-    taken  = env.home.storm_taken - taken_before;
+    taken = env.home.storm_taken - taken_before;
     cycles = env.home.storm_cycles - cycles_before;
+    snoops_in = meter.pipe_snoops - pipe_before;
+    accepted = env.model.accepted_count - accepted_before;
     bfa_report::figure($sformatf(
                        "storm: %0d cycles, a snoop offered in %0d, %0d taken at the port (%.3f per cycle) and %0d at the snoop input (%.3f), %0d cycles with no line or number free, %0d operations accepted (%.3f per cycle)",
                        cycles,
                        env.home.storm_offered - offered_before,
                        taken,
                        bfa_wait_meter::mean(longint'(taken), longint'(cycles)),
-                       meter.pipe_snoops - pipe_before,
-                       bfa_wait_meter::mean(longint'(meter.pipe_snoops - pipe_before), longint'(cycles)),
+                       snoops_in,
+                       bfa_wait_meter::mean(longint'(snoops_in), longint'(cycles)),
                        env.home.storm_starved - starved_before,
-                       env.model.accepted_count - accepted_before,
-                       bfa_wait_meter::mean(longint'(env.model.accepted_count - accepted_before), longint'(cycles))
+                       accepted,
+                       bfa_wait_meter::mean(longint'(accepted), longint'(cycles))
                        ));
     bfa_report::check(cycles >= 4000, $sformatf("storm lasted only %0d cycles", cycles));
     env.finish();
