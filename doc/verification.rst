@@ -151,8 +151,9 @@ reads the bins from the merged data file.
        first two beats reach a line in consecutive cycles while that line is acquired (DR-20), a
        snoop offered while ack is held back (DR-21), a fill whose line has at least three
        operations waiting (DR-22), an ACQUIRE_UNIQUE within 16 cycles of a snoop answered while
-       operations waited on its line (DR-23), and an eviction sent while operations executed in
-       each of the four cycles before (DR-24).
+       operations waited on its line (DR-23), an eviction sent while operations executed in
+       each of the four cycles before (DR-24), and a snoop taken while a write or atomic has
+       waited at its port head since the cycle before (DR-51).
    * - ``w_offer_cg``
      - A W beat offered while no AW owes one, alone and in the cycle of its own AW handshake.
        The checker fails a port that takes such a beat, because a port takes W beats only in a
@@ -395,6 +396,59 @@ longest) and a Verilator run 0.4 to 14 s once the shared bench was built. We als
 ``top_compare_meets_write``, ``top_release_join_race``, ``top_snoop_shared_write`` and
 ``top_fill_replay_next_word`` in the simulator, against the changed home model, memory model
 and protocol checker. All passed. The rest of the suite was not run.
+
+Snoop storm
+-----------
+
+``top_snoop_storm`` checks the rules of Coherence, Progress under snoops, in the interface
+specification with a home that snoops in every cycle that its rules allow. The home offers a new
+snoop in the cycle after each handshake, to a line with no open transaction and with a snoop
+number not in use. Half of the snoops go to lines that the ports have acquired and half to 96
+lines that no port uses, and half are SNP_SHARED. All four ports keep eight transactions each in
+flight: plain accesses and every atomic type, as hits and secondary misses on nine hot lines and
+as primary misses on 360 cold lines, on write-back pages and on three write-through pages. The
+home answers each acquire after 20 cycles and never holds req or ack back. The ports stop
+issuing after 5,000 cycles of the storm, and the storm goes on until every transaction has been
+answered, so a unit that lets snoops starve operations never ends it, and the cycle watchdog
+(40,000 cycles) fails the run.
+
+Besides the reference model, the test checks these rules:
+
+- Every operation executes (``u_mem_pipe.resp_valid_o`` with its tag) by cycle
+  t + (Q + 1) x (H + G). Q is counted from the acceptance and execution points, and H is the
+  longest wait for DATA_UNIQUE so far, acquires not yet answered included. An operation that
+  passes its bound fails the run at once, executed or not. The beats of a write burst share a
+  tag, so each execution is given the waiting beat of its tag whose bound ends first.
+- The snoop input (``u_mem_pipe.snoop_valid_i && u_mem_pipe.snoop_ready_o``) takes no snoop in
+  a cycle in which a snoop holds T and the D queue holds an operation. The bench sees only a
+  floor on the D queue, because an operation accepted in cycle c is there at the start of
+  c + 1 and T takes at most one operation per cycle, none while a snoop holds it.
+- At most 9 snoops are open at the unit.
+
+The specification bounds the wait from acceptance on, and gives no bound for the wait between a
+port queue and the dispatcher, so the test prints that wait without checking it. It also prints
+how many snoops the unit took, which is not a target.
+
+.. list-table:: Figures of ``top_snoop_storm`` in the simulator (``make test``)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Measured
+   * - Snoops taken at the port, per cycle of the storm
+     - 0.500 (2,568 in 5,141 cycles)
+   * - Operations accepted by the dispatcher, per cycle of the storm
+     - 0.460
+   * - Longest wait from acceptance to execution
+     - 172 cycles, 0.011 of its bound
+   * - Longest wait from a port queue to acceptance
+     - 84 cycles
+   * - Most snoops open at the unit
+     - 9
+
+Before the snoop input's limit was built, the same test failed in three ways. The snoop input
+took a snoop in nearly every cycle of the storm, seven operations passed their bound
+unexecuted, and the watchdog ended the run after 40,000 cycles.
 
 Mutants
 =======
