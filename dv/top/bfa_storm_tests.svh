@@ -10,6 +10,7 @@ class bfa_wait_meter extends bfa_cycle_observer;
   bfa_env env;
   bfa_cfg_t cfg = BfaDefaultCfg;
   longint slack;  // G of the progress bound
+  bit bounded = 1;  // the home keeps req and ack ready, as the bound requires
   int open_limit;  // snoops open at the unit, all ack entries but one and the port's buffer
 
   // STATE
@@ -62,7 +63,7 @@ class bfa_wait_meter extends bfa_cycle_observer;
     virtual bfa_coh_bus coh = env.home.vif;
     longint home_wait = env.home.answer_wait(cycle);
 
-    if (!coh.req_ready || !coh.ack_ready) assumption_breaks++;
+    if (bounded && (!coh.req_ready || !coh.ack_ready)) assumption_breaks++;
     if (coh.snp_valid && coh.snp_ready) sample_snoop(unit.accept);
     count_open_snoops(coh.snp_valid && coh.snp_ready,
                       coh.ack_valid && coh.ack_ready && coh.ack.kind != AckCompAck);
@@ -71,7 +72,7 @@ class bfa_wait_meter extends bfa_cycle_observer;
     if (unit.accept[port]) accepted(port, unit.accept_req[port], cycle);
     snoop_input(unit.snoop_taken, unit.accept != '0);
     note_heads(cycle);
-    if (cycle % 16 == 0) check_overdue(cycle, home_wait);
+    if (bounded && cycle % 16 == 0) check_overdue(cycle, home_wait);
   endfunction
 
   function void accepted(int port, bfa_mem_req_t request, longint cycle);
@@ -109,7 +110,8 @@ class bfa_wait_meter extends bfa_cycle_observer;
     if (wait_cycles > execute_max) execute_max = wait_cycles;
     if (real'(wait_cycles) / real'(bound(op, home_wait) - op.accepted) > bound_share_max)
       bound_share_max = real'(wait_cycles) / real'(bound(op, home_wait) - op.accepted);
-    bfa_report::check(cycle <= bound(op, home_wait), $sformatf(
+    if (bounded)
+      bfa_report::check(cycle <= bound(op, home_wait), $sformatf(
                       "port %0d slot %0d: accepted in cycle %0d with %0d older operations, executed in %0d, after the bound %0d (H %0d)",
                       tag.port,
                       tag.slot,
@@ -206,7 +208,7 @@ class bfa_wait_meter extends bfa_cycle_observer;
     bfa_report::check(assumption_breaks == 0, $sformatf(
                       "home held req or ack back in %0d cycles, outside the bound's terms", assumption_breaks));
     bfa_report::figure($sformatf(
-                       "waits: port queue to acceptance at most %0d (mean %.2f, %0d operations), acceptance to execution at most %0d (mean %.2f), at most %.3f of its bound (G %0d, H %0d), data to response at most %0d (mean %.2f, %0d transactions)",
+                       "waits: port queue to acceptance at most %0d (mean %.2f, %0d operations), acceptance to execution at most %0d (mean %.2f), at most %.3f of its bound (G %0d, H %0d%s), data to response at most %0d (mean %.2f, %0d transactions)",
                        accept_max,
                        mean(accept_total, longint'(accepted_total)),
                        accepted_total,
@@ -215,6 +217,7 @@ class bfa_wait_meter extends bfa_cycle_observer;
                        bound_share_max,
                        slack,
                        env.home.answer_wait_max,
+                       choose(bounded, "", ", not checked because the home holds req or ack back"),
                        response_max,
                        mean(response_total, longint'(response_count)),
                        response_count
@@ -268,6 +271,11 @@ class bfa_snoop_storm extends bfa_mem_test;
     int unsigned accepted;
     void'($value$plusargs("storm_cycles=%d", storm_cycles));
     void'($value$plusargs("depth=%d", depth));
+    env.home.latency = 20;
+    void'($value$plusargs("storm_seen=%d", env.home.storm_seen_percent));
+    void'($value$plusargs("latency=%d", env.home.latency));
+    void'($value$plusargs("req_ready=%d", env.home.req_ready_percent));
+    void'($value$plusargs("ack_ready=%d", env.home.ack_ready_percent));
 
     // Hot lines on pages 0 to 2 give hits and secondary misses, cold lines on pages 8 to 13
     // primary misses, and pages 1, 9 and 11 write through
@@ -282,8 +290,8 @@ class bfa_snoop_storm extends bfa_mem_test;
       env.home.storm_lines.push_back(traffic.line_at(64 + line / 64, line % 64));
 
     env.set_backpressure(100, 1);
-    env.home.latency = 20;
     meter = new(env);
+    meter.bounded = env.home.req_ready_percent >= 100 && env.home.ack_ready_percent >= 100;
     env.cycle_observers.push_back(meter);
     foreach (env.axi[port]) env.axi[port].observers.push_back(meter);
 
