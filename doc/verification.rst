@@ -425,6 +425,12 @@ Besides the reference model, the test checks these rules:
   c + 1 and T takes at most one operation per cycle, none while a snoop holds it.
 - At most 9 snoops are open at the unit.
 
+``top_snoop_storm_ack_held`` runs the same test with every snoop to the ports' lines and with
+ack held back in half of the cycles. The progress bound does not apply there, so the test checks
+that every transaction completes, with the reference model, the snoop input's limit and the
+count of open snoops. It covers a fill that needs the last free ack entry while snoops keep the
+others reserved.
+
 The specification bounds the wait from acceptance on, and gives no bound for the wait between a
 port queue and the dispatcher, so the test prints that wait without checking it. It also prints
 how many snoops the unit took, which is not a target.
