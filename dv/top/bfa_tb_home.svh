@@ -8,6 +8,7 @@ class bfa_home_acquire;
   line_addr_t line;
   bit [TrackerIdWidth-1:0] tracker;
   longint taken;
+  longint held;  // cycles held behind a snoop of the line
   longint due;
   bit answered;
 endclass
@@ -76,7 +77,7 @@ class bfa_home;
   int unsigned snoops;
   int unsigned changes;
   int unsigned protocol_errors;
-  longint answer_wait_max;  // longest from an ACQUIRE_UNIQUE handshake to its DATA_UNIQUE
+  longint answer_wait_max;  // longest own time from an ACQUIRE_UNIQUE handshake to its DATA_UNIQUE
   int unsigned storm_cycles;  // cycles out of reset with the storm on
   int unsigned storm_offered;  // of those, cycles with a storm snoop on snp
   int unsigned storm_taken;  // storm snoops taken by the unit
@@ -220,7 +221,8 @@ class bfa_home;
     acquire.answered = 1;
     record_of[acquire.line] = HomeOwner;
     data_cycle[acquire.line] = cycle;
-    if (cycle - acquire.taken > answer_wait_max) answer_wait_max = cycle - acquire.taken;
+    if (cycle - acquire.taken - acquire.held > answer_wait_max)
+      answer_wait_max = cycle - acquire.taken - acquire.held;
     answer_presented = null;
     rsp_wait = rsp_gap_max == 0 ? 0 : $urandom_range(rsp_gap_max);
   endfunction
@@ -451,6 +453,8 @@ class bfa_home;
       injected_snoop_presented = 1;
     end
 
+    foreach (answers[index]) if (snoop_of_line.exists(answers[index].line)) answers[index].held++;
+
     // DATA_UNIQUE in req order, each after the latency and after its line's snoop
     if (answer_presented == null && !injected_rsp_presented && answers.size() != 0 && answers[0].due <= cycle + 1 &&
         !snoop_of_line.exists(
@@ -491,14 +495,15 @@ class bfa_home;
     if ($urandom_range(999) < change_per_mille) change_line();
   endfunction
 
-  // The longest wait for DATA_UNIQUE so far, counting acquires still unanswered, which wait
-  // in req order
+  // The longest own time for DATA_UNIQUE so far, acquires still unanswered included. Cycles
+  // in which a snoop of its line is open are not the home's own time.
   function longint answer_wait(longint now);
     longint longest = answer_wait_max;
-    if (answer_presented != null && now - answer_presented.taken > longest)
-      longest = now - answer_presented.taken;
-    else if (answer_presented == null && answers.size() != 0 && now - answers[0].taken > longest)
-      longest = now - answers[0].taken;
+    if (answer_presented != null && now - answer_presented.taken - answer_presented.held > longest)
+      longest = now - answer_presented.taken - answer_presented.held;
+    foreach (answers[index])
+    if (now - answers[index].taken - answers[index].held > longest)
+      longest = now - answers[index].taken - answers[index].held;
     return longest;
   endfunction
 

@@ -96,6 +96,8 @@ module tb_top;
   for (genvar port = 0; port < NumPorts; port++) begin : g_accept
     assign unit.accept[port] = dut.u_mem_pipe.req_valid_i[port] && dut.u_mem_pipe.req_ready_o[port];
     assign unit.accept_req[port] = dut.u_mem_pipe.req_i[port];
+    assign unit.offer[port] = dut.u_mem_pipe.req_valid_i[port];
+    assign unit.ready[port] = dut.u_mem_pipe.req_ready_o[port];
   end
   assign unit.executed = dut.u_mem_pipe.resp_valid_o;
   assign unit.executed_tag = dut.u_mem_pipe.resp_o.tag;
