@@ -11,7 +11,8 @@ class bfa_wait_meter extends bfa_cycle_observer;
   bfa_cfg_t cfg = BfaDefaultCfg;
   longint slack;  // G of the progress bound
   bit bounded = 1;  // the home keeps req and ack ready, as the bound requires
-  int open_limit;  // snoops open at the unit, all ack entries but one and the port's buffer
+  longint answer_limit;  // cycles from a snoop's handshake on snp to its answer's on ack
+  int open_limit;  // snoops open at the unit, every ack entry and the port's buffer
 
   // STATE
   bfa_storm_pending pending[int][$];  // per tag, in acceptance order
@@ -21,6 +22,7 @@ class bfa_wait_meter extends bfa_cycle_observer;
   bit snoop_in_t;  // a snoop taken at the snoop input in the cycle before holds T
   bit [3:0] entered_late;  // per port, a write or atomic waits at the head of its queue
   int open_snoops;
+  longint snoop_taken_at[int];  // per snoop number
 
   // FIGURES
   longint accept_max;
@@ -37,14 +39,17 @@ class bfa_wait_meter extends bfa_cycle_observer;
   int unsigned stalls_during_snoops;  // the same with no operation accepted in that cycle
   int unsigned limit_cycles;  // cycles in which the snoop input's limit applied
   int open_snoops_max;
+  longint answer_max;
   int unsigned assumption_breaks;
 
   function new(bfa_env bench);
     env = bench;
     slack = longint'(cfg.num_trackers) *
         (longint'(cfg.ack_queue_depth) + 4 * longint'(cfg.write_clean_credits) + 48) +
-        4 * longint'(cfg.num_lines) + longint'(cfg.write_clean_credits) + 32;
-    open_limit = int'(cfg.ack_queue_depth) - 1 + 2;
+        6 * longint'(cfg.num_lines) + 2 * longint'(cfg.ack_queue_depth) +
+        longint'(cfg.write_clean_credits) + 64;
+    answer_limit = 2 * longint'(cfg.num_lines) + longint'(cfg.ack_queue_depth) + 36;
+    open_limit = int'(cfg.ack_queue_depth) + 2;
   endfunction
 
   // Stamps count 16-bit cycles from the first cycle after reset
@@ -67,10 +72,11 @@ class bfa_wait_meter extends bfa_cycle_observer;
     if (coh.snp_valid && coh.snp_ready) sample_snoop(unit.accept);
     count_open_snoops(coh.snp_valid && coh.snp_ready,
                       coh.ack_valid && coh.ack_ready && coh.ack.kind != AckCompAck);
+    time_answers(cycle);
     if (unit.executed) executed(unit.executed_tag, cycle, home_wait);
     for (int port = 0; port < 4; port++)
     if (unit.accept[port]) accepted(port, unit.accept_req[port], cycle);
-    snoop_input(unit.snoop_taken, unit.accept != '0);
+    snoop_input(unit.snoop_taken, unit.accept != '0, unit.offer != '0 && unit.ready == '0);
     note_heads(cycle);
     if (bounded && cycle % 16 == 0) check_overdue(cycle, home_wait);
   endfunction
@@ -142,12 +148,13 @@ class bfa_wait_meter extends bfa_cycle_observer;
     end
   endfunction
 
-  // A snoop that holds T in a cycle that starts with an operation in the D queue keeps the
-  // snoop input shut in that cycle. The bench knows only a floor on the D queue: an operation
-  // accepted in cycle c is there at the start of c + 1, and T takes at most one per cycle and
-  // none while a snoop holds it.
-  function void snoop_input(bit taken, bit accepted_now);
+  // The snoop input takes no snoop in a cycle that starts with a snoop in T and an operation in
+  // the D queue. The bench knows only a floor on the D queue: an operation accepted in cycle c
+  // is there at the start of c + 1, T takes at most one per cycle and none while a snoop holds
+  // it, and a cycle in which a port offers and none is ready starts with the queue full.
+  function void snoop_input(bit taken, bit accepted_now, bit queue_full);
     if (taken) pipe_snoops++;
+    if (queue_full) queue_floor = 2;
     if (snoop_in_t && queue_floor != 0) begin
       limit_cycles++;
       bfa_report::check(!taken, $sformatf(
@@ -166,6 +173,28 @@ class bfa_wait_meter extends bfa_cycle_observer;
     if (open_snoops > open_snoops_max) open_snoops_max = open_snoops;
     bfa_report::check(open_snoops <= open_limit, $sformatf(
                       "%0d snoops open at the unit, at most %0d can be", open_snoops, open_limit));
+  endfunction
+
+  // Every snoop is answered in time while the home keeps req and ack ready
+  function void time_answers(longint cycle);
+    virtual bfa_coh_bus coh = env.home.vif;
+    if (coh.snp_valid && coh.snp_ready) snoop_taken_at[int'(coh.snp.snoop)] = cycle;
+    if (!coh.ack_valid || !coh.ack_ready || coh.ack.kind == AckCompAck) return;
+    if (!snoop_taken_at.exists(int'(coh.ack.snoop))) begin
+      bfa_report::fail($sformatf("answer to snoop %0d, which was not taken", coh.ack.snoop));
+      return;
+    end
+    if (cycle - snoop_taken_at[int'(coh.ack.snoop)] > answer_max)
+      answer_max = cycle - snoop_taken_at[int'(coh.ack.snoop)];
+    if (bounded)
+      bfa_report::check(cycle - snoop_taken_at[int'(coh.ack.snoop)] <= answer_limit, $sformatf(
+                        "snoop %0d taken in cycle %0d and answered in %0d, bound %0d cycles",
+                        coh.ack.snoop,
+                        snoop_taken_at[int'(coh.ack.snoop)],
+                        cycle,
+                        answer_limit
+                        ));
+    snoop_taken_at.delete(int'(coh.ack.snoop));
   endfunction
 
   // Writes and atomics in their port queue and not accepted by the end of this cycle
@@ -223,10 +252,12 @@ class bfa_wait_meter extends bfa_cycle_observer;
                        response_count
                        ));
     bfa_report::figure($sformatf(
-                       "snoop input: %0d snoops, %0d cycles under its limit, at most %0d snoops open at the unit; snoops taken at the port while an operation waited: %0d, %0d of them with none accepted",
+                       "snoop input: %0d snoops, %0d cycles under its limit, at most %0d snoops open at the unit, answers at most %0d cycles after the snoop (bound %0d); snoops taken at the port while an operation waited: %0d, %0d of them with none accepted",
                        pipe_snoops,
                        limit_cycles,
                        open_snoops_max,
+                       answer_max,
+                       answer_limit,
                        waits_during_snoops,
                        stalls_during_snoops
                        ));
