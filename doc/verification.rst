@@ -412,24 +412,29 @@ issuing after 5,000 cycles of the storm, and the storm goes on until every trans
 answered, so a unit that lets snoops starve operations never ends it, and the cycle watchdog
 (40,000 cycles) fails the run.
 
-Besides the reference model, the test checks these rules:
+Besides the reference model, the test checks these rules while the home keeps req and ack
+ready:
 
 - Every operation executes (``u_mem_pipe.resp_valid_o`` with its tag) by cycle
-  t + (Q + 1) x (H + G). Q is counted from the acceptance and execution points, and H is the
-  longest wait for DATA_UNIQUE so far, acquires not yet answered included. An operation that
-  passes its bound fails the run at once, executed or not. The beats of a write burst share a
-  tag, so each execution is given the waiting beat of its tag whose bound ends first.
+  t + (Q + 1) x (H + G), with G = 3,288. Q is counted from the acceptance and execution points.
+  H is the home's longest own time for DATA_UNIQUE so far, acquires not yet answered included,
+  without the cycles in which a snoop of the line is open. An operation that passes its bound
+  fails the run at once, executed or not. The beats of a write burst share a tag, so each
+  execution is given the waiting beat of its tag whose bound ends first.
+- Every snoop is answered on ack within 172 cycles (2 x ``num_lines`` + ``ack_queue_depth`` +
+  36) of its handshake on snp.
 - The snoop input (``u_mem_pipe.snoop_valid_i && u_mem_pipe.snoop_ready_o``) takes no snoop in
-  a cycle in which a snoop holds T and the D queue holds an operation. The bench sees only a
-  floor on the D queue, because an operation accepted in cycle c is there at the start of
-  c + 1 and T takes at most one operation per cycle, none while a snoop holds it.
-- At most 9 snoops are open at the unit.
+  a cycle that starts with a snoop in T and an operation in the D queue. The bench knows only a
+  floor on the D queue. An operation accepted in cycle c is there at the start of c + 1, a cycle
+  in which a port offers and no port is ready starts with two, and T takes at most one
+  operation per cycle and none while a snoop holds it.
+- At most 10 snoops are open at the unit.
 
 ``top_snoop_storm_ack_held`` runs the same test with every snoop to the ports' lines and with
-ack held back in half of the cycles. The progress bound does not apply there, so the test checks
-that every transaction completes, with the reference model, the snoop input's limit and the
-count of open snoops. It covers a fill that needs the last free ack entry while snoops keep the
-others reserved.
+ack held back in half of the cycles. The progress bound and the answer time do not apply there,
+so the test checks that every transaction completes, with the reference model, the snoop input's
+limit and the count of open snoops. It aims at fills that need the last free ack entry while
+snoops hold the others, but the ports do not show whether that case was reached.
 
 The specification bounds the wait from acceptance on, and gives no bound for the wait between a
 port queue and the dispatcher, so the test prints that wait without checking it. It also prints
@@ -442,19 +447,22 @@ how many snoops the unit took, which is not a target.
    * - Figure
      - Measured
    * - Snoops taken at the port, per cycle of the storm
-     - 0.500 (2,568 in 5,141 cycles)
+     - 0.502 (2,584 in 5,147 cycles)
    * - Operations accepted by the dispatcher, per cycle of the storm
      - 0.460
    * - Longest wait from acceptance to execution
      - 172 cycles, 0.011 of its bound
    * - Longest wait from a port queue to acceptance
-     - 84 cycles
+     - 37 cycles
+   * - Longest time from a snoop to its answer
+     - 19 cycles
    * - Most snoops open at the unit
      - 9
 
-Before the snoop input's limit was built, the same test failed in three ways. The snoop input
-took a snoop in nearly every cycle of the storm, seven operations passed their bound
-unexecuted, and the watchdog ended the run after 40,000 cycles.
+On the design before the snoop input's limit was built, the test fails on that limit early
+in the storm and stops at its 50th error. An earlier form of the test, with G then
+3,112 and no limit on errors, also found seven operations past their bound there, and the
+watchdog ended that run after 40,000 cycles.
 
 Mutants
 =======
