@@ -82,8 +82,8 @@ module bfa_coh_agent
   localparam logic [3:0] CohErrFillBuffered = 4'd2;
   localparam logic [3:0] CohErrBadTracker = 4'd3;
 
-  if (CleanCredits < 1 || AckDepth < 1 || NumTrackers < 1) begin : g_bad_config
-    $error("bfa_coh_agent needs at least one write-clean credit, ack entry and tracker");
+  if (CleanCredits < 1 || AckDepth < 2 || NumTrackers < 1) begin : g_bad_config
+    $error("bfa_coh_agent needs a write-clean credit, two ack entries and a tracker");
   end
 
   // A WRITE_CLEAN holds the bytes of one operation, so one 16-byte word of the line is kept
@@ -492,9 +492,11 @@ module bfa_coh_agent
 
   bfa_coh_snp_t                     snoop_in;
   bfa_coh_snp_t                     snoop_head;
-  logic                             snoop_waiting_next;
   logic                             snoop_pass;
   logic                             snoop_load;
+  logic                             snoop_wants;  // the head could go but for an ack entry
+  logic                             snoop_turn_q;  // the head was refused an entry and waits
+  logic                             snoop_turn_d;
   logic                             snoop_valid_q;
   bfa_coh_snp_t                     snoop_q;
   logic                             snoop_close;
@@ -509,28 +511,31 @@ module bfa_coh_agent
     snoop_in.line  = coh_snp_i.line;
   end
 
-  // A snoop goes to the pipeline only with an ack entry reserved for its answer. A second
-  // snoop to a line leaves the buffer without one.
-  assign snoop_load = snoop_pass && (!snoop_valid_q || snoop_ready_i) &&
-      ack_reserved_q < AckCountWidth'(AckDepth);
+  // A snoop goes to the pipeline only with an ack entry reserved for its answer. The last free
+  // entry goes to a fill's COMP_ACK, except that a snoop refused in the cycle before takes it
+  // first, so neither side waits for more than one turn. A second snoop to a line leaves the
+  // buffer without one.
+  assign snoop_wants = snoop_pass && (!snoop_valid_q || snoop_ready_i);
+  assign snoop_load = snoop_wants &&
+      ack_reserved_q < (snoop_turn_q ? AckCountWidth'(AckDepth) : AckCountWidth'(AckDepth - 1));
+  assign snoop_turn_d = snoop_pass && !snoop_load && (snoop_turn_q || snoop_wants);
   assign snoop_close = ack_send && ack_out_q.kind != AckCompAck;
 
   bfa_snoop_intake #(
       .OpenDepth(AckDepth)
   ) u_snoop_intake (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .snp_valid_i      (coh_snp_valid_i),
-      .snp_ready_o      (coh_snp_ready_o),
-      .snp_i            (snoop_in),
-      .head_valid_next_o(snoop_waiting_next),
-      .head_pass_o      (snoop_pass),
-      .head_load_i      (snoop_load),
-      .head_o           (snoop_head),
-      .close_valid_i    (snoop_close),
-      .close_snoop_i    (ack_out_q.snoop),
-      .error_valid_o    (snoop_error_valid_o),
-      .error_o          (snoop_error_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .snp_valid_i  (coh_snp_valid_i),
+      .snp_ready_o  (coh_snp_ready_o),
+      .snp_i        (snoop_in),
+      .head_pass_o  (snoop_pass),
+      .head_load_i  (snoop_load),
+      .head_o       (snoop_head),
+      .close_valid_i(snoop_close),
+      .close_snoop_i(ack_out_q.snoop),
+      .error_valid_o(snoop_error_valid_o),
+      .error_o      (snoop_error_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -572,9 +577,9 @@ module bfa_coh_agent
   logic       [    LineWidth-1:0] ack_data;
 
   // Credit
-  // A waiting snoop holds back one credit, so a take and a snoop load in the same cycle
-  // always fit. A second snoop holds one back too, for a cycle, so that the check stays off
-  // this path. The credit is registered from the next state, like the request side's.
+  // The credit leaves the last entry to a snoop that holds the turn, so a take and a snoop load
+  // in the same cycle always fit. It is registered from the next state, like the request
+  // side's.
   logic       [AckCountWidth-1:0] ack_reserved_d;
   logic                           ack_credit_q;
 
@@ -587,10 +592,12 @@ module bfa_coh_agent
     if (!rst_ni) begin
       ack_reserved_q <= '0;
       ack_credit_q   <= 1'b0;
+      snoop_turn_q   <= 1'b0;
     end else begin
       ack_reserved_q <= ack_reserved_d;
-      ack_credit_q   <= snoop_waiting_next ? ack_reserved_d < AckCountWidth'(AckDepth - 1) :
-          ack_reserved_d < AckCountWidth'(AckDepth);
+      ack_credit_q   <= ack_reserved_d <
+          (snoop_turn_d ? AckCountWidth'(AckDepth - 1) : AckCountWidth'(AckDepth));
+      snoop_turn_q <= snoop_turn_d;
     end
   end
 
@@ -754,6 +761,28 @@ module bfa_coh_agent
 
   a_ack_take_with_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_take_i |-> ack_credit_o);
+
+  // A fill is refused its credit only while every entry is reserved, or while a snoop that
+  // was refused holds the turn for the last one. The credit is low in the first cycle after
+  // reset.
+  a_ack_credit_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> ack_credit_o ==
+      (ack_reserved_q < (snoop_turn_q ? AckCountWidth'(AckDepth - 1) : AckCountWidth'(AckDepth))));
+
+  a_snoop_leaves_last_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_load && !snoop_turn_q |-> ack_reserved_q < AckCountWidth'(AckDepth - 1));
+
+  // A snoop that holds the turn takes the next entry that frees, and a fill the one after
+  a_snoop_turn_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_turn_q && snoop_wants && ack_reserved_q < AckCountWidth'(AckDepth) |-> snoop_load);
+
+  a_credit_after_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_send && !snoop_turn_d |=> ack_credit_o);
 
   a_counts_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
