@@ -101,8 +101,9 @@ class bfa_wait_meter extends bfa_cycle_observer;
     longint wait_cycles;
     executed_total++;
     if (!pending.exists(int'(tag)) || pending[int'(tag)].size() == 0) begin
-      bfa_report::fail($sformatf(
-                       "execution for port %0d slot %0d, which has no operation accepted", tag.port, tag.slot));
+      bfa_report::fail(
+          $sformatf(
+          "execution for port %0d slot %0d, which has no operation accepted", tag.port, tag.slot));
       return;
     end
     for (int index = 1; index < pending[int'(tag)].size(); index++)
@@ -118,15 +119,17 @@ class bfa_wait_meter extends bfa_cycle_observer;
       bound_share_max = real'(wait_cycles) / real'(bound(op, home_wait) - op.accepted);
     if (bounded)
       bfa_report::check(cycle <= bound(op, home_wait), $sformatf(
-                      "port %0d slot %0d: accepted in cycle %0d with %0d older operations, executed in %0d, after the bound %0d (H %0d)",
-                      tag.port,
-                      tag.slot,
-                      op.accepted,
-                      op.older,
-                      cycle,
-                      bound(op, home_wait),
-                      home_wait
-                      ));
+                        "port %0d slot %0d: accepted in cycle %0d with %0d older operations, executed in %0d, after the bound %0d (H %0d)",
+                        tag.port,
+                        tag.slot,
+                        op.accepted,
+                        op.older,
+                        cycle,
+                        bound(
+                            op, home_wait
+                        ),
+                        home_wait
+                        ));
   endfunction
 
   // An operation still waiting past its bound fails before it executes, if it ever does
@@ -141,7 +144,9 @@ class bfa_wait_meter extends bfa_cycle_observer;
                          op.accepted,
                          op.older,
                          cycle,
-                         bound(op, home_wait)
+                         bound(
+                             op, home_wait
+                         )
                          ));
         op.accepted = cycle;  // one failure per bound, not one per check
       end
@@ -159,7 +164,8 @@ class bfa_wait_meter extends bfa_cycle_observer;
       limit_cycles++;
       bfa_report::check(!taken, $sformatf(
                         "snoop input took a snoop while a snoop held T and the D queue held at least %0d operations",
-                        queue_floor));
+                        queue_floor
+                        ));
     end
     if (!snoop_in_t && queue_floor != 0) queue_floor--;
     if (accepted_now) queue_floor++;
@@ -234,21 +240,30 @@ class bfa_wait_meter extends bfa_cycle_observer;
     int unsigned left = 0;
     foreach (pending[tag]) left += pending[tag].size();
     bfa_report::check(left == 0, $sformatf("%0d accepted operations never executed", left));
-    bfa_report::check(assumption_breaks == 0, $sformatf(
-                      "home held req or ack back in %0d cycles, outside the bound's terms", assumption_breaks));
+    bfa_report::check(
+        assumption_breaks == 0, $sformatf(
+        "home held req or ack back in %0d cycles, outside the bound's terms", assumption_breaks));
     bfa_report::figure($sformatf(
                        "waits: port queue to acceptance at most %0d (mean %.2f, %0d operations), acceptance to execution at most %0d (mean %.2f), at most %.3f of its bound (G %0d, H %0d%s), data to response at most %0d (mean %.2f, %0d transactions)",
                        accept_max,
-                       mean(accept_total, longint'(accepted_total)),
+                       mean(
+                           accept_total, longint'(accepted_total)
+                       ),
                        accepted_total,
                        execute_max,
-                       mean(execute_total, longint'(execute_count)),
+                       mean(
+                           execute_total, longint'(execute_count)
+                       ),
                        bound_share_max,
                        slack,
                        env.home.answer_wait_max,
-                       choose(bounded, "", ", not checked because the home holds req or ack back"),
+                       choose(
+                           bounded, "", ", not checked because the home holds req or ack back"
+                       ),
                        response_max,
-                       mean(response_total, longint'(response_count)),
+                       mean(
+                           response_total, longint'(response_count)
+                       ),
                        response_count
                        ));
     bfa_report::figure($sformatf(
@@ -289,7 +304,7 @@ class bfa_snoop_storm extends bfa_mem_test;
   endtask
 
   virtual task run(bfa_env env);
-    bfa_traffic traffic;
+    bfa_traffic  traffic;
     int unsigned taken_before;
     int unsigned cycles_before;
     int unsigned offered_before;
@@ -355,12 +370,18 @@ class bfa_snoop_storm extends bfa_mem_test;
                        cycles,
                        env.home.storm_offered - offered_before,
                        taken,
-                       bfa_wait_meter::mean(longint'(taken), longint'(cycles)),
+                       bfa_wait_meter::mean(
+                           longint'(taken), longint'(cycles)
+                       ),
                        snoops_in,
-                       bfa_wait_meter::mean(longint'(snoops_in), longint'(cycles)),
+                       bfa_wait_meter::mean(
+                           longint'(snoops_in), longint'(cycles)
+                       ),
                        env.home.storm_starved - starved_before,
                        accepted,
-                       bfa_wait_meter::mean(longint'(accepted), longint'(cycles))
+                       bfa_wait_meter::mean(
+                           longint'(accepted), longint'(cycles)
+                       )
                        ));
     bfa_report::check(cycles >= 4000, $sformatf("storm lasted only %0d cycles", cycles));
     env.finish();
