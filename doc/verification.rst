@@ -403,8 +403,8 @@ Snoop storm
 ``top_snoop_storm`` checks the rules of Coherence, Progress under snoops, in the interface
 specification with a home that snoops in every cycle that its rules allow. The home offers a new
 snoop in the cycle after each handshake, to a line with no open transaction and with a snoop
-number not in use. Half of the snoops go to lines that the ports have acquired and half to 96
-lines that no port uses, and half are SNP_SHARED. All four ports keep eight transactions each in
+number not in use. About half of the snoops go to lines that the ports have acquired and the
+rest to 96 lines that no port uses, and about half are SNP_SHARED. All four ports keep eight transactions each in
 flight: plain accesses and every atomic type, as hits and secondary misses on nine hot lines and
 as primary misses on 360 cold lines, on write-back pages and on three write-through pages. The
 home answers each acquire after 20 cycles and never holds req or ack back. The ports stop
