@@ -151,8 +151,9 @@ reads the bins from the merged data file.
        first two beats reach a line in consecutive cycles while that line is acquired (DR-20), a
        snoop offered while ack is held back (DR-21), a fill whose line has at least three
        operations waiting (DR-22), an ACQUIRE_UNIQUE within 16 cycles of a snoop answered while
-       operations waited on its line (DR-23), and an eviction sent while operations executed in
-       each of the four cycles before (DR-24).
+       operations waited on its line (DR-23), an eviction sent while operations executed in
+       each of the four cycles before (DR-24), and a snoop taken while a write or atomic has
+       waited at its port head since the cycle before (DR-51).
    * - ``w_offer_cg``
      - A W beat offered while no AW owes one, alone and in the cycle of its own AW handshake.
        The checker fails a port that takes such a beat, because a port takes W beats only in a
@@ -395,6 +396,73 @@ longest) and a Verilator run 0.4 to 14 s once the shared bench was built. We als
 ``top_compare_meets_write``, ``top_release_join_race``, ``top_snoop_shared_write`` and
 ``top_fill_replay_next_word`` in the simulator, against the changed home model, memory model
 and protocol checker. All passed. The rest of the suite was not run.
+
+Snoop storm
+-----------
+
+``top_snoop_storm`` checks the rules of Coherence, Progress under snoops, in the interface
+specification with a home that snoops in every cycle that its rules allow. The home offers a new
+snoop in the cycle after each handshake, to a line with no open transaction and with a snoop
+number not in use. About half of the snoops go to lines that the ports have acquired and the
+rest to 96 lines that no port uses, and about half are SNP_SHARED. All four ports keep eight transactions each in
+flight: plain accesses and every atomic type, as hits and secondary misses on nine hot lines and
+as primary misses on 360 cold lines, on write-back pages and on three write-through pages. The
+home answers each acquire after 20 cycles and never holds req or ack back. The ports stop
+issuing after 5,000 cycles of the storm, and the storm goes on until every transaction has been
+answered, so a unit that lets snoops starve operations never ends it, and the cycle watchdog
+(40,000 cycles) fails the run.
+
+Besides the reference model, the test checks these rules while the home keeps req and ack
+ready:
+
+- Every operation executes (``u_mem_pipe.resp_valid_o`` with its tag) by cycle
+  t + (Q + 1) x (H + G), with G = 3,288. Q is counted from the acceptance and execution points.
+  H is the home's longest own time for DATA_UNIQUE so far, acquires not yet answered included,
+  without the cycles in which a snoop of the line is open. An operation that passes its bound
+  fails the run at once, executed or not. The beats of a write burst share a tag, so each
+  execution is given the waiting beat of its tag whose bound ends first.
+- Every snoop is answered on ack within 172 cycles (2 x ``num_lines`` + ``ack_queue_depth`` +
+  36) of its handshake on snp.
+- The snoop input (``u_mem_pipe.snoop_valid_i && u_mem_pipe.snoop_ready_o``) takes no snoop in
+  a cycle that starts with a snoop in T and an operation in the D queue. The bench knows only a
+  floor on the D queue. An operation accepted in cycle c is there at the start of c + 1, a cycle
+  in which a port offers and no port is ready starts with two, and T takes at most one
+  operation per cycle and none while a snoop holds it.
+- At most 10 snoops are open at the unit.
+
+``top_snoop_storm_ack_held`` runs the same test with every snoop to the ports' lines and with
+ack held back in half of the cycles. The progress bound and the answer time do not apply there,
+so the test checks that every transaction completes, with the reference model, the snoop input's
+limit and the count of open snoops. It aims at fills that need the last free ack entry while
+snoops hold the others, but the ports do not show whether that case was reached.
+
+The specification bounds the wait from acceptance on, and gives no bound for the wait between a
+port queue and the dispatcher, so the test prints that wait without checking it. It also prints
+how many snoops the unit took, which is not a target.
+
+.. list-table:: Figures of ``top_snoop_storm`` in the simulator (``make test``)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Measured
+   * - Snoops taken at the port, per cycle of the storm
+     - 0.502 (2,584 in 5,147 cycles)
+   * - Operations accepted by the dispatcher, per cycle of the storm
+     - 0.460
+   * - Longest wait from acceptance to execution
+     - 172 cycles, 0.011 of its bound
+   * - Longest wait from a port queue to acceptance
+     - 37 cycles
+   * - Longest time from a snoop to its answer
+     - 19 cycles
+   * - Most snoops open at the unit
+     - 9
+
+On the design before the snoop input's limit was built, the test fails on that limit early
+in the storm and stops at its 50th error. An earlier form of the test, with G then
+3,112 and no limit on errors, also found seven operations past their bound there, and the
+watchdog ended that run after 40,000 cycles.
 
 Mutants
 =======

@@ -96,8 +96,12 @@ module tb_top;
   for (genvar port = 0; port < NumPorts; port++) begin : g_accept
     assign unit.accept[port] = dut.u_mem_pipe.req_valid_i[port] && dut.u_mem_pipe.req_ready_o[port];
     assign unit.accept_req[port] = dut.u_mem_pipe.req_i[port];
+    assign unit.offer[port] = dut.u_mem_pipe.req_valid_i[port];
+    assign unit.ready[port] = dut.u_mem_pipe.req_ready_o[port];
   end
   assign unit.executed = dut.u_mem_pipe.resp_valid_o;
+  assign unit.executed_tag = dut.u_mem_pipe.resp_o.tag;
+  assign unit.snoop_taken = dut.u_mem_pipe.snoop_valid_i && dut.u_mem_pipe.snoop_ready_o;
 
   // Acceptance points of the sync lane, and what the sync model samples with them
   sync_probe_if sync_bus (.clk(clk));
@@ -170,6 +174,7 @@ module tb_top;
     if (test == null) test = bfa_spec_tests::create(name);
     if (test == null) test = bfa_pick_tests::create(name);
     if (test == null) test = sync_stress_tests::create(name);
+    if (test == null) test = bfa_storm_tests::create(name);
     if (test == null) begin
       $error("no test named %s", name);
       $finish;
