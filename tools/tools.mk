@@ -17,3 +17,8 @@ SYNTH = SYNTH_THREADS=$(SYNTH_THREADS) PLATFORM_DIR=$(PLATFORM_DIR) tools/synth.
 
 # TOOL CHECK
 TEAM_TOOLS := poppy gatesyn
+
+# PLACE AND ROUTE
+# The stock flow runs with the router in place of OpenROAD and takes the netlist
+# of synthesis as it is.
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr)
