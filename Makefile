@@ -52,7 +52,7 @@ SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 export SIM VERILATOR JOBS TEST_TIMEOUT BUILD_TIMEOUT
 
-.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit model formal mutants format format-check check-tools clean
+.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit pnr pnr-unit $(LAYOUTS:%=pnr-%) model formal mutants format format-check check-tools clean
 
 lint: $(BUILDS:%=lint-%)
 
@@ -86,6 +86,40 @@ synth-unit:
 	$(if $(UNIT),,$(error UNIT names the module to synthesize))
 	$(SYNTH) $(UNIT) $(SYNTH_DIR)/$(UNIT) "$(SLOW_LIBERTY)" \
 		"$(RTL_PACKAGES) $(addprefix -v ,$(RTL_MODULES))" $(SDC)
+
+# LAYOUT
+# Each line of the layout list names a layout, its top and any wrapper sources
+# that set a reduced configuration. A layout is synthesized on its own, taken
+# through the flow into build/pnr/NAME and then checked from the flow's reports.
+# The layouts run one after another on PNR_CORES cores, and make -k pnr goes on
+# past a layout that fails.
+LAYOUT_LIST := syn/layouts.txt
+LAYOUTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(LAYOUT_LIST))
+PNR_DIR := build/pnr
+PNR_CORES ?= 3
+layout_line = $(shell awk '$$1 == "$(1)"' $(LAYOUT_LIST))
+layout_top = $(word 2,$(call layout_line,$(1)))
+layout_sources = $(wordlist 3,$(words $(call layout_line,$(1))),$(call layout_line,$(1)))
+
+pnr: $(LAYOUTS:%=pnr-%)
+
+$(LAYOUTS:%=pnr-%): SYNTH_THREADS = $(PNR_CORES)
+
+pnr-unit:
+	$(if $(LAYOUT),,$(error LAYOUT names a line of $(LAYOUT_LIST)))
+	$(MAKE) pnr-$(LAYOUT)
+
+$(LAYOUTS:%=pnr-%): pnr-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@date +%s > $(PNR_DIR)/$*/start.txt
+	$(SYNTH) $(call layout_top,$*) $(PNR_DIR)/$*/synth "$(SLOW_LIBERTY)" \
+		"$(RTL_PACKAGES) $(call layout_sources,$*) $(addprefix -v ,$(RTL_MODULES))" $(SDC)
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
+		DESIGN_NAME=$(call layout_top,$*) DESIGN_NICKNAME=$* NUM_CORES=$(PNR_CORES) \
+		SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$*/synth/$(call layout_top,$*).v \
+		finish > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@date +%s > $(PNR_DIR)/$*/end.txt
+	python3 syn/check_layout.py $(PNR_DIR)/$* $*
 
 model:
 	$(MAKE) -C model

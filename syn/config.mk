@@ -30,3 +30,4 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
+export POST_FINAL_REPORT_TCL = $(project_dir)/syn/final_report.tcl
