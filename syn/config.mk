@@ -30,4 +30,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
+
+# PINS
+# Units have thousands of ports, so pins go on two layers in each direction and
+# one track apart to fit the edge of a die sized for the cells.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# REPORTS
 export POST_FINAL_REPORT_TCL = $(project_dir)/syn/final_report.tcl
