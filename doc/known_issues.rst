@@ -12,7 +12,8 @@ Timing margins
 - ``make synth`` of the full design meets 1,667 ps at the slow corner with 6 ps to spare, by the
   synthesis estimate of the layout (wires, clock tree and port buffers). The worst estimated path
   is the lock engine's descriptor read at acceptance (the sync lane's command register to the S1
-  reader flags). No unit has been routed yet, so the margin is unconfirmed after layout.
+  reader flags). The lock engine is not among the full-size unit layouts, so that margin is
+  unconfirmed after layout.
 - Before repair, with ideal clocks and wires by fan-out alone, the worst path misses by a few
   hundred picoseconds, and the figure moves from run to run, because the unrepaired netlist
   drives some high-fan-out nets with weak cells. Three runs during the last changes gave -313 ps,
@@ -30,12 +31,13 @@ Timing margins
 Checks not yet built
 --------------------
 
-- **Place and route, equivalence and gate-level runs.** ``make pnr`` is not written, so no unit
-  has been routed, no routed netlist has been proved equal to its RTL, and the synthesized
-  netlist has run neither a top-level test nor the start from unknown values. Only
-  ``bfa_atomic_alu`` (met, +68 ps) and ``bfa_thread_status`` (-157 ps on its read mux, before
-  its read index was registered) were taken through the stock flow by hand. The full block is
-  about 740,000 cells, so layout must go unit by unit or at reduced sizes.
+- **Equivalence and gate-level runs.** No routed netlist has been proved equal to its RTL, and
+  the synthesized netlist has run neither a top-level test nor the start from unknown values.
+- **Units left out of layout.** ``make pnr`` lays out the units with registered ports at full
+  size (see Layout, Units laid out). Units with a combinational path from an input port to an
+  output port miss the SDC's port budgets by construction and are not laid out on their own,
+  and neither are the units over 40,000 cells. Layout, Units not laid out lists each with its
+  figure.
 
 Formal proofs
 -------------
