@@ -22,9 +22,9 @@ Each layout goes through three steps, all in ``build/pnr/NAME``:
 
 Every layout uses the same config and SDC. The clock is 1,667 ps, and every data port has its
 own minimum and maximum delay (0.40 of the period at most on inputs and outputs, 0.05 at least
-on inputs and -0.05 on outputs). Both ASAP7 corners are timed from the floorplan on, WC (SS
-cells) for setup and BC (FF cells) for hold. The register-file macros have one Liberty view,
-which serves both corners.
+on inputs and -0.05 on outputs). Setup and hold are timed at both ASAP7 corners from the
+floorplan on, WC with the SS cells and BC with the FF cells. The register-file macros have one
+Liberty view, which serves both corners.
 
 A line of ``syn/layouts.txt`` gives the layout's name, its top module and, for a reduced size,
 the wrapper sources under ``syn/`` that set the configuration. Wrapper sources are read ahead of
@@ -36,7 +36,7 @@ Settings
 ==================== ===================== ==================================================
 Setting              Value                 Reason
 ==================== ===================== ==================================================
-``CORE_UTILIZATION`` 45%                   Room for the port buffers and hold repair.
+``CORE_UTILIZATION`` 45%
 ``PLACE_DENSITY``    0.60
 Pin layers           M4 and M6, M5 and M7  ``bfa_execute`` has 4,267 ports and ``bfa_regs``
                                            11,245. With pins on one layer each way and two
