@@ -52,7 +52,7 @@ SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 export SIM VERILATOR JOBS TEST_TIMEOUT BUILD_TIMEOUT
 
-.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit pnr pnr-unit $(LAYOUTS:%=pnr-%) model formal mutants format format-check check-tools clean
+.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit pnr pnr-unit model formal mutants format format-check check-tools clean
 
 lint: $(BUILDS:%=lint-%)
 
@@ -100,6 +100,8 @@ PNR_CORES ?= 3
 layout_line = $(shell awk '$$1 == "$(1)"' $(LAYOUT_LIST))
 layout_top = $(word 2,$(call layout_line,$(1)))
 layout_sources = $(wordlist 3,$(words $(call layout_line,$(1))),$(call layout_line,$(1)))
+
+.PHONY: $(LAYOUTS:%=pnr-%)
 
 pnr: $(LAYOUTS:%=pnr-%)
 
