@@ -95,8 +95,10 @@ Results
 Slacks are in picoseconds and area is the standard-cell area. The first seven rows come from one
 ``make -k pnr`` run on three cores, and ``barrier_half`` from ``make pnr-unit
 LAYOUT=barrier_half`` right after it, on a shared machine with a load average near 16. The
-eight layouts took 30 minutes in all. Every layout ends with every net routed, no DRC violation
-and no negative slack at either corner.
+eight layouts took 30 minutes in all. ``axi_port`` was run again with ``make pnr-unit
+LAYOUT=axi_port`` after the last change to the response slots and gave the same figures in 4.4
+minutes. Every layout ends with every net routed, no DRC violation and no negative slack at
+either corner.
 
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
