@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Check one layout from the reports of the flow and print its figures."""
 
 import json
 import re
