@@ -92,25 +92,22 @@ ones over 40,000 cells, are covered by the reduced-size layouts of the top and i
 Results
 -------
 
-Slacks are in picoseconds and area is the standard-cell area. The first seven rows come from one
-``make -k pnr`` run on three cores, and ``barrier_half`` from ``make pnr-unit
-LAYOUT=barrier_half`` right after it, on a shared machine with a load average near 16. The
-eight layouts took 30 minutes in all. ``axi_port`` was run again with ``make pnr-unit
-LAYOUT=axi_port`` after the last change to the response slots and gave the same figures in 4.4
-minutes. Every layout ends with every net routed, no DRC violation and no negative slack at
-either corner.
+Slacks are in picoseconds and area is the standard-cell area. The figures come from one ``make
+pnr`` run of all eight layouts on three cores, which took 22 minutes on a machine shared with other
+jobs. Every layout ends with every net routed, no DRC violation and no negative
+slack at either corner.
 
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
-``atomic_alu``               6,634         7,965        988     73.3    16.1    540.5    27.6   0        0     1.5
-``snoop_intake``             2,558         3,221        440    154.7    20.7    267.9    27.6   0        0     1.2
-``thread_status``           16,488        23,895      3,039     54.5    15.0    528.1    24.7   0        0     4.2
-``execute``                 21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     2.7
-``regs``                    24,193        40,179      5,160    262.9    54.5    300.2    29.6   0        0     4.1
-``coh_agent``               34,080        52,502      6,539    355.7    39.4    637.8    24.9   0        0     4.3
-``axi_port``                39,207        47,374      6,379    108.9    43.8    579.9     9.9   0        0     5.7
-``barrier_half``            38,471        51,555      7,093     92.8    42.8    214.3    30.9   0        0     6.5
+``atomic_alu``               6,634         7,965        988     73.3    16.1    540.5    27.6   0        0     1.6
+``snoop_intake``             2,558         3,221        440    154.7    20.7    267.9    27.6   0        0     1.5
+``thread_status``           16,488        23,895      3,039     54.5    15.0    528.1    24.7   0        0     4.0
+``execute``                 21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     2.0
+``regs``                    24,193        40,179      5,160    262.9    54.5    300.2    29.6   0        0     2.9
+``coh_agent``               34,080        52,502      6,539    355.7    39.4    637.8    24.9   0        0     3.1
+``axi_port``                39,207        47,374      6,379    108.9    43.8    579.9     9.9   0        0     3.2
+``barrier_half``            38,471        51,555      7,093     92.8    42.8    214.3    30.9   0        0     3.5
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
 The 40,000-cell limit is applied to the synthesized count. The layout adds port buffers, hold
