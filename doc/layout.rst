@@ -93,9 +93,9 @@ Results
 -------
 
 Slacks are in picoseconds and area is the standard-cell area. The figures come from one ``make
-pnr`` run of all eight layouts on three cores, which took 22 minutes on a machine shared with other
-jobs. Every layout ends with every net routed, no DRC violation and no negative
-slack at either corner.
+pnr`` run of all eight layouts on three cores, which took 22 minutes on a machine shared with
+other jobs. Every layout ends with every net routed, no DRC violation and no negative slack at
+either corner.
 
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
