@@ -28,6 +28,13 @@ formal_TOP := $(FORMAL_TOP)
 formal_FILES := $(FORMAL_FILES)
 endif
 
+# The layout wrappers hold reduced configurations and are linted as builds of their own
+BUILDS += layout_lock layout_issue
+layout_lock_TOP := bfa_layout_lock
+layout_lock_FILES := $(DESIGN) syn/bfa_layout_lock.sv
+layout_issue_TOP := bfa_layout_issue
+layout_issue_FILES := $(DESIGN) syn/bfa_layout_issue.sv
+
 # SYNTHESIS
 # Units are read from the packages with every module file as a library, so a
 # unit builds before the file list names it.

@@ -94,6 +94,48 @@ package bfa_pkg;
       id_value: 32'hBFA0_0100
   };
 
+  // Lock engine layout: every walker, with the threads cut to what fits one layout
+  localparam bfa_cfg_t BfaLayoutLockCfg = '{
+      num_ports: 4,
+      num_trackers: 32,
+      num_ops: 128,
+      num_lines: 64,
+      num_locks: 8,
+      num_threads: 24,
+      num_barriers: 64,
+      num_walkers: 4,
+      num_pages: 256,
+      resp_slots: 64,
+      write_clean_credits: 8,
+      ack_queue_depth: 8,
+      atomic_base: 44'h000_4000_0000,
+      atomic_size: 44'h000_0010_0000,
+      sync_base: 44'h000_4010_0000,
+      sync_size: 44'h000_0001_0000,
+      id_value: 32'hBFA0_0100
+  };
+
+  // Issue stage layout: every tracker, with fewer operations and lines
+  localparam bfa_cfg_t BfaLayoutIssueCfg = '{
+      num_ports: 4,
+      num_trackers: 32,
+      num_ops: 32,
+      num_lines: 16,
+      num_locks: 256,
+      num_threads: 128,
+      num_barriers: 64,
+      num_walkers: 4,
+      num_pages: 16,
+      resp_slots: 64,
+      write_clean_credits: 8,
+      ack_queue_depth: 8,
+      atomic_base: 44'h000_4000_0000,
+      atomic_size: 44'h000_0010_0000,
+      sync_base: 44'h000_4010_0000,
+      sync_size: 44'h000_0001_0000,
+      id_value: 32'hBFA0_0100
+  };
+
   // AXI5 ENCODINGS
   typedef enum logic [1:0] {
     BurstFixed = 2'b00,

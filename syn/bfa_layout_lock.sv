@@ -1,0 +1,89 @@
+// Lock engine between port registers, laid out on its own at the lock layout configuration.
+module bfa_layout_lock
+  import bfa_pkg::*;
+#(
+    parameter bfa_cfg_t Cfg = BfaLayoutLockCfg
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [TimeWidth-1:0] timebase_i,
+
+    input  logic          cmd_valid_i,
+    output logic          cmd_ready_o,
+    input  bfa_sync_cmd_t cmd_i,
+
+    output logic           done_valid_o,
+    output bfa_sync_done_t done_o,
+
+    output logic                            status_write_valid_o,
+    output logic        [ThreadIdWidth-1:0] status_write_thread_o,
+    output bfa_status_t                     status_write_o,
+
+    input  logic [Cfg.num_threads-1:0]                  thread_waiting_i,
+    output logic [Cfg.num_threads-1:0]                  grant_wake_o,
+    output logic [Cfg.num_threads-1:0]                  timeout_wake_o,
+    output logic [Cfg.num_threads-1:0][LockIdWidth-1:0] wake_lock_o,
+    output logic [Cfg.num_threads-1:0]                  wake_shared_o,
+
+    input  bfa_lock_mode_e [Cfg.num_locks-1:0] lock_mode_i,
+    output logic           [Cfg.num_locks-1:0] lock_busy_o,
+
+    output logic           error_valid_o,
+    output bfa_err_event_t error_o
+);
+
+  localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned NumLocks = Cfg.num_locks;
+
+  // INPUT REGISTERS
+  // The command register stands in for the sync lane's output register, which drives the
+  // lock engine's command in the top.
+  logic           [ TimeWidth-1:0] timebase_q;
+  logic                            cmd_valid_q;
+  bfa_sync_cmd_t                   cmd_q;
+  logic           [NumThreads-1:0] thread_waiting_q;
+  bfa_lock_mode_e [  NumLocks-1:0] lock_mode_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timebase_q       <= '0;
+      cmd_valid_q      <= 1'b0;
+      cmd_q            <= '0;
+      thread_waiting_q <= '0;
+      lock_mode_q      <= '{default: LockFifo};
+    end else begin
+      timebase_q       <= timebase_i;
+      cmd_valid_q      <= cmd_valid_i;
+      cmd_q            <= cmd_i;
+      thread_waiting_q <= thread_waiting_i;
+      lock_mode_q      <= lock_mode_i;
+    end
+  end
+
+  // LOCK ENGINE
+  bfa_lock_engine #(
+      .Cfg(Cfg)
+  ) u_lock_engine (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .timebase_i           (timebase_q),
+      .cmd_valid_i          (cmd_valid_q),
+      .cmd_ready_o          (cmd_ready_o),
+      .cmd_i                (cmd_q),
+      .done_valid_o         (done_valid_o),
+      .done_o               (done_o),
+      .status_write_valid_o (status_write_valid_o),
+      .status_write_thread_o(status_write_thread_o),
+      .status_write_o       (status_write_o),
+      .thread_waiting_i     (thread_waiting_q),
+      .grant_wake_o         (grant_wake_o),
+      .timeout_wake_o       (timeout_wake_o),
+      .wake_lock_o          (wake_lock_o),
+      .wake_shared_o        (wake_shared_o),
+      .lock_mode_i          (lock_mode_q),
+      .lock_busy_o          (lock_busy_o),
+      .error_valid_o        (error_valid_o),
+      .error_o              (error_o)
+  );
+
+endmodule
