@@ -36,8 +36,8 @@ layout_issue_TOP := bfa_layout_issue
 layout_issue_FILES := $(DESIGN) syn/bfa_layout_issue.sv
 
 # SYNTHESIS
-# Units are read from the packages with every module file as a library, so a
-# unit builds before the file list names it.
+# Units are read from the packages with every module file and layout wrapper as a
+# library, so a unit builds before the file list names it.
 FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 LIBERTY_DIR := $(PLATFORM_DIR)/lib/NLDM
@@ -52,6 +52,7 @@ SDC := syn/bfa.sdc
 SYNTH_DIR := build/synth
 RTL_PACKAGES := rtl/bfa_pkg.sv $(filter-out rtl/bfa_pkg.sv,$(sort $(wildcard rtl/*_pkg.sv)))
 RTL_MODULES := $(filter-out %_pkg.sv,$(sort $(wildcard rtl/*.sv)))
+LAYOUT_WRAPPERS := $(sort $(wildcard syn/*.sv))
 UNIT ?=
 
 SLANG_WAIVERS := $(wildcard rtl/lint_waivers.slang)
@@ -92,7 +93,7 @@ synth:
 synth-unit:
 	$(if $(UNIT),,$(error UNIT names the module to synthesize))
 	$(SYNTH) $(UNIT) $(SYNTH_DIR)/$(UNIT) "$(SLOW_LIBERTY)" \
-		"$(RTL_PACKAGES) $(addprefix -v ,$(RTL_MODULES))" $(SDC)
+		"$(RTL_PACKAGES) $(addprefix -v ,$(RTL_MODULES) $(LAYOUT_WRAPPERS))" $(SDC)
 
 # LAYOUT
 # Each line of the layout list names a layout, its top and any wrapper sources

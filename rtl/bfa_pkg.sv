@@ -94,6 +94,27 @@ package bfa_pkg;
       id_value: 32'hBFA0_0100
   };
 
+  // Smallest whole block: one port, with every table at or just above its macro size
+  localparam bfa_cfg_t BfaLayoutTopCfg = '{
+      num_ports: 1,
+      num_trackers: 16,
+      num_ops: 16,
+      num_lines: 16,
+      num_locks: 4,
+      num_threads: 8,
+      num_barriers: 2,
+      num_walkers: 2,
+      num_pages: 16,
+      resp_slots: 4,
+      write_clean_credits: 1,
+      ack_queue_depth: 1,
+      atomic_base: 44'h000_4000_0000,
+      atomic_size: 44'h000_0010_0000,
+      sync_base: 44'h000_4010_0000,
+      sync_size: 44'h000_0001_0000,
+      id_value: 32'hBFA0_0100
+  };
+
   // Lock engine layout: every walker, with the threads cut to what fits one layout
   localparam bfa_cfg_t BfaLayoutLockCfg = '{
       num_ports: 4,
@@ -115,11 +136,11 @@ package bfa_pkg;
       id_value: 32'hBFA0_0100
   };
 
-  // Issue stage layout: every tracker, with fewer operations and lines
+  // Issue stage layout: half the trackers, with the operations and lines at the macro minimum
   localparam bfa_cfg_t BfaLayoutIssueCfg = '{
       num_ports: 4,
-      num_trackers: 32,
-      num_ops: 32,
+      num_trackers: 16,
+      num_ops: 16,
       num_lines: 16,
       num_locks: 256,
       num_threads: 128,

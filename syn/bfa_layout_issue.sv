@@ -73,7 +73,6 @@ module bfa_layout_issue
     output logic            [  LineWidth-1:0] line_read_data_o,
     input  logic                              line_write_valid_i,
     input  logic            [SlotIdWidth-1:0] line_write_slot_i,
-    input  logic            [  LineWidth-1:0] line_write_data_i,
     input  logic            [  LineBytes-1:0] line_write_mask_i,
     input  logic                              dirty_set_i,
     input  logic            [SlotIdWidth-1:0] dirty_slot_i
@@ -85,7 +84,9 @@ module bfa_layout_issue
 
   // INPUT REGISTERS
   // In the top these come from the K register of the dispatcher, the execute stages and the
-  // coherence agent, and the registers here stand in for them.
+  // coherence agent, and the registers here stand in for them. The line write data is the line
+  // read in the cycle before, as the execute stages build it from the line they read. That spares
+  // 512 input pins, each of which would need a chain of hold buffers behind the clock tree.
   logic            [ LineAddrWidth-1:0] lookup_line_q;
   logic            [   NumTrackers-1:0] hold_q;
   logic                                 alloc_valid_q;
@@ -212,7 +213,7 @@ module bfa_layout_issue
       line_read_slot_q     <= line_read_slot_i;
       line_write_valid_q   <= line_write_valid_i;
       line_write_slot_q    <= line_write_slot_i;
-      line_write_data_q    <= line_write_data_i;
+      line_write_data_q    <= line_read_data_o;
       line_write_mask_q    <= line_write_mask_i;
       dirty_set_q          <= dirty_set_i;
       dirty_slot_q         <= dirty_slot_i;
