@@ -12,7 +12,11 @@ Timing margins
 - ``make synth`` of the full design meets 1,667 ps at the slow corner with 6 ps to spare, by the
   synthesis estimate of the layout (wires, clock tree and port buffers). The worst estimated path
   is the lock engine's descriptor read at acceptance (the sync lane's command register to the S1
-  reader flags). No unit has been routed yet, so the margin is unconfirmed after layout.
+  reader flags). The lock engine is laid out only at 24 threads and 8 locks (``make pnr-lock``),
+  where that path and the node update of the next item are far shallower (726.9 ps and 413.2 ps
+  of routed slack, against 6.5 ps and 44.5 ps estimated at full size), so the full-size margin is
+  unconfirmed after layout. Routing gave 58 ps to 330 ps more than the estimate on every lock
+  path compared (see Layout, Lock engine).
 - Before repair, with ideal clocks and wires by fan-out alone, the worst path misses by a few
   hundred picoseconds, and the figure moves from run to run, because the unrepaired netlist
   drives some high-fan-out nets with weak cells. Three runs during the last changes gave -313 ps,
@@ -26,6 +30,20 @@ Timing margins
   acceptance cycle, so ``cmd_ready_o`` is combinational from ``cmd_i``. It was not run again
   after the lock engine's last changes. The register block, the barrier unit and the
   thread-status unit meet in their own runs by 2 ps, 17 ps and 7 ps.
+- An earlier form of the issue layout's wrapper (``bfa_issue`` and ``bfa_mem_tables`` behind
+  input registers), synthesized at the full configuration, missed by 87.3 ps between registers
+  (the tracker's wait slot into the line store state) and by 123.3 ps at ``hit_issue_o``, by the
+  estimate. The issue layout that fits (``make pnr-issue``, 16 trackers and 16 lines) meets with
+  322.5 ps between registers, but its picks and slot decode are one and two levels shallower.
+  With 32 trackers it met timing but held 40,374 cells, over the 40,000 allowed.
+- No configuration brings the whole block under 40,000 cells. The smallest,
+  ``BfaLayoutTopCfg``, synthesizes to 87,239 cells (``make synth-unit UNIT=bfa_layout_top``),
+  because the 512-bit line paths and the per-ID tables of a port do not shrink with the
+  configuration struct. The top is laid out only unit by unit, so no layout covers the paths
+  between units.
+- At ``BfaLayoutTopCfg`` Verilator reports width warnings in ``bfa_barrier``, ``bfa_regs`` and
+  ``bfa_coh_agent`` (bit selects with indexes wider than 2 barriers and 1 ack entry need, and
+  constant compares), so that configuration is not a lint build.
 
 Checks not yet built
 --------------------
