@@ -42,8 +42,9 @@ Timing margins
   configuration struct. The top is laid out only unit by unit, so no layout covers the paths
   between units.
 - At ``BfaLayoutTopCfg`` Verilator reports width warnings in ``bfa_barrier``, ``bfa_regs`` and
-  ``bfa_coh_agent`` (bit selects with indexes wider than 2 barriers and 1 ack entry need, and
-  constant compares), so that configuration is not a lint build.
+  ``bfa_coh_agent`` (bit selects whose indexes are wider than 8 threads, 4 locks and 2 barriers
+  need, and compares that are constant with one ack entry and one write-clean credit), so that
+  configuration is not a lint build.
 
 Checks not yet built
 --------------------

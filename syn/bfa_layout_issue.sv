@@ -412,4 +412,12 @@ module bfa_layout_issue
       .r_operands_o         (r_operands_o)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_control_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {hit_issue_o, r_valid_o, fill_read_valid_o, ack_take_o, write_clean_take_o}
+  ));
+`endif
+
 endmodule

@@ -86,4 +86,12 @@ module bfa_layout_lock
       .error_o              (error_o)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_control_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {cmd_ready_o, done_valid_o, status_write_valid_o, grant_wake_o, timeout_wake_o, error_valid_o}
+  ));
+`endif
+
 endmodule

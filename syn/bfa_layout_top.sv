@@ -60,4 +60,12 @@ module bfa_layout_top
       .irq_o          (irq_o)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_control_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {coh_req_valid_o, coh_ack_valid_o, wake_o, irq_o}
+  ));
+`endif
+
 endmodule
