@@ -184,7 +184,8 @@ Results
 
 Each figure is the one that ``make pnr`` printed for the layout (``make pnr-NAME`` runs one).
 Cells count standard cells after routing, without fill cells. Slacks are the worst over all
-path groups of the corner.
+path groups of the corner. The routed netlists of these two layouts have not been compared with
+their RTL by the equivalence checker.
 
 .. list-table:: Reduced layouts (``make pnr``)
    :header-rows: 1
