@@ -58,8 +58,9 @@ Whole block
 -----------
 
 No configuration brings the whole block under 40,000 cells. ``BfaLayoutTopCfg`` is the smallest
-legal one, with one port and the line store, fill buffer and operand table just large enough to
-stay in register-file macros, and it synthesizes to 87,239 cells. Most of that does not depend on the struct:
+legal one, with one port and the line store, fill buffer and operand table just large enough to stay
+in register-file macros, and it synthesizes to 87,239 cells. Most of that does not depend on the
+struct:
 
 - the 512-bit line paths of the memory pipeline (the execute registers from R to W, the
   eviction and acquire buffers) and of the coherence agent,
@@ -74,20 +75,20 @@ script as ``make synth-unit``.
 
 The port boundary and the unit interfaces of the top are therefore laid out unit by unit, and no
 layout covers the paths between units. ``BfaLayoutTopCfg`` is kept so that ``make synth-unit
-UNIT=bfa_layout_top`` can repeat its figure. It is not a lint build, because Verilator reports width warnings in ``bfa_barrier``,
-``bfa_regs`` and ``bfa_coh_agent`` at its sizes.
+UNIT=bfa_layout_top`` can repeat its figure. It is not a lint build, because Verilator reports width
+warnings in ``bfa_barrier``, ``bfa_regs`` and ``bfa_coh_agent`` at its sizes.
 
 Lock engine
 -----------
 
 The lock engine keeps all four walkers and every part of its pipeline, and only the threads and
-locks are cut. Its size grows with the threads, because every waiter node has its own update logic, its
-64-bit deadline and a column of reader bits in every lock. Synthesis of the wrapper with the
-configuration edited (the same script as ``make synth-unit``, in an earlier form of the wrapper
-that also registered its outputs) gave about 166,000 cells at 128 threads and 8 locks, 95,000 at
-64 threads and 32 locks, 50,000 at 32 threads and 32 locks, and 40,000 at 32 threads and 4
-locks. Layout adds about a fifth to the synthesized count, so 24
-threads with 8 locks is the largest size that fits.
+locks are cut. Its size grows with the threads, because every waiter node has its own update
+logic, its 64-bit deadline and a column of reader bits in every lock. Synthesis of the wrapper
+with the configuration edited (the same script as ``make synth-unit``, in an earlier form of the
+wrapper that also registered its outputs) gave about 166,000 cells at 128 threads and 8 locks,
+95,000 at 64 threads and 32 locks, 50,000 at 32 threads and 32 locks, and 40,000 at 32 threads
+and 4 locks. Layout adds about a fifth to the synthesized count here, so 24 threads with 8 locks
+is the largest size that fits.
 
 At 24 threads the two worst paths of the full-size synthesis are far shallower, so the layout
 does not confirm their margin:
@@ -126,8 +127,9 @@ thread count and is the worst path between registers in the reduced layout.
      - 45.2, from a walker's ``walk_q``
      - 103.4, from a walker's ``walk_q``
 
-The routed slacks come from the routed database of ``make pnr-lock``, read back into the router
-and timed to each endpoint from registers alone. On every path that both list, routing gave more
+``make pnr`` prints only the worst slack of each corner. The routed slacks by endpoint were read
+by hand from the routed database of ``make pnr-lock``, timed in the router from registers alone.
+On every path that both list, routing gave more
 slack than the synthesis estimate, by 58 ps to 330 ps.
 
 Issue stage
@@ -143,16 +145,16 @@ Operations and lines are cut to 16, the fewest that keep the operand table and t
 macros. The trackers are cut to 16 as well. With all 32 trackers the layout met timing (60.1 ps
 of setup slack at the slow corner, 313.1 ps between registers), but it held 40,374 cells, just
 over the limit (``make pnr-issue`` with ``num_trackers`` 32, run before the pin layers of
-``syn/config.mk`` changed). At 16 trackers the issue picks and
-the tracker lookups are one level shallower than at full size, and the slot decode two (16 lines
-against 64).
+``syn/config.mk`` changed). At 16 trackers the issue picks and the tracker lookups are one level
+shallower than at full size, and the slot decode two (16 lines against 64).
 
 The issue paths are the ones to watch at full size. An earlier form of the same wrapper, with the
 line write data as an input, synthesized at the full configuration to 71,716 cells, and its
 estimate missed by 87.3 ps between registers (the tracker's wait slot into the line store state)
-and by 123.3 ps to ``hit_issue_o``. ``make synth`` of the whole block
-lists no memory-pipeline path among its worst, so the two syntheses disagree, and neither is
-routed at full size.
+and by 123.3 ps to ``hit_issue_o``. ``make synth`` of the whole block lists no memory-pipeline
+path among its worst, so the two syntheses disagree, and neither is routed at full size. The
+routed slacks below were read by hand from ``make pnr-issue`` in the same way as for the lock
+engine.
 
 .. list-table:: Issue stage paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
