@@ -88,7 +88,9 @@ with the configuration edited (the same script as ``make synth-unit``, in an ear
 wrapper that also registered its outputs) gave about 166,000 cells at 128 threads and 8 locks,
 95,000 at 64 threads and 32 locks, 50,000 at 32 threads and 32 locks, and 40,000 at 32 threads
 and 4 locks. Layout adds about a fifth to the synthesized count here, so 24 threads with 8 locks
-is the largest size that fits.
+is the largest size that fits. Keeping the locks instead does not fit either: the present wrapper
+synthesized to 42,312 cells at 8 threads and 256 locks, and to 41,560 at 16 threads and 128
+locks, because every lock has its own descriptor update from each visitor.
 
 At 24 threads the two worst paths of the full-size synthesis are far shallower, so the layout
 does not confirm their margin:
