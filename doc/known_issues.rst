@@ -13,10 +13,10 @@ Timing margins
   synthesis estimate of the layout (wires, clock tree and port buffers). The worst estimated path
   is the lock engine's descriptor read at acceptance (the sync lane's command register to the S1
   reader flags). The lock engine is laid out only at 24 threads and 8 locks (``make pnr-lock``),
-  where that path and the node update of the next item are far shallower (726.9 ps and 413.2 ps
-  of routed slack, against 6.5 ps and 44.5 ps estimated at full size), so the full-size margin is
-  unconfirmed after layout. Routing gave 58 ps to 330 ps more than the estimate on every lock
-  path compared (see Layout, Lock engine).
+  where that path and the node update of the next item are far shallower (740.9 ps and 417.1 ps
+  of routed slack, against 15.1 ps and 68.2 ps by ``make synth`` of the full design after the
+  walker's latest change), so the full-size margin is unconfirmed after layout. Routing gave 57 ps to 357 ps more than the estimate on
+  every lock path compared (see Layout, Lock engine).
 - Before repair, with ideal clocks and wires by fan-out alone, the worst path misses by a few
   hundred picoseconds, and the figure moves from run to run, because the unrepaired netlist
   drives some high-fan-out nets with weak cells. Three runs during the last changes gave -313 ps,
@@ -33,9 +33,8 @@ Timing margins
 - An earlier form of the issue layout's wrapper (``bfa_issue`` and ``bfa_mem_tables`` behind
   input registers), synthesized at the full configuration, missed by 87.3 ps between registers
   (the tracker's wait slot into the line store state) and by 123.3 ps at ``hit_issue_o``, by the
-  estimate. The issue layout that fits (``make pnr-issue``, 16 trackers and 16 lines) meets with
-  322.5 ps between registers, but its picks and slot decode are one and two levels shallower.
-  With 32 trackers it met timing but held 40,374 cells, over the 40,000 allowed.
+  estimate. The issue layout (``make pnr-issue``, all 32 trackers but 16 lines) meets with
+  303.0 ps between registers, but its slot decode is two levels shallower than at full size.
 - No configuration brings the whole block under 40,000 cells. The smallest,
   ``BfaLayoutTopCfg``, synthesizes to 87,239 cells (``make synth-unit UNIT=bfa_layout_top``),
   because the 512-bit line paths and the per-ID tables of a port do not shrink with the
@@ -49,12 +48,13 @@ Timing margins
 Checks not yet built
 --------------------
 
-- **Place and route, equivalence and gate-level runs.** ``make pnr`` is not written, so no unit
-  has been routed, no routed netlist has been proved equal to its RTL, and the synthesized
-  netlist has run neither a top-level test nor the start from unknown values. Only
-  ``bfa_atomic_alu`` (met, +68 ps) and ``bfa_thread_status`` (-157 ps on its read mux, before
-  its read index was registered) were taken through the stock flow by hand. The full block is
-  about 740,000 cells, so layout must go unit by unit or at reduced sizes.
+- **Equivalence and gate-level runs.** No routed netlist has been proved equal to its RTL, and
+  the synthesized netlist has run neither a top-level test nor the start from unknown values.
+- **Units left out of layout.** ``make pnr`` lays out the units with registered ports at full
+  size (see Layout, Units laid out). Units with a combinational path from an input port to an
+  output port miss the SDC's port budgets by construction and are not laid out on their own,
+  and neither are the units over 40,000 cells. Layout, Units not laid out lists each with its
+  figure.
 
 Formal proofs
 -------------

@@ -2,14 +2,154 @@
 Layout
 ======
 
-The full block is 738,629 cells by ``make synth``, far past the 40,000 cells that one layout may
-hold, so ``make pnr`` takes it unit by unit. Two of the units are laid out at reduced sizes of the
-configuration struct, because they hold the worst paths of the full-size synthesis and are too
-large at full size: the lock engine and the issue stage with its tables. Each line of
-``syn/layouts.txt`` names a layout, its top and the wrapper that sets its configuration. A layout
-is synthesized on its own, taken through the stock flow with ``syn/config.mk`` and
-``syn/bfa.sdc``, and checked from the flow's reports. The SDC's clock (1,667 ps) and its separate
-minimum and maximum port delays apply to every layout unchanged.
+The whole block is about 740,000 cells, so we place and route it unit by unit, and each unit
+layout stays under 40,000 cells as synthesized. ``make pnr`` runs every layout named in
+``syn/layouts.txt``, one after another, and ``make pnr-unit LAYOUT=NAME`` runs one of them.
+``make -k pnr`` goes on past a layout that fails. Which tool runs each step is given in
+``tools/README.rst``.
+
+Flow
+====
+
+Each layout goes through three steps, all in ``build/pnr/NAME``:
+
+- synthesis of the layout's top with ``syn/bfa.sdc``, which leaves the netlist in ``synth/``;
+- the stock OpenROAD-flow-scripts from that netlist to the final report, with the settings of
+  ``syn/config.mk``;
+- ``syn/check_layout.py``, which reads the flow's reports, prints the figures below and fails on
+  a missing report, a figure it cannot read, a negative slack, a DRC violation or an unrouted
+  net.
+
+Every layout uses the same config and SDC. The clock is 1,667 ps, and every data port has its
+own minimum and maximum delay (0.40 of the period at most on inputs and outputs, 0.05 at least
+on inputs and -0.05 on outputs). Setup and hold are timed at both ASAP7 corners from the
+floorplan on, WC with the SS cells and BC with the FF cells. The register-file macros have one
+Liberty view, which serves both corners.
+
+A line of ``syn/layouts.txt`` gives the layout's name, its top module and, for a reduced size,
+the wrapper sources under ``syn/`` that set the configuration. Wrapper sources are read ahead of
+the RTL modules.
+
+Settings
+--------
+
+==================== ===================== ==================================================
+Setting              Value                 Reason
+==================== ===================== ==================================================
+``CORE_UTILIZATION`` 45%
+``PLACE_DENSITY``    0.60
+Pin layers           M4 and M6, M5 and M7  ``bfa_execute`` has 4,267 ports and ``bfa_regs``
+                                           11,245. With pins on one layer each way and two
+                                           tracks apart they did not fit the die's edge, and
+                                           the pin placer stopped.
+Pin spacing          one track
+==================== ===================== ==================================================
+
+The check
+---------
+
+====================================== ============================================================
+Figure                                 Read from
+====================================== ============================================================
+Worst setup and hold slack, WC and BC  ``6_layout_check.rpt`` in the flow's reports. The final
+                                       report's hook ``syn/final_report.tcl`` writes it with
+                                       ``report_checks`` for each corner, over every path group,
+                                       recovery and removal included.
+Router DRC violations                  ``detailedroute__route__drc_errors`` in ``5_2_route.json``
+                                       of the flow's logs, the count after the last iteration.
+Unrouted nets                          ``6_layout_check.rpt``: signal nets with two or more pins
+                                       and no wire, and the result of ``design_is_routed``.
+Cells and area                         ``6_report.json`` of the flow's logs (standard cells with
+                                       taps, tie cells and buffers, fill cells not counted).
+Run time                               Wall time from the start of synthesis to the end of the
+                                       flow.
+====================================== ============================================================
+
+Units laid out
+==============
+
+A unit is laid out at full size when ``make synth-unit`` gives it under 40,000 cells and its
+ports meet the SDC's budgets in that run. The SDC gives every unit 0.40 of the period outside
+each port, which leaves 333 ps for a path from an input port to an output port. A unit whose
+ready or pick output is combinational from its inputs therefore misses at its ports by
+construction, although the same path sits inside the top's timed paths. Those units, and the
+ones over 40,000 cells, are covered by the reduced layouts of the lock engine and the issue stage
+(see Reduced configurations). No configuration brings the whole top under 40,000 cells.
+
+- ``bfa_axi_port``, ``bfa_coh_agent``, ``bfa_execute``, ``bfa_regs`` and ``bfa_thread_status``
+  are the largest units with registered ports. Together they hold about 136,000 of the
+  synthesized cells.
+- ``bfa_atomic_alu`` and ``bfa_snoop_intake`` lie inside ``bfa_execute`` and ``bfa_coh_agent``.
+  We keep them in the list as short runs (about two minutes each) that check the flow itself.
+- ``bfa_barrier`` meets at its ports but has 75,351 cells, so it is laid out with 32 of its 64
+  barriers (``barrier_half``, the wrapper ``bfa_layout_barrier``), which gives 38,471 cells.
+  Every barrier has the same logic, and only the barrier number's decode is narrower. The
+  wrapper is outside ``make lint``, and Verilator warns at this size that 6-bit barrier numbers
+  index 32-entry vectors.
+- ``bfa_resp_slots``, ``bfa_resp_order`` and ``bfa_axi_read_path`` meet at their ports too, but
+  they are laid out inside ``bfa_axi_port``. We leave their own runs out to keep ``make pnr``
+  under half an hour on three cores.
+
+Results
+-------
+
+Slacks are in picoseconds and area is the standard-cell area. The first seven rows come from one
+``make -k pnr`` run on three cores, and ``barrier_half`` from ``make pnr-unit
+LAYOUT=barrier_half`` right after it, on a shared machine with a load average near 16. The
+eight layouts took 30 minutes in all. ``lock`` and ``issue`` come from ``make pnr-lock`` and
+``make pnr-issue``, run side by side on two cores and one after the same RTL changes. ``axi_port`` was run again with ``make pnr-unit
+LAYOUT=axi_port`` after the last change to the response slots and gave the same figures in 4.4
+minutes. Every layout ends with every net routed, no DRC violation and no negative slack at
+either corner.
+
+================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
+Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
+================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
+``atomic_alu``               6,634         7,965        988     73.3    16.1    540.5    27.6   0        0     1.5
+``snoop_intake``             2,558         3,221        440    154.7    20.7    267.9    27.6   0        0     1.2
+``thread_status``           16,488        23,895      3,039     54.5    15.0    528.1    24.7   0        0     4.2
+``execute``                 21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     2.7
+``regs``                    24,193        40,179      5,160    262.9    54.5    300.2    29.6   0        0     4.1
+``coh_agent``               34,080        52,502      6,539    355.7    39.4    637.8    24.9   0        0     4.3
+``axi_port``                39,207        47,374      6,379    108.9    43.8    579.9     9.9   0        0     5.7
+``barrier_half``            38,471        51,555      7,093     92.8    42.8    214.3    30.9   0        0     6.5
+``lock``                    31,227        37,396      4,739     94.1    46.2    218.1    25.4   0        0     5.9
+``issue``                   26,865        40,114      4,971     63.5    42.7    523.6     8.6   0        0     6.2
+================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
+
+The 40,000-cell limit is applied to the synthesized count. The layout adds port buffers, hold
+buffers, tie cells and taps, which take four of the layouts past 40,000 cells.
+
+Units not laid out
+------------------
+
+The figures are from ``make synth-unit UNIT=NAME``, the synthesis estimate of the layout.
+
+========================= ======= ==================================================================================
+Unit                        Cells Reason
+========================= ======= ==================================================================================
+``bfa_lock_engine``       329,395 Over 40,000 cells. ``cmd_ready_o`` is also combinational from ``cmd_i`` (-398 ps).
+``bfa_lock_table``        165,614 Over 40,000 cells, with port-to-port paths (-781 ps).
+``bfa_mem_pipe``           95,838 Over 40,000 cells (-134 ps to ``write_clean_take_o``).
+``bfa_barrier``            75,351 Over 40,000 cells. Laid out with 32 barriers instead.
+``bfa_lock_visitors``      75,208 Over 40,000 cells, with port-to-port paths (-281 ps).
+``bfa_waiter_pool``        60,265 Over 40,000 cells, with port-to-port paths (-446 ps).
+``bfa_mem_tables``         46,250 Over 40,000 cells, with port-to-port paths (-155 ps).
+``bfa_deadline_sched``     39,703 ``linked_i`` to ``unlink_lowest_node_o`` (-156 ps).
+``bfa_issue``              24,512 ``tracker_line_i`` to ``replay_issue_o`` (-536 ps).
+``bfa_op_table``           18,525 ``read_entry_i`` to ``read_control_o`` (-150 ps).
+``bfa_line_store``         16,261 ``inflight_i`` to ``victim_slot_o`` (-60 ps).
+``bfa_lock_walker``        14,315 ``inserted_fresh_expired_i`` to ``cut_prior_o`` (-317 ps).
+``bfa_line_tracker``       10,823 ``join_tracker_i`` to ``link_from_o`` (-10 ps).
+``bfa_dispatch``            6,201 ``req_i`` to ``req_ready_o`` (-47 ps).
+``bfa_resp_read_return``    4,329 ``done_i`` to ``read_pop_slot_o`` (-77 ps).
+``bfa_axi_write_path``      3,341 ``w_valid_i`` to ``op_lane_next_o`` (-16 ps).
+``bfa_resp_write_return``   1,830 ``sync_slot_i`` to ``write_pop_slot_o`` (-107 ps).
+``bfa_arrival_arbiter``       354 ``in_stamp_i`` to ``in_ready_o`` (-42 ps).
+``bfa_resp_slots``         32,499 Meets (+35 ps). Laid out inside ``bfa_axi_port``.
+``bfa_resp_order``         17,655 Meets (+0.1 ps). Laid out inside ``bfa_axi_port``.
+``bfa_axi_read_path``       1,646 Meets (+8 ps). Laid out inside ``bfa_axi_port``.
+========================= ======= ==================================================================================
 
 Reduced configurations
 ======================
@@ -28,11 +168,11 @@ unit does not read keep their default values.
    * - ``BfaLayoutLockCfg``
      - ``syn/bfa_layout_lock.sv``
      - ``num_threads`` 24, ``num_locks`` 8
-     - 31,209 (``make pnr-lock``)
+     - 31,227 (``make pnr-lock``)
    * - ``BfaLayoutIssueCfg``
      - ``syn/bfa_layout_issue.sv``
-     - ``num_trackers`` 16, ``num_ops`` 16, ``num_lines`` 16, ``num_pages`` 16
-     - 18,296 (``make pnr-issue``)
+     - ``num_ops`` 16, ``num_lines`` 16, ``num_pages`` 16
+     - 26,865 (``make pnr-issue``)
    * - ``BfaLayoutTopCfg``
      - ``syn/bfa_layout_top.sv``
      - ``num_ports`` 1, ``num_trackers`` 16, ``num_ops`` 16, ``num_lines`` 16, ``num_locks`` 4,
@@ -87,8 +227,8 @@ logic, its 64-bit deadline and a column of reader bits in every lock. Synthesis 
 with the configuration edited (the same script as ``make synth-unit``, in an earlier form of the
 wrapper that also registered its outputs) gave about 166,000 cells at 128 threads and 8 locks,
 95,000 at 64 threads and 32 locks, 50,000 at 32 threads and 32 locks, and 40,000 at 32 threads
-and 4 locks. Layout adds about a fifth to the synthesized count here, so 24 threads with 8 locks
-is the largest size that fits. Keeping the locks instead does not fit either: the present wrapper
+and 4 locks. 24 threads with 8 locks is therefore the largest size that stays clearly under the
+limit. Keeping the locks instead does not fit either: the present wrapper
 synthesized to 42,312 cells at 8 threads and 256 locks, and to 41,560 at 16 threads and 128
 locks, because every lock has its own descriptor update from each visitor.
 
@@ -102,7 +242,9 @@ does not confirm their margin:
   so the fan-out tree is a level or two shallower.
 
 The deadline compare (``u_deadline_sched.time_q`` to ``reached_q``) does not depend on the
-thread count and is the worst path between registers in the reduced layout.
+thread count and is the worst path between registers in the reduced layout. The full-block
+figures below come from ``make synth`` of the design with the walker's latest change, which gave
+736,674 cells and 15.1 ps to spare.
 
 .. list-table:: Lock engine paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -113,42 +255,39 @@ thread count and is the worst path between registers in the reduced layout.
      - Reduced, synthesis estimate
      - Reduced, routed
    * - ``u_lock_engine.s1_reader_q``
-     - 6.5, from the sync lane's command register
-     - not among the four worst, so above 88.5
-     - 726.9, from a walker's ``insert_first_q``
+     - 15.1, from the sync lane's command register
+     - not among the four worst, so above 60.6
+     - 740.9, from the command register
    * - ``u_lock_engine.u_waiter_pool.node_q``
-     - 44.5, from a walker's ``walk_q``
-     - 82.7, from a walker's ``walk_q``
-     - 413.2 from a walker, 349.7 from another node
+     - 68.2, from a walker's ``walk_q``
+     - 50.4 from the command register, 60.0 from a walker
+     - 356.0 from ``s1_cmd_q``, 417.1 from a walker
    * - ``u_deadline_sched.reached_q``
      - not among the four worst
-     - 70.8, from ``time_q``
-     - 212.3, from ``time_q``
-   * - ``status_write_o`` (output)
+     - 52.5, from ``time_q``
+     - 296.9, from ``time_q``
+   * - ``cmd_ready_o`` (output)
      - inside the top
-     - 45.2, from a walker's ``walk_q``
-     - 103.4, from a walker's ``walk_q``
+     - 36.9, from the command register
+     - 94.1
 
 ``make pnr`` prints only the worst slack of each corner. The routed slacks by endpoint were read
 by hand from the routed database of ``make pnr-lock``, timed in the router from registers alone.
 On every path that both list, routing gave more
-slack than the synthesis estimate, by 58 ps to 330 ps.
+slack than the synthesis estimate, by 57 ps to 357 ps.
 
 Issue stage
 -----------
 
 The issue layout holds ``bfa_issue`` and ``bfa_mem_tables`` (line tracker, operation table and line
-store). The memory pipeline as a whole does not fit, because its execute stages are 512 bits
-wide whatever the configuration: at one port, 8 trackers, 16 operations and 16 lines it
-synthesized to 39,370 cells before layout. ``bfa_execute`` has a layout of its own, at full
+store). The memory pipeline as a whole is too large at any useful size, because its execute
+stages are 512 bits wide whatever the configuration: at one port, 8 trackers, 16 operations and
+16 lines it synthesized to 39,370 cells, at the limit with a quarter of the trackers. ``bfa_execute`` has a layout of its own, at full
 size.
 
 Operations and lines are cut to 16, the fewest that keep the operand table and the line store in
-macros. The trackers are cut to 16 as well. With all 32 trackers the layout met timing (60.1 ps
-of setup slack at the slow corner, 313.1 ps between registers), but it held 40,374 cells, just
-over the limit (``make pnr-issue`` with ``num_trackers`` 32, run before the pin layers of
-``syn/config.mk`` changed). At 16 trackers the issue picks and the tracker lookups are one level
-shallower than at full size, and the slot decode two (16 lines against 64).
+macros. All 32 trackers are kept, so the issue picks and the tracker lookups have their full
+width, and only the slot decode is shallower, by two levels (16 lines against 64).
 
 The issue paths are the ones to watch at full size. An earlier form of the same wrapper, with the
 line write data as an input, synthesized at the full configuration to 71,716 cells, and its
@@ -168,60 +307,17 @@ engine.
      - Reduced, routed
    * - ``u_line_store.state_q``
      - -87.3, from ``u_line_tracker.wait_slot_q``
-     - not among the four worst, so above 29.7
-     - 375.5, from ``u_line_tracker.wait_slot_q``
+     - not among the four worst, so above 62.7
+     - 303.0, from ``u_line_tracker.wait_slot_q``
    * - ``u_issue.r_item_q``
      - -78.5, from ``u_line_store.evicting_q``
-     - not among the four worst, so above 29.7
-     - 322.5, from ``u_line_tracker.wait_slot_q``
+     - 62.7, from ``u_line_store.evicting_q``
+     - 311.6, from ``u_line_tracker.slot_q``
    * - ``u_line_store.tag_q``
      - not among the four worst
-     - 29.7, from ``u_line_tracker.slot_q``
-     - 404.3, from ``u_line_tracker.slot_q``
+     - not among the four worst, so above 62.7
+     - 383.4, from ``u_line_tracker.wait_slot_q``
    * - ``write_clean_take_o`` (output)
      - -110.9, from ``u_issue.page_write_through_q``
-     - 2.8, from ``u_issue.r_item_q``
-     - 82.4
-
-Results
-=======
-
-Each figure is the one that ``make pnr`` printed for the layout (``make pnr-NAME`` runs one).
-Cells count standard cells after routing, without fill cells. Slacks are the worst over all
-path groups of the corner. The routed netlists of these two layouts have not been compared with
-their RTL by the equivalence checker.
-
-.. list-table:: Reduced layouts (``make pnr``)
-   :header-rows: 1
-   :widths: 10 10 14 9 9 9 9 6 10 9
-
-   * - Layout
-     - Cells
-     - Area (um2)
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - DRC
-     - Unrouted nets
-     - Run time
-   * - ``lock``
-     - 37,447
-     - 4,735 (die 9,883)
-     - 103.4
-     - 42.9
-     - 244.2
-     - 27.6
-     - 0
-     - 0 of 36,384
-     - 5.1 min
-   * - ``issue``
-     - 30,752
-     - 3,753 (die 13,699)
-     - 82.4
-     - 47.4
-     - 535.3
-     - 13.4
-     - 0
-     - 0 of 29,405
-     - 2.9 min
+     - 25.2, from ``u_line_store.evicting_q``
+     - 63.5

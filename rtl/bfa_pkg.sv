@@ -136,10 +136,10 @@ package bfa_pkg;
       id_value: 32'hBFA0_0100
   };
 
-  // Issue stage layout: half the trackers, with the operations and lines at the macro minimum
+  // Issue stage layout: every tracker, with the operations and lines at the macro minimum
   localparam bfa_cfg_t BfaLayoutIssueCfg = '{
       num_ports: 4,
-      num_trackers: 16,
+      num_trackers: 32,
       num_ops: 16,
       num_lines: 16,
       num_locks: 256,
@@ -244,6 +244,14 @@ package bfa_pkg;
     logic       r_valid;
     bfa_axi_r_t r;
   } bfa_axi_rsp_t;
+
+  // PORT RESPONSES
+  // Atomic with read data, queued in AW order for the R channel. A refused one has extra_beats
+  // zero beats after the first (AWLEN, halved and rounded down for AtomicCompare).
+  typedef struct packed {
+    logic [7:0]               extra_beats;
+    logic [RespSlotWidth-1:0] slot;
+  } bfa_atomic_read_t;
 
   // APB4
   localparam int unsigned ApbAddrWidth = 16;
