@@ -96,10 +96,10 @@ Results
 Slacks are in picoseconds and area is the standard-cell area. The first seven rows come from one
 ``make -k pnr`` run on three cores, and ``barrier_half`` from ``make pnr-unit
 LAYOUT=barrier_half`` right after it, on a shared machine with a load average near 16. The
-eight layouts took 30 minutes in all. ``lock`` and ``issue`` come from ``make pnr-lock`` and
-``make pnr-issue``, run side by side on two cores and one after the same RTL changes. ``axi_port`` was run again with ``make pnr-unit
+eight layouts took 30 minutes in all. ``axi_port`` was run again with ``make pnr-unit
 LAYOUT=axi_port`` after the last change to the response slots and gave the same figures in 4.4
-minutes. Every layout ends with every net routed, no DRC violation and no negative slack at
+minutes. ``lock`` and ``issue`` come from ``make pnr-lock`` and ``make pnr-issue`` on the same
+design, run side by side on two cores and one. Every layout ends with every net routed, no DRC violation and no negative slack at
 either corner.
 
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
@@ -118,7 +118,7 @@ Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
 The 40,000-cell limit is applied to the synthesized count. The layout adds port buffers, hold
-buffers, tie cells and taps, which take four of the layouts past 40,000 cells.
+buffers, tie cells and taps, which take five of the layouts past 40,000 cells.
 
 Units not laid out
 ------------------
@@ -128,15 +128,15 @@ The figures are from ``make synth-unit UNIT=NAME``, the synthesis estimate of th
 ========================= ======= ==================================================================================
 Unit                        Cells Reason
 ========================= ======= ==================================================================================
-``bfa_lock_engine``       329,395 Over 40,000 cells. ``cmd_ready_o`` is also combinational from ``cmd_i`` (-398 ps).
+``bfa_lock_engine``       329,395 Over 40,000 cells, and ``cmd_ready_o`` follows ``cmd_i`` (-398 ps). See ``lock``.
 ``bfa_lock_table``        165,614 Over 40,000 cells, with port-to-port paths (-781 ps).
 ``bfa_mem_pipe``           95,838 Over 40,000 cells (-134 ps to ``write_clean_take_o``).
 ``bfa_barrier``            75,351 Over 40,000 cells. Laid out with 32 barriers instead.
 ``bfa_lock_visitors``      75,208 Over 40,000 cells, with port-to-port paths (-281 ps).
 ``bfa_waiter_pool``        60,265 Over 40,000 cells, with port-to-port paths (-446 ps).
-``bfa_mem_tables``         46,250 Over 40,000 cells, with port-to-port paths (-155 ps).
+``bfa_mem_tables``         46,250 Over 40,000 cells, with port-to-port paths (-155 ps). See ``issue``.
 ``bfa_deadline_sched``     39,703 ``linked_i`` to ``unlink_lowest_node_o`` (-156 ps).
-``bfa_issue``              24,512 ``tracker_line_i`` to ``replay_issue_o`` (-536 ps).
+``bfa_issue``              24,512 ``tracker_line_i`` to ``replay_issue_o`` (-536 ps). See ``issue``.
 ``bfa_op_table``           18,525 ``read_entry_i`` to ``read_control_o`` (-150 ps).
 ``bfa_line_store``         16,261 ``inflight_i`` to ``victim_slot_o`` (-60 ps).
 ``bfa_lock_walker``        14,315 ``inserted_fresh_expired_i`` to ``cut_prior_o`` (-317 ps).
