@@ -99,8 +99,8 @@ LAYOUT=barrier_half`` right after it, on a shared machine with a load average ne
 eight layouts took 30 minutes in all. ``axi_port`` was run again with ``make pnr-unit
 LAYOUT=axi_port`` after the last change to the response slots and gave the same figures in 4.4
 minutes. ``lock`` and ``issue`` come from ``make pnr-lock`` and ``make pnr-issue`` on the same
-design, run side by side on two cores and one. Every layout ends with every net routed, no DRC violation and no negative slack at
-either corner.
+design, run side by side on two cores and one. Every layout ends with every net routed, no DRC
+violation and no negative slack at either corner.
 
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
