@@ -12,8 +12,11 @@ Timing margins
 - ``make synth`` of the full design meets 1,667 ps at the slow corner with 6 ps to spare, by the
   synthesis estimate of the layout (wires, clock tree and port buffers). The worst estimated path
   is the lock engine's descriptor read at acceptance (the sync lane's command register to the S1
-  reader flags). The lock engine is not among the full-size unit layouts, so that margin is
-  unconfirmed after layout.
+  reader flags). The lock engine is laid out only at 24 threads and 8 locks (``make pnr-lock``),
+  where that path and the node update of the next item are far shallower (740.9 ps and 417.1 ps
+  of routed slack, against 15.1 ps and 68.2 ps by ``make synth`` of the full design after the
+  walker's latest change), so the full-size margin is unconfirmed after layout. Routing gave 57 ps to 357 ps more than the estimate on
+  every lock path compared (see Layout, Lock engine).
 - Before repair, with ideal clocks and wires by fan-out alone, the worst path misses by a few
   hundred picoseconds, and the figure moves from run to run, because the unrepaired netlist
   drives some high-fan-out nets with weak cells. Three runs during the last changes gave -313 ps,
@@ -27,6 +30,20 @@ Timing margins
   acceptance cycle, so ``cmd_ready_o`` is combinational from ``cmd_i``. It was not run again
   after the lock engine's last changes. The register block, the barrier unit and the
   thread-status unit meet in their own runs by 2 ps, 17 ps and 7 ps.
+- An earlier form of the issue layout's wrapper (``bfa_issue`` and ``bfa_mem_tables`` behind
+  input registers), synthesized at the full configuration, missed by 87.3 ps between registers
+  (the tracker's wait slot into the line store state) and by 123.3 ps at ``hit_issue_o``, by the
+  estimate. The issue layout (``make pnr-issue``, all 32 trackers but 16 lines) meets with
+  303.0 ps between registers, but its slot decode is two levels shallower than at full size.
+- No configuration brings the whole block under 40,000 cells. The smallest,
+  ``BfaLayoutTopCfg``, synthesizes to 87,239 cells (``make synth-unit UNIT=bfa_layout_top``),
+  because the 512-bit line paths and the per-ID tables of a port do not shrink with the
+  configuration struct. The top is laid out only unit by unit, so no layout covers the paths
+  between units.
+- At ``BfaLayoutTopCfg`` Verilator reports width warnings in ``bfa_barrier``, ``bfa_regs`` and
+  ``bfa_coh_agent`` (bit selects whose indexes are wider than 8 threads, 4 locks and 2 barriers
+  need, and compares that are constant with one ack entry and one write-clean credit), so that
+  configuration is not a lint build.
 
 Checks not yet built
 --------------------

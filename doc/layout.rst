@@ -73,7 +73,8 @@ ports meet the SDC's budgets in that run. The SDC gives every unit 0.40 of the p
 each port, which leaves 333 ps for a path from an input port to an output port. A unit whose
 ready or pick output is combinational from its inputs therefore misses at its ports by
 construction, although the same path sits inside the top's timed paths. Those units, and the
-ones over 40,000 cells, are covered by the reduced-size layouts of the top and its large units.
+ones over 40,000 cells, are covered by the reduced layouts of the lock engine and the issue stage
+(see Reduced configurations). No configuration brings the whole top under 40,000 cells.
 
 - ``bfa_axi_port``, ``bfa_coh_agent``, ``bfa_execute``, ``bfa_regs`` and ``bfa_thread_status``
   are the largest units with registered ports. Together they hold about 136,000 of the
@@ -92,26 +93,32 @@ ones over 40,000 cells, are covered by the reduced-size layouts of the top and i
 Results
 -------
 
-Slacks are in picoseconds and area is the standard-cell area. The figures come from one ``make
-pnr`` run of all eight layouts on three cores, which took 22 minutes on a machine shared with
-other jobs. Every layout ends with every net routed, no DRC violation and no negative slack at
-either corner.
+Slacks are in picoseconds and area is the standard-cell area. The first seven rows come from one
+``make -k pnr`` run on three cores, and ``barrier_half`` from ``make pnr-unit
+LAYOUT=barrier_half`` right after it, on a shared machine with a load average near 16. The
+eight layouts took 30 minutes in all. ``axi_port`` was run again with ``make pnr-unit
+LAYOUT=axi_port`` after the last change to the response slots and gave the same figures in 4.4
+minutes. ``lock`` and ``issue`` come from ``make pnr-lock`` and ``make pnr-issue`` on the same
+design, run side by side on two cores and one. Every layout ends with every net routed, no DRC
+violation and no negative slack at either corner.
 
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
-``atomic_alu``               6,634         7,965        988     73.3    16.1    540.5    27.6   0        0     1.6
-``snoop_intake``             2,558         3,221        440    154.7    20.7    267.9    27.6   0        0     1.5
-``thread_status``           16,488        23,895      3,039     54.5    15.0    528.1    24.7   0        0     4.0
-``execute``                 21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     2.0
-``regs``                    24,193        40,179      5,160    262.9    54.5    300.2    29.6   0        0     2.9
-``coh_agent``               34,080        52,502      6,539    355.7    39.4    637.8    24.9   0        0     3.1
-``axi_port``                39,207        47,374      6,379    108.9    43.8    579.9     9.9   0        0     3.2
-``barrier_half``            38,471        51,555      7,093     92.8    42.8    214.3    30.9   0        0     3.5
+``atomic_alu``               6,634         7,965        988     73.3    16.1    540.5    27.6   0        0     1.5
+``snoop_intake``             2,558         3,221        440    154.7    20.7    267.9    27.6   0        0     1.2
+``thread_status``           16,488        23,895      3,039     54.5    15.0    528.1    24.7   0        0     4.2
+``execute``                 21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     2.7
+``regs``                    24,193        40,179      5,160    262.9    54.5    300.2    29.6   0        0     4.1
+``coh_agent``               34,080        52,502      6,539    355.7    39.4    637.8    24.9   0        0     4.3
+``axi_port``                39,207        47,374      6,379    108.9    43.8    579.9     9.9   0        0     5.7
+``barrier_half``            38,471        51,555      7,093     92.8    42.8    214.3    30.9   0        0     6.5
+``lock``                    31,227        37,396      4,739     94.1    46.2    218.1    25.4   0        0     5.9
+``issue``                   26,865        40,114      4,971     63.5    42.7    523.6     8.6   0        0     6.2
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
 The 40,000-cell limit is applied to the synthesized count. The layout adds port buffers, hold
-buffers, tie cells and taps, which take four of the layouts past 40,000 cells.
+buffers, tie cells and taps, which take five of the layouts past 40,000 cells.
 
 Units not laid out
 ------------------
@@ -121,15 +128,15 @@ The figures are from ``make synth-unit UNIT=NAME``, the synthesis estimate of th
 ========================= ======= ==================================================================================
 Unit                        Cells Reason
 ========================= ======= ==================================================================================
-``bfa_lock_engine``       329,395 Over 40,000 cells. ``cmd_ready_o`` is also combinational from ``cmd_i`` (-398 ps).
+``bfa_lock_engine``       329,395 Over 40,000 cells, and ``cmd_ready_o`` follows ``cmd_i`` (-398 ps). See ``lock``.
 ``bfa_lock_table``        165,614 Over 40,000 cells, with port-to-port paths (-781 ps).
 ``bfa_mem_pipe``           95,838 Over 40,000 cells (-134 ps to ``write_clean_take_o``).
 ``bfa_barrier``            75,351 Over 40,000 cells. Laid out with 32 barriers instead.
 ``bfa_lock_visitors``      75,208 Over 40,000 cells, with port-to-port paths (-281 ps).
 ``bfa_waiter_pool``        60,265 Over 40,000 cells, with port-to-port paths (-446 ps).
-``bfa_mem_tables``         46,250 Over 40,000 cells, with port-to-port paths (-155 ps).
+``bfa_mem_tables``         46,250 Over 40,000 cells, with port-to-port paths (-155 ps). See ``issue``.
 ``bfa_deadline_sched``     39,703 ``linked_i`` to ``unlink_lowest_node_o`` (-156 ps).
-``bfa_issue``              24,512 ``tracker_line_i`` to ``replay_issue_o`` (-536 ps).
+``bfa_issue``              24,512 ``tracker_line_i`` to ``replay_issue_o`` (-536 ps). See ``issue``.
 ``bfa_op_table``           18,525 ``read_entry_i`` to ``read_control_o`` (-150 ps).
 ``bfa_line_store``         16,261 ``inflight_i`` to ``victim_slot_o`` (-60 ps).
 ``bfa_lock_walker``        14,315 ``inserted_fresh_expired_i`` to ``cut_prior_o`` (-317 ps).
@@ -143,3 +150,174 @@ Unit                        Cells Reason
 ``bfa_resp_order``         17,655 Meets (+0.1 ps). Laid out inside ``bfa_axi_port``.
 ``bfa_axi_read_path``       1,646 Meets (+8 ps). Laid out inside ``bfa_axi_port``.
 ========================= ======= ==================================================================================
+
+Reduced configurations
+======================
+
+The reduced configurations are localparams of ``bfa_pkg`` beside ``BfaDefaultCfg``. Fields that a
+unit does not read keep their default values.
+
+.. list-table:: Reduced configurations
+   :header-rows: 1
+   :widths: 22 26 32 20
+
+   * - Configuration
+     - Wrapper
+     - Fields changed
+     - Cells at synthesis
+   * - ``BfaLayoutLockCfg``
+     - ``syn/bfa_layout_lock.sv``
+     - ``num_threads`` 24, ``num_locks`` 8
+     - 31,227 (``make pnr-lock``)
+   * - ``BfaLayoutIssueCfg``
+     - ``syn/bfa_layout_issue.sv``
+     - ``num_ops`` 16, ``num_lines`` 16, ``num_pages`` 16
+     - 26,865 (``make pnr-issue``)
+   * - ``BfaLayoutTopCfg``
+     - ``syn/bfa_layout_top.sv``
+     - ``num_ports`` 1, ``num_trackers`` 16, ``num_ops`` 16, ``num_lines`` 16, ``num_locks`` 4,
+       ``num_threads`` 8, ``num_barriers`` 2, ``num_walkers`` 2, ``num_pages`` 16,
+       ``resp_slots`` 4, ``write_clean_credits`` 1, ``ack_queue_depth`` 1
+     - 87,239 (``make synth-unit UNIT=bfa_layout_top``), not laid out
+
+The lock and issue wrappers register every input of their unit. In the top these inputs come
+from registers of the neighbouring units (the sync lane's output register drives the lock
+engine's command), and the wrapper's registers stand in for them. The outputs leave the unit
+directly, and the SDC's output delay stands in for the logic of the unit that receives them.
+Without the input registers the lock engine could not meet its port delays, because a command is
+held or taken in the cycle it arrives, so ``cmd_ready_o`` follows ``cmd_i`` through logic.
+
+Every input register costs more than a flop in layout. The SDC's minimum input delay (83 ps) is
+shorter than the clock tree's delay to the register, so each input bit gets a chain of hold
+buffers. The first issue layout, with 32 trackers, 32 operations and the line write data as an
+input, held 46,385 cells, about 9,300 of them hold buffers. The issue wrapper therefore takes the
+line write data from the line read in the cycle before, as the execute stages build it from the
+line they read, which saves 512 input pins.
+
+Whole block
+-----------
+
+No configuration brings the whole block under 40,000 cells. ``BfaLayoutTopCfg`` is the smallest
+legal one, with one port and the line store, fill buffer and operand table just large enough to stay
+in register-file macros, and it synthesizes to 87,239 cells. Most of that does not depend on the
+struct:
+
+- the 512-bit line paths of the memory pipeline (the execute registers from R to W, the
+  eviction and acquire buffers) and of the coherence agent,
+- each port's per-ID tail tables, 256 entries because the ID width is fixed at 8 bits, about
+  23,000 cells per port at 8 response slots.
+
+Smaller tables than ``BfaLayoutTopCfg`` make the result larger, because a RAM of 4,096 bits or
+less is built from flops. With 8 trackers and 8 lines, which put the line store and the fill
+buffer in flops, a configuration otherwise close to it synthesized to 135,649 cells. These
+comparison figures come from synthesis of the wrapper with the configuration edited, by the same
+script as ``make synth-unit``.
+
+The port boundary and the unit interfaces of the top are therefore laid out unit by unit, and no
+layout covers the paths between units. ``BfaLayoutTopCfg`` is kept so that ``make synth-unit
+UNIT=bfa_layout_top`` can repeat its figure. It is not a lint build, because Verilator reports width
+warnings in ``bfa_barrier``, ``bfa_regs`` and ``bfa_coh_agent`` at its sizes.
+
+Lock engine
+-----------
+
+The lock engine keeps all four walkers and every part of its pipeline, and only the threads and
+locks are cut. Its size grows with the threads, because every waiter node has its own update
+logic, its 64-bit deadline and a column of reader bits in every lock. Synthesis of the wrapper
+with the configuration edited (the same script as ``make synth-unit``, in an earlier form of the
+wrapper that also registered its outputs) gave about 166,000 cells at 128 threads and 8 locks,
+95,000 at 64 threads and 32 locks, 50,000 at 32 threads and 32 locks, and 40,000 at 32 threads
+and 4 locks. 24 threads with 8 locks is therefore the largest size that stays clearly under the
+limit. Keeping the locks instead does not fit either: the present wrapper
+synthesized to 42,312 cells at 8 threads and 256 locks, and to 41,560 at 16 threads and 128
+locks, because every lock has its own descriptor update from each visitor.
+
+At 24 threads the two worst paths of the full-size synthesis are far shallower, so the layout
+does not confirm their margin:
+
+- The S1 reader flag reads a row of the reader sets (256 locks by 128 threads at full size) and
+  reduces it against the command's thread. At 8 locks and 24 threads the row select is five
+  levels shorter and the reduction two.
+- A walker's insertion flags drive the update of every waiter node, 128 at full size and 24 here,
+  so the fan-out tree is a level or two shallower.
+
+The deadline compare (``u_deadline_sched.time_q`` to ``reached_q``) does not depend on the
+thread count and is the worst path between registers in the reduced layout. The full-block
+figures below come from ``make synth`` of the design with the walker's latest change, which gave
+736,674 cells and 15.1 ps to spare.
+
+.. list-table:: Lock engine paths by endpoint (setup slack in ps, slow corner)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Endpoint
+     - Full block, ``make synth`` estimate
+     - Reduced, synthesis estimate
+     - Reduced, routed
+   * - ``u_lock_engine.s1_reader_q``
+     - 15.1, from the sync lane's command register
+     - not among the four worst, so above 60.6
+     - 740.9, from the command register
+   * - ``u_lock_engine.u_waiter_pool.node_q``
+     - 68.2, from a walker's ``walk_q``
+     - 50.4 from the command register, 60.0 from a walker
+     - 356.0 from ``s1_cmd_q``, 417.1 from a walker
+   * - ``u_deadline_sched.reached_q``
+     - not among the four worst
+     - 52.5, from ``time_q``
+     - 296.9, from ``time_q``
+   * - ``cmd_ready_o`` (output)
+     - inside the top
+     - 36.9, from the command register
+     - 94.1
+
+``make pnr`` prints only the worst slack of each corner. The routed slacks by endpoint were read
+by hand from the routed database of ``make pnr-lock``, timed in the router from registers alone.
+On every path that both list, routing gave more
+slack than the synthesis estimate, by 57 ps to 357 ps.
+
+Issue stage
+-----------
+
+The issue layout holds ``bfa_issue`` and ``bfa_mem_tables`` (line tracker, operation table and line
+store). The memory pipeline as a whole is too large at any useful size, because its execute
+stages are 512 bits wide whatever the configuration: at one port, 8 trackers, 16 operations and
+16 lines it synthesized to 39,370 cells, at the limit with a quarter of the trackers. ``bfa_execute`` has a layout of its own, at full
+size.
+
+Operations and lines are cut to 16, the fewest that keep the operand table and the line store in
+macros. All 32 trackers are kept, so the issue picks and the tracker lookups have their full
+width, and only the slot decode is shallower, by two levels (16 lines against 64).
+
+The issue paths are the ones to watch at full size. An earlier form of the same wrapper, with the
+line write data as an input, synthesized at the full configuration to 71,716 cells, and its
+estimate missed by 87.3 ps between registers (the tracker's wait slot into the line store state)
+and by 123.3 ps to ``hit_issue_o``. ``make synth`` of the whole block lists no memory-pipeline
+path among its worst, so the two syntheses disagree, and neither is routed at full size. The
+routed slacks below were read by hand from ``make pnr-issue`` in the same way as for the lock
+engine.
+
+.. list-table:: Issue stage paths by endpoint (setup slack in ps, slow corner)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Endpoint
+     - Full-size wrapper, synthesis estimate
+     - Reduced, synthesis estimate
+     - Reduced, routed
+   * - ``u_line_store.state_q``
+     - -87.3, from ``u_line_tracker.wait_slot_q``
+     - not among the four worst, so above 62.7
+     - 303.0, from ``u_line_tracker.wait_slot_q``
+   * - ``u_issue.r_item_q``
+     - -78.5, from ``u_line_store.evicting_q``
+     - 62.7, from ``u_line_store.evicting_q``
+     - 311.6, from ``u_line_tracker.slot_q``
+   * - ``u_line_store.tag_q``
+     - not among the four worst
+     - not among the four worst, so above 62.7
+     - 383.4, from ``u_line_tracker.wait_slot_q``
+   * - ``write_clean_take_o`` (output)
+     - -110.9, from ``u_issue.page_write_through_q``
+     - 25.2, from ``u_line_store.evicting_q``
+     - 63.5
