@@ -73,7 +73,12 @@ foreach sdc_file $sdc_files {
 }
 
 # BUILD
-synthesize
+# SYNTH_STAGES names a folder for the inner stages, which guide the equivalence check
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # REPORTS

@@ -17,3 +17,7 @@ SYNTH = SYNTH_THREADS=$(SYNTH_THREADS) PLATFORM_DIR=$(PLATFORM_DIR) tools/synth.
 
 # TOOL CHECK
 TEAM_TOOLS := poppy gatesyn
+
+# GATE LEVEL
+# Writes the file list that takes the place of rtl/bfa.f in a run on a netlist
+GATE_LIST = tools/gate_list.sh
