@@ -52,7 +52,7 @@ SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 export SIM VERILATOR JOBS TEST_TIMEOUT BUILD_TIMEOUT
 
-.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit model formal mutants format format-check check-tools clean
+.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit gates model formal mutants format format-check check-tools clean
 
 lint: $(BUILDS:%=lint-%)
 
@@ -86,6 +86,26 @@ synth-unit:
 	$(if $(UNIT),,$(error UNIT names the module to synthesize))
 	$(SYNTH) $(UNIT) $(SYNTH_DIR)/$(UNIT) "$(SLOW_LIBERTY)" \
 		"$(RTL_PACKAGES) $(addprefix -v ,$(RTL_MODULES))" $(SDC)
+
+# GATE LEVEL
+# The netlist of make synth stands in for rtl/ in two benches that read only the
+# ports: a short top-level test with the scoreboard on, and the check that every
+# control output is known after a reset from unknown registers.
+GATE_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
+GATE_DIR := build/gate
+GATE_TESTS := gate_smoke_ports reset_x
+CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
+	$(wildcard $(PLATFORM_DIR)/verilog/stdcell/empty.v)
+
+gates:
+	$(GATE_LIST) $(GATE_DIR)/rtl $(GATE_NETLIST) "$(RTL_PACKAGES)" "$(CELL_MODELS)"
+	@status=0; \
+	for test in $(GATE_TESTS); do \
+		start=$$(date +%s); \
+		dv/run_test.sh -r $(GATE_DIR)/rtl -o $(CURDIR)/$(GATE_DIR)/$$test sim $$test || status=1; \
+		echo "$$test: $$(cat $(GATE_DIR)/$$test/result) in $$(($$(date +%s) - start)) s"; \
+	done; \
+	exit $$status
 
 model:
 	$(MAKE) -C model

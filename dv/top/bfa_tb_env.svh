@@ -37,6 +37,13 @@ class bfa_env;
     sync  = new(this);
   endfunction
 
+  // A netlist has no acceptance probes. The sync model then takes its own lane for them,
+  // and the order in which the dispatcher takes the ports goes unchecked.
+  function void ports_only();
+    model.check_acceptance  = 0;
+    sync.model.predict_lane = 1;
+  endfunction
+
   // CYCLE LOOP
 
   task automatic run();

@@ -218,6 +218,7 @@ class sync_model;
   sync_command finished[$];  // accepted, waiting for B
   sync_command accepted_log[$];  // every accepted command, for directed tests
   bit keep_log;
+  bit predict_lane;  // no probe at the acceptance points, so the model's own lane stands for them
 
   // ERROR CAPTURE
   // Errors become visible within a window, so the model keeps every outcome the windows allow
@@ -944,7 +945,17 @@ class sync_model;
     int hold = 0;
     int preferred = -1;
 
-    if (sample.lock_valid) begin
+    if (predict_lane) begin
+      presented = lane_out;
+      to_lock = presented != null && presented.kind != SyncArrive;
+      if (presented != null) begin
+        hold = to_lock ? lock_hold(presented) : int'(presented.thread == s1_acquirer);
+        // A hold that rests on a grant in this very cycle shows only at the probe
+        if (hold == 2)
+          bfa_report::fail($sformatf("%s: hold at %0d cannot be told from the ports", presented.describe(), now));
+        ready = hold == 0;
+      end
+    end else if (sample.lock_valid) begin
       presented = find_presented(sample.lock_cmd);
       ready = sample.lock_ready;
     end else if (sample.barrier_valid) begin
@@ -1533,8 +1544,12 @@ class sync_model;
     end
     walker_count = visits_now + int'(s1_release);
     if (walker_count >= 3) race("three_walkers_counted");
-    if ((setup || first_access) && sample.apb_req.pwrite)
-      apb_lock_snapshot(sample.apb_req, sample.lock_valid, int'(sample.lock_cmd.index));
+    if ((setup || first_access) && sample.apb_req.pwrite) begin
+      if (predict_lane)
+        apb_lock_snapshot(sample.apb_req, lane_out != null && lane_out.kind != SyncArrive,
+                          lane_out != null ? lane_out.index : 0);
+      else apb_lock_snapshot(sample.apb_req, sample.lock_valid, int'(sample.lock_cmd.index));
+    end
 
     lane_cycle(sample);
 

@@ -1189,6 +1189,51 @@ class sync_arrive_behind_acquire extends sync_test;
   endtask
 endclass
 
+// Short run for the synthesized netlist, checked from the ports alone: a few memory
+// operations, a hand-off and a timeout
+class sync_gate_smoke extends sync_test;
+  function new();
+    min_checks = 30;
+  endfunction
+
+  task automatic memory_traffic(bfa_env env);
+    bfa_axi_manager manager = env.axi[1];
+    bit [AddrWidth-1:0] addr = sync.cfg.atomic_base + AddrWidth'('h240);
+    beat_data_t data[$];
+    beat_data_t rdata;
+    bit [1:0] resp;
+    bit [1:0] responses[$];
+
+    for (int beat = 0; beat < 4; beat++) data.push_back(bfa_traffic::random_beat());
+    manager.write(addr, data, resp);
+    bfa_report::check(resp == RespOkay, "gate smoke: line write not OKAY");
+    manager.read(addr, data, responses, 4);
+    manager.atomic({AtopLoad, 1'b0, AtomicAdd}, addr + 8, 3'd3, '{bfa_traffic::random_beat()}, resp, rdata);
+    manager.atomic(AtopCompare, addr + 32, 3'd4, '{bfa_traffic::random_beat(), bfa_traffic::random_beat()}, resp,
+                   rdata);
+    manager.read(addr, data, responses, 4);
+  endtask
+
+  virtual task body(bfa_env env);
+    int lock = 3;
+
+    memory_traffic(env);
+
+    // Thread 9 times out behind the holder, then thread 5 takes the lock from it
+    acquire_check(0, lock, StatusGranted);
+    waiter(9, lock, 0, now() + 60, 0, 0);
+    waiter(5, lock, 0, NoDeadline, 0, 4);
+    sync.wait_cycles(80);
+    release_thread(0);
+    wait_running();
+    sync.wait_settled();
+    expect_order("gate smoke", '{5});
+    bfa_report::check(sync.board.handoffs == 1 && sync.board.timeout_wakes == 1,
+                      $sformatf("%0d hand-offs and %0d timeouts, expected one of each", sync.board.handoffs,
+                                sync.board.timeout_wakes));
+  endtask
+endclass
+
 class sync_tests;
   static function bfa_test create(string name);
     case (name)
@@ -1226,6 +1271,10 @@ class sync_tests;
       end
       "sync_arrive_behind_acquire": begin
         sync_arrive_behind_acquire test = new();
+        return test;
+      end
+      "gate_smoke": begin
+        sync_gate_smoke test = new();
         return test;
       end
       default: return null;

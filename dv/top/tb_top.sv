@@ -3,7 +3,6 @@ module tb_top;
   import bfa_tb_pkg::*;
 
   localparam int unsigned NumPorts = 4;
-  localparam bfa_cfg_t Cfg = BfaDefaultCfg;
 
   // CLOCK, RESET AND TIMEBASE
 
@@ -66,9 +65,8 @@ module tb_top;
 
   // DEVICE UNDER TEST
 
-  bfa_top #(
-      .Cfg(Cfg)
-  ) dut (
+  // The default configuration, so that a netlist, which has no parameters, fits here too
+  bfa_top dut (
       .clk_i          (clk),
       .rst_ni         (unit.rst_n),
       .axi_req_i      (axi_req),
@@ -93,11 +91,18 @@ module tb_top;
   );
 
   // Observation points of the memory pipeline that the specification names
+`ifdef GATE_LEVEL
+  // A netlist keeps no internal names, so the probes rest and the models work from the ports
+  assign unit.accept = '0;
+  assign unit.accept_req = '{default: '0};
+  assign unit.executed = 1'b0;
+`else
   for (genvar port = 0; port < NumPorts; port++) begin : g_accept
     assign unit.accept[port] = dut.u_mem_pipe.req_valid_i[port] && dut.u_mem_pipe.req_ready_o[port];
     assign unit.accept_req[port] = dut.u_mem_pipe.req_i[port];
   end
   assign unit.executed = dut.u_mem_pipe.resp_valid_o;
+`endif
 
   // Acceptance points of the sync lane, and what the sync model samples with them
   sync_probe_if sync_bus (.clk(clk));
@@ -108,12 +113,21 @@ module tb_top;
   assign sync_bus.irq = unit.irq;
   assign sync_bus.apb_req = apb.req;
   assign sync_bus.apb_rsp = apb.rsp;
+`ifdef GATE_LEVEL
+  assign sync_bus.lock_valid = 1'b0;
+  assign sync_bus.lock_ready = 1'b0;
+  assign sync_bus.lock_cmd = '0;
+  assign sync_bus.barrier_valid = 1'b0;
+  assign sync_bus.barrier_ready = 1'b0;
+  assign sync_bus.barrier_cmd = '0;
+`else
   assign sync_bus.lock_valid = dut.u_lock_engine.cmd_valid_i;
   assign sync_bus.lock_ready = dut.u_lock_engine.cmd_ready_o;
   assign sync_bus.lock_cmd = dut.u_lock_engine.cmd_i;
   assign sync_bus.barrier_valid = dut.u_barrier.cmd_valid_i;
   assign sync_bus.barrier_ready = dut.u_barrier.cmd_ready_o;
   assign sync_bus.barrier_cmd = dut.u_barrier.cmd_i;
+`endif
 
   bfa_tb_checker protocol_checker (
       .clk_i          (clk),
@@ -159,6 +173,9 @@ module tb_top;
     ports[2] = axi[2];
     ports[3] = axi[3];
     env = new(unit, ports, coh, apb, sync_bus);
+`ifdef GATE_LEVEL
+    env.ports_only();
+`endif
     env.apb.idle();
     foreach (env.axi[port]) env.axi[port].idle();
     env.home.idle();

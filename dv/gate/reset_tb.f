@@ -1,0 +1,3 @@
+-f rtl/bfa.f
+-f dv/models/models.f
+dv/gate/tb_reset_x.sv

@@ -1,0 +1,3 @@
+-f rtl/bfa.f
+-f dv/models/models.f
+-f dv/gate/bench.f
