@@ -18,6 +18,11 @@ SYNTH = SYNTH_THREADS=$(SYNTH_THREADS) PLATFORM_DIR=$(PLATFORM_DIR) tools/synth.
 # TOOL CHECK
 TEAM_TOOLS := poppy gatesyn
 
+# PLACE AND ROUTE
+# The stock flow runs with the router in place of OpenROAD and takes the netlist
+# of synthesis as it is.
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr)
+
 # GATE LEVEL
 # Writes the file list that takes the place of rtl/bfa.f in a run on a netlist
 GATE_LIST = tools/gate_list.sh
