@@ -26,3 +26,7 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v layp
 # GATE LEVEL
 # Writes the file list that takes the place of rtl/bfa.f in a run on a netlist
 GATE_LIST = tools/gate_list.sh
+
+# EQUIVALENCE
+# Called as $(EQUIV) TOP NETLIST OUTDIR "LIBERTY" "SOURCES" "MACRO_MODELS" "CLOCKS" SDC
+EQUIV = PLATFORM_DIR=$(PLATFORM_DIR) tools/equiv.sh
