@@ -121,6 +121,29 @@ $(LAYOUTS:%=pnr-%): pnr-%:
 	@date +%s > $(PNR_DIR)/$*/end.txt
 	python3 syn/check_layout.py $(PNR_DIR)/$* $*
 
+# EQUIVALENCE
+# The routed netlist of every layout is proved equal to its RTL at the layout's
+# own configuration, with the register files compared at their pins. A missing
+# netlist, a difference or no answer in EQUIV_WALL seconds fails.
+EQUIV_DIR := build/equiv
+EQUIV_WALL ?= 1800
+EQUIV_THREADS ?= 2
+CLOCKS := clk_i
+routed_netlist = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+
+equiv: $(LAYOUTS:%=equiv-%)
+	$(if $(LAYOUTS),,$(error $(LAYOUT_LIST) lists no layout))
+
+$(LAYOUTS:%=equiv-%): equiv-%:
+	@start=$$(date +%s); \
+	EQUIV_WALL=$(EQUIV_WALL) EQUIV_THREADS=$(EQUIV_THREADS) SYNTH_THREADS=$(EQUIV_THREADS) \
+	$(EQUIV) $(call layout_top,$*) $(call routed_netlist,$*) $(EQUIV_DIR)/$* "$(SLOW_LIBERTY)" \
+		"$(RTL_PACKAGES) $(call layout_sources,$*) $(addprefix -v ,$(RTL_MODULES))" \
+		"$(MACRO_MODELS)" "$(CLOCKS)" $(SDC); \
+	status=$$?; \
+	echo "$*: $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
 # GATE LEVEL
 # The netlist of make synth stands in for rtl/ in two benches that read only the
 # ports: a short top-level test with the scoreboard on, and the check that every
