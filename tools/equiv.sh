@@ -77,11 +77,15 @@ done
 gatesyn ref --top "$top" --ignore-assertions --findings "$out/ref.findings" \
   -o "$out/in/ref.v" "${arguments[@]}" > "$out/ref.log" 2>&1 || { tail -n 20 "$out/ref.log" >&2; exit 1; }
 
-# Findings of values left open would need dont_care, which the job does not give
-if grep -E '^(x|z|undriven|latch|full_case|parallel_case|stop) ' "$out/ref.findings"; then
-  echo "$top: the reference leaves values open; see $out/ref.findings" >&2
+# An undriven net, a z or a latch in the reference is a fault of the RTL here.
+# Values the RTL leaves open (x, full_case, parallel_case) are only listed: the
+# job keeps golden_x free, so the netlist must agree whatever they hold.
+if grep -E '^(z|undriven|latch|stop) ' "$out/ref.findings" >&2; then
+  echo "$top: the reference has undriven, three-state or latched values; see $out/ref.findings" >&2
   exit 1
 fi
+open_values=$(grep -cE '^(x|full_case|parallel_case) ' "$out/ref.findings")
+[ "$open_values" -eq 0 ] || echo "$top: $open_values findings of open values in the reference, checked under golden_x: free"
 
 # JOB
 library_list=
