@@ -473,3 +473,84 @@ outstanding, which the ``mem_pipe`` bench's stall check did not count, so the ru
 600,000-cycle watchdog. The stall check now also fails after 6,000 cycles with a snoop open,
 and the bench stops at its 21st error, so the row ends in a failure after about 7,000 cycles
 (``dv/mutants/run.sh -u dispatch``: 4 killed, m010 proved equivalent).
+
+Gate level and equivalence
+==========================
+
+Three sign-off checks run outside CI, beside ``make pnr``. ``make equiv`` proves each routed
+netlist equal to its RTL, and ``make gates`` runs the synthesized netlist of the full design
+in two benches that read only the ports. Each fails on anything but a proof or a passing run,
+and a missing netlist fails too.
+
+Equivalence
+-----------
+
+For every line of ``syn/layouts.txt``, ``make equiv`` takes the routed netlist that
+``make pnr`` leaves in the flow's results folder (``6_final.v``) and proves it equal to the RTL
+of the same top, wrapper sources included, so a reduced layout is compared at its own
+configuration. Registers are matched freely, not one to one, and the register files are
+compared at their pins. An unknown value of the RTL must be matched whatever it holds. The
+checker is guided by the inner stages of a fresh synthesis of the same top. That run's
+netlist is not the one compared, so a layout made from older RTL fails. Each proof has
+``EQUIV_WALL`` seconds (1,800 by default), and a run out of time counts as a failure.
+
+We first ran the target on synthesized and routed netlists of the units below, from the layout
+runs then available. All were proved. The times are wall times of ``make equiv-NAME`` on a
+shared machine at a load of 10 to 20, synthesis for the hints included.
+
+.. list-table:: Equivalence of routed netlists
+   :header-rows: 1
+   :widths: 30 25 20
+
+   * - Layout
+     - Result
+     - Time
+   * - ``atomic_alu``
+     - proved
+     - 10 s
+   * - ``snoop_intake``
+     - proved
+     - 5 s
+   * - ``thread_status``
+     - proved
+     - 31 s
+   * - ``coh_agent`` (8 register files)
+     - proved
+     - 30 s
+   * - ``axi_port`` (2 register files)
+     - proved
+     - 97 s
+
+As a check of the setup, a copy of the routed ``atomic_alu`` netlist with one AND gate changed
+to an OR gate was found different.
+
+Netlist in the testbench
+------------------------
+
+``make gates`` runs on ``build/synth/bfa_top/bfa_top.v`` from ``make synth`` (738,629 cells),
+with the kit's cell models and the register files' simulation models. The netlist stands in
+for ``rtl/`` in two entries of ``dv/tests.txt``, which ``make test`` also runs on the RTL:
+
+- ``gate_smoke_ports`` builds the top-level testbench with ``GATE_LEVEL`` defined. The netlist
+  keeps no internal names, so the acceptance probes of the memory pipeline and the sync lane
+  rest. The memory model then checks every read, atomic result and line at the home as before,
+  but not the order in which the dispatcher takes the ports. The sync model takes its own
+  prediction of the sync lane for the acceptance points, so every wake, status and response is
+  still predicted to the cycle from the ports. A command whose hold depends on a grant in the
+  same cycle cannot be told from the ports, and the model fails the test there. The test
+  ``gate_smoke`` writes and reads a line, runs an AtomicLoad add and an AtomicCompare, times
+  out one waiter behind a lock holder and hands the lock to the next. ``gate_smoke`` also runs
+  with the probes on.
+- ``reset_x`` (``dv/gate/tb_reset_x.sv``) starts with every register unknown, holds ``rst_ni``
+  low for 4 cycles with all inputs idle, and then checks in each of 500 cycles that every
+  VALID and READY of the AXI ports, the valids and readies of the coherence port, PREADY,
+  PSLVERR, ``wake_o`` and ``irq_o`` are 0 or 1.
+
+Any new internal probe in ``dv/top/tb_top.sv`` has to sit in the branch without
+``GATE_LEVEL``, with a resting value in the other.
+
+Both passed on the netlist. ``make gates`` took 51 s, of which ``gate_smoke_ports`` took 37 s
+and ``reset_x`` 14 s, compile included, with at most 1.7 GB of memory. ``make synth`` before it
+took 3 minutes 7 s on three threads. As checks of the benches, a netlist with the inverter
+that drives ``wake_o[5]`` changed to a buffer failed ``gate_smoke_ports`` already in reset,
+and ``reset_x`` with reset never asserted failed all 500 cycles on the netlist.
