@@ -15,6 +15,7 @@ clocks=$7
 sdc=$8
 here=$(cd "$(dirname "$0")" && pwd)
 wall=${EQUIV_WALL:-1800}
+memory=${EQUIV_MEMORY:-8}
 threads=${EQUIV_THREADS:-2}
 
 if [ ! -f "$netlist" ]; then
@@ -109,6 +110,7 @@ coarse_cells: true
 clock: [$clock_list]
 hints: ['in/stages']
 budget_wall_s: $wall
+budget_rss_gb: $memory
 threads: $threads
 report_json: 'report.json'
 log_file: 'check.log'
