@@ -124,9 +124,11 @@ $(LAYOUTS:%=pnr-%): pnr-%:
 # EQUIVALENCE
 # The routed netlist of every layout is proved equal to its RTL at the layout's
 # own configuration, with the register files compared at their pins. A missing
-# netlist, a difference or no answer in EQUIV_WALL seconds fails.
+# netlist, a difference or no answer within EQUIV_WALL seconds and EQUIV_MEMORY
+# GB fails.
 EQUIV_DIR := build/equiv
 EQUIV_WALL ?= 1800
+EQUIV_MEMORY ?= 8
 EQUIV_THREADS ?= 2
 CLOCKS := clk_i
 routed_netlist = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
@@ -136,7 +138,8 @@ equiv: $(LAYOUTS:%=equiv-%)
 
 $(LAYOUTS:%=equiv-%): equiv-%:
 	@start=$$(date +%s); \
-	EQUIV_WALL=$(EQUIV_WALL) EQUIV_THREADS=$(EQUIV_THREADS) SYNTH_THREADS=$(EQUIV_THREADS) \
+	EQUIV_WALL=$(EQUIV_WALL) EQUIV_MEMORY=$(EQUIV_MEMORY) EQUIV_THREADS=$(EQUIV_THREADS) \
+	SYNTH_THREADS=$(EQUIV_THREADS) \
 	$(EQUIV) $(call layout_top,$*) $(call routed_netlist,$*) $(EQUIV_DIR)/$* "$(SLOW_LIBERTY)" \
 		"$(RTL_PACKAGES) $(call layout_sources,$*) $(addprefix -v ,$(RTL_MODULES))" \
 		"$(MACRO_MODELS)" "$(CLOCKS)" $(SDC); \
