@@ -521,8 +521,9 @@ shared machine at a load of 10 to 20, synthesis for the hints included.
      - proved
      - 97 s
 
-As a check of the setup, a copy of the routed ``atomic_alu`` netlist with one AND gate changed
-to an OR gate was found different.
+The routed netlist of the reduced lock engine layout (``bfa_layout_lock``), taken from the
+branch that adds it, was also proved, in 93 s. As a check of the setup, a copy of the routed
+``atomic_alu`` netlist with one AND gate changed to an OR gate was found different.
 
 Netlist in the testbench
 ------------------------
@@ -554,3 +555,9 @@ and ``reset_x`` 14 s, compile included, with at most 1.7 GB of memory. ``make sy
 took 3 minutes 7 s on three threads. As checks of the benches, a netlist with the inverter
 that drives ``wake_o[5]`` changed to a buffer failed ``gate_smoke_ports`` already in reset,
 and ``reset_x`` with reset never asserted failed all 500 cycles on the netlist.
+
+Beyond ``make gates``, three longer tests passed on the same netlist with the probes off, run
+one at a time with ``dv/run_test.sh -r build/gate/rtl`` from a registry written for that run
+and not kept in the project:
+``sync_fifo_smoke`` in 19 s, ``mem_random`` (600 random transactions on four ports) in 89 s
+and ``sync_handoff`` (every hand-off under full traffic on four ports) in 81 s.
