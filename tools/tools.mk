@@ -16,7 +16,7 @@ SYNTH_THREADS ?= 4
 SYNTH = SYNTH_THREADS=$(SYNTH_THREADS) PLATFORM_DIR=$(PLATFORM_DIR) tools/synth.sh
 
 # TOOL CHECK
-TEAM_TOOLS := poppy gatesyn
+TEAM_TOOLS := poppy gatesyn eqcheck
 
 # PLACE AND ROUTE
 # The stock flow runs with the router in place of OpenROAD and takes the netlist
