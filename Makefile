@@ -157,8 +157,11 @@ GATE_TESTS := gate_smoke_ports reset_x
 CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
 	$(wildcard $(PLATFORM_DIR)/verilog/stdcell/empty.v)
 
+# A netlist older than any RTL file fails, so a result never stands for older RTL
 gates:
 	$(GATE_LIST) $(GATE_DIR)/rtl $(GATE_NETLIST) "$(RTL_PACKAGES)" "$(CELL_MODELS)"
+	@newer=$$(find rtl -name '*.sv' -newer $(GATE_NETLIST) | head -n 1); \
+	[ -z "$$newer" ] || { echo "$(GATE_NETLIST) is older than $$newer; run make synth" >&2; exit 1; }
 	@status=0; \
 	for test in $(GATE_TESTS); do \
 		start=$$(date +%s); \
