@@ -529,7 +529,8 @@ Netlist in the testbench
 ------------------------
 
 ``make gates`` runs on ``build/synth/bfa_top/bfa_top.v`` from ``make synth`` (738,629 cells),
-with the kit's cell models and the register files' simulation models. The netlist stands in
+with the kit's cell models and the register files' simulation models. A netlist older than any
+file in ``rtl/`` fails the target. The netlist stands in
 for ``rtl/`` in two entries of ``dv/tests.txt``, which ``make test`` also runs on the RTL:
 
 - ``gate_smoke_ports`` builds the top-level testbench with ``GATE_LEVEL`` defined. The netlist
