@@ -531,7 +531,10 @@ Netlist in the testbench
 ``make gates`` runs on ``build/synth/bfa_top/bfa_top.v`` from ``make synth`` (738,629 cells),
 with the kit's cell models and the register files' simulation models. A netlist older than any
 file in ``rtl/`` fails the target. The netlist stands in
-for ``rtl/`` in two entries of ``dv/tests.txt``, which ``make test`` also runs on the RTL:
+for ``rtl/`` in two entries of ``dv/tests.txt``, which ``make test`` also runs on the RTL in the
+simulator. Neither runs in Verilator in CI. The bench without probes built and passed there
+once, and the reset check means nothing in two states.
+
 
 - ``gate_smoke_ports`` builds the top-level testbench with ``GATE_LEVEL`` defined. The netlist
   keeps no internal names, so the acceptance probes of the memory pipeline and the sync lane
