@@ -530,11 +530,8 @@ Netlist in the testbench
 
 ``make gates`` runs on ``build/synth/bfa_top/bfa_top.v`` from ``make synth`` (738,629 cells),
 with the kit's cell models and the register files' simulation models. A netlist older than any
-file in ``rtl/`` fails the target. The netlist stands in
-for ``rtl/`` in two entries of ``dv/tests.txt``, which ``make test`` also runs on the RTL in the
-simulator. Neither runs in Verilator in CI. The bench without probes built and passed there
-once, and the reset check means nothing in two states.
-
+file in ``rtl/`` fails the target. The netlist stands in for ``rtl/`` in two entries of
+``dv/tests.txt``:
 
 - ``gate_smoke_ports`` builds the top-level testbench with ``GATE_LEVEL`` defined. The netlist
   keeps no internal names, so the acceptance probes of the memory pipeline and the sync lane
@@ -551,8 +548,11 @@ once, and the reset check means nothing in two states.
   VALID and READY of the AXI ports, the valids and readies of the coherence port, PREADY,
   PSLVERR, ``wake_o`` and ``irq_o`` are 0 or 1.
 
-Any new internal probe in ``dv/top/tb_top.sv`` has to sit in the branch without
-``GATE_LEVEL``, with a resting value in the other.
+``make test`` runs both entries on the RTL in the simulator. Neither runs in Verilator in CI,
+because the bench without probes would need a build of its own and the reset check means
+nothing in two states. The bench without probes built and passed in Verilator once. Any new
+internal probe in ``dv/top/tb_top.sv`` has to sit in the branch without ``GATE_LEVEL``, with a
+resting value in the other.
 
 Both passed on the netlist. ``make gates`` took 51 s, of which ``gate_smoke_ports`` took 37 s
 and ``reset_x`` 14 s, compile included, with at most 1.7 GB of memory. ``make synth`` before it
