@@ -49,9 +49,7 @@ Timing margins
 Checks not yet built
 --------------------
 
-- **Place and route, equivalence and gate-level runs.** ``make pnr`` is not written, so no unit
-  has been routed, no routed netlist has been proved equal to its RTL, and the synthesized
-  netlist has run neither a top-level test nor the start from unknown values. Only
+- **Place and route.** ``make pnr`` is not written, so no unit has been routed. Only
   ``bfa_atomic_alu`` (met, +68 ps) and ``bfa_thread_status`` (-157 ps on its read mux, before
   its read index was registered) were taken through the stock flow by hand. The full block is
   about 740,000 cells, so layout must go unit by unit or at reduced sizes.

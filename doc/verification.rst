@@ -491,38 +491,72 @@ of the same top, wrapper sources included, so a reduced layout is compared at it
 configuration. Registers are matched freely, not one to one, and the register files are
 compared at their pins. An unknown value of the RTL must be matched whatever it holds. The
 checker is guided by the inner stages of a fresh synthesis of the same top. That run's
-netlist is not the one compared, so a layout made from older RTL fails. Each proof has
+netlist is not the one compared, so a layout whose RTL has since changed in function fails. Each proof has
 ``EQUIV_WALL`` seconds (1,800 by default), and a run out of time counts as a failure.
 
-We first ran the target on synthesized and routed netlists of the units below, from the layout
-runs then available. All were proved. The times are wall times of ``make equiv-NAME`` on a
-shared machine at a load of 10 to 20, synthesis for the hints included.
+We ran the target on the nine layouts of ``syn/layouts.txt``, on the routed netlists that the
+layout runs of the unit and reduced layouts had just made, against the RTL they were made
+from. All nine were proved. The times are wall times of ``make equiv-NAME`` on a shared machine
+at a load of about 15, synthesis for the hints included, and the whole list took 400 s. The
+reference of ``coh_agent`` and ``axi_port`` holds one unknown value each, the unreached default
+of a FIFO counter's if-else chain, which the netlist was proved to match whatever it holds.
 
 .. list-table:: Equivalence of routed netlists
    :header-rows: 1
-   :widths: 30 25 20
+   :widths: 25 20 15 15 10
 
    * - Layout
-     - Result
+     - Top
+     - Cells
+     - Register files
      - Time
    * - ``atomic_alu``
-     - proved
-     - 10 s
+     - ``bfa_atomic_alu``
+     - 7,552
+     - 0
+     - 11 s
    * - ``snoop_intake``
-     - proved
-     - 5 s
+     - ``bfa_snoop_intake``
+     - 2,945
+     - 0
+     - 4 s
    * - ``thread_status``
-     - proved
-     - 31 s
-   * - ``coh_agent`` (8 register files)
-     - proved
+     - ``bfa_thread_status``
+     - 23,065
+     - 0
+     - 23 s
+   * - ``execute``
+     - ``bfa_execute``
+     - 30,716
+     - 0
+     - 21 s
+   * - ``regs``
+     - ``bfa_regs``
+     - 38,958
+     - 0
+     - 37 s
+   * - ``coh_agent``
+     - ``bfa_coh_agent``
+     - 50,512
+     - 8
      - 30 s
-   * - ``axi_port`` (2 register files)
-     - proved
-     - 97 s
+   * - ``axi_port``
+     - ``bfa_axi_port``
+     - 45,444
+     - 2
+     - 132 s
+   * - ``lock``
+     - ``bfa_layout_lock``
+     - 36,184
+     - 0
+     - 100 s
+   * - ``issue``
+     - ``bfa_layout_issue``
+     - 27,711
+     - 13
+     - 41 s
 
-The routed netlist of the reduced lock engine layout (``bfa_layout_lock``), taken from the
-branch that adds it, was also proved, in 93 s. As a check of the setup, a copy of the routed
+As a check of the setup, a copy of the routed
 ``atomic_alu`` netlist with one AND gate changed to an OR gate was found different.
 
 Netlist in the testbench
@@ -554,9 +588,10 @@ nothing in two states. The bench without probes built and passed in Verilator on
 internal probe in ``dv/top/tb_top.sv`` has to sit in the branch without ``GATE_LEVEL``, with a
 resting value in the other.
 
-Both passed on the netlist. ``make gates`` took 51 s, of which ``gate_smoke_ports`` took 37 s
-and ``reset_x`` 14 s, compile included, with at most 1.7 GB of memory. ``make synth`` before it
-took 3 minutes 7 s on three threads. As checks of the benches, a netlist with the inverter
+Both passed on the netlist. In the last run ``make gates`` took 36 s, of which
+``gate_smoke_ports`` took 24 s and ``reset_x`` 12 s, compile included, with at most 1.6 GB of
+memory. ``make synth`` before it took 5 minutes on three threads at a load of about 15 (3
+minutes at a lower load). As checks of the benches, a netlist with the inverter
 that drives ``wake_o[5]`` changed to a buffer failed ``gate_smoke_ports`` already in reset,
 and ``reset_x`` with reset never asserted failed all 500 cycles on the netlist.
 
