@@ -556,8 +556,9 @@ of a FIFO counter's if-else chain, which the netlist was proved to match whateve
      - 13
      - 41 s
 
-As a check of the setup, a copy of the routed
-``atomic_alu`` netlist with one AND gate changed to an OR gate was found different.
+As a check of the setup, a copy of the routed ``atomic_alu`` netlist with one AND gate changed
+to an OR gate failed ``make equiv-atomic_alu`` (with ``PNR_DIR`` naming a folder that held the
+copy) as not equivalent.
 
 Netlist in the testbench
 ------------------------
