@@ -494,67 +494,92 @@ checker is guided by the inner stages of a fresh synthesis of the same top. That
 netlist is not the one compared, so a layout whose RTL has since changed in function fails. Each proof has
 ``EQUIV_WALL`` seconds (1,800 by default), and a run out of time counts as a failure.
 
-We ran the target on the nine layouts of ``syn/layouts.txt``, on the routed netlists that the
-layout runs of the unit and reduced layouts had just made, against the RTL they were made
-from. All nine were proved. The times are wall times of ``make equiv-NAME`` on a shared machine
-at a load of about 15, synthesis for the hints included, and the whole list took 400 s. The
-reference of ``coh_agent`` and ``axi_port`` holds one unknown value each, the unreached default
-of a FIFO counter's if-else chain, which the netlist was proved to match whatever it holds.
+We ran the target on the layouts of ``syn/layouts.txt``, taking the routed netlists that the
+layout runs had just made, against the RTL of this branch after the merge of the current
+``main``. The times are wall times of ``make equiv-NAME`` on a shared machine at a load of about
+15, synthesis for the hints included. Eight of the nine layouts were proved, in 265 s together.
+
+- The routed netlist of ``issue`` came from a layout run whose reduced configuration had not
+  been committed yet, and the checker refused it because a port (``fill_arrived_i``) has
+  another width than in the committed wrapper. The layout of the committed configuration
+  before that had been proved in 41 s. This row must be run again once the layout is redone.
+- ``barrier_half`` was added to the list on the layout branch after our last merge of it, whose
+  merge with the reduced layouts conflicts. We proved it with ``tools/equiv.sh`` in a copy of
+  that branch, against that branch's RTL.
+- The references of ``coh_agent``, ``axi_port`` and ``barrier_half`` hold one or two unknown
+  values, the unreached defaults of FIFO counters' if-else chains. The netlists were proved to
+  match whatever these hold.
 
 .. list-table:: Equivalence of routed netlists
    :header-rows: 1
-   :widths: 25 20 15 15 10
+   :widths: 18 22 12 12 22 10
 
    * - Layout
      - Top
      - Cells
      - Register files
+     - Result
      - Time
    * - ``atomic_alu``
      - ``bfa_atomic_alu``
      - 7,552
      - 0
-     - 11 s
+     - proved
+     - 7 s
    * - ``snoop_intake``
      - ``bfa_snoop_intake``
      - 2,945
      - 0
-     - 4 s
+     - proved
+     - 5 s
    * - ``thread_status``
      - ``bfa_thread_status``
      - 23,065
      - 0
-     - 23 s
+     - proved
+     - 20 s
    * - ``execute``
      - ``bfa_execute``
      - 30,716
      - 0
-     - 21 s
+     - proved
+     - 27 s
    * - ``regs``
      - ``bfa_regs``
      - 38,958
      - 0
+     - proved
      - 37 s
    * - ``coh_agent``
      - ``bfa_coh_agent``
      - 50,512
      - 8
-     - 30 s
+     - proved
+     - 27 s
    * - ``axi_port``
      - ``bfa_axi_port``
      - 45,444
      - 2
-     - 132 s
+     - proved
+     - 82 s
    * - ``lock``
      - ``bfa_layout_lock``
-     - 36,184
+     - 36,133
      - 0
-     - 100 s
+     - proved
+     - 60 s
    * - ``issue``
      - ``bfa_layout_issue``
      - 27,711
      - 13
-     - 41 s
+     - refused, see below
+     - 9 s
+   * - ``barrier_half``
+     - ``bfa_layout_barrier``
+     - 49,823
+     - 0
+     - proved, see below
+     - 40 s
 
 As a check of the setup, a copy of the routed ``atomic_alu`` netlist with one AND gate changed
 to an OR gate failed ``make equiv-atomic_alu`` (with ``PNR_DIR`` naming a folder that held the
@@ -563,7 +588,7 @@ copy) as not equivalent.
 Netlist in the testbench
 ------------------------
 
-``make gates`` runs on ``build/synth/bfa_top/bfa_top.v`` from ``make synth`` (738,629 cells),
+``make gates`` runs on ``build/synth/bfa_top/bfa_top.v`` from ``make synth``,
 with the kit's cell models and the register files' simulation models. A netlist older than any
 file in ``rtl/`` fails the target. The netlist stands in for ``rtl/`` in two entries of
 ``dv/tests.txt``:
@@ -589,14 +614,15 @@ nothing in two states. The bench without probes built and passed in Verilator on
 internal probe in ``dv/top/tb_top.sv`` has to sit in the branch without ``GATE_LEVEL``, with a
 resting value in the other.
 
-Both passed on the netlist. In the last run ``make gates`` took 36 s, of which
-``gate_smoke_ports`` took 24 s and ``reset_x`` 12 s, compile included, with at most 1.6 GB of
-memory. ``make synth`` before it took 5 minutes on three threads at a load of about 15 (3
-minutes at a lower load). As checks of the benches, a netlist with the inverter
+Both passed on the netlist of the RTL after the merge of the current ``main`` (736,674
+cells). ``make gates`` took 31 s, of which ``gate_smoke_ports`` took 19 s and ``reset_x`` 12 s,
+compile included, with at most 1.4 GB of memory. ``make synth`` before it took 4 minutes 11 s
+on three threads at a load of about 15. As checks of the benches, a netlist with the inverter
 that drives ``wake_o[5]`` changed to a buffer failed ``gate_smoke_ports`` already in reset,
 and ``reset_x`` with reset never asserted failed all 500 cycles on the netlist.
 
-Beyond ``make gates``, three longer tests passed on the same netlist with the probes off, run
+Beyond ``make gates``, three longer tests passed with the probes off on the netlist of the RTL
+before that merge (738,629 cells), run
 one at a time with ``dv/run_test.sh -r build/gate/rtl`` from a registry written for that run
 and not kept in the project:
 ``sync_fifo_smoke`` in 19 s, ``mem_random`` (600 random transactions on four ports) in 89 s
