@@ -622,8 +622,7 @@ that drives ``wake_o[5]`` changed to a buffer failed ``gate_smoke_ports`` alread
 and ``reset_x`` with reset never asserted failed all 500 cycles on the netlist.
 
 Beyond ``make gates``, three longer tests passed with the probes off on the netlist of the RTL
-before that merge (738,629 cells), run
-one at a time with ``dv/run_test.sh -r build/gate/rtl`` from a registry written for that run
-and not kept in the project:
-``sync_fifo_smoke`` in 19 s, ``mem_random`` (600 random transactions on four ports) in 89 s
-and ``sync_handoff`` (every hand-off under full traffic on four ports) in 81 s.
+before that merge (738,629 cells). They ran one at a time with
+``dv/run_test.sh -r build/gate/rtl`` from a registry written for that run and not kept in the
+project. ``sync_fifo_smoke`` took 19 s, ``mem_random`` (600 random transactions on four ports)
+89 s and ``sync_handoff`` (every hand-off under full traffic on four ports) 81 s.

@@ -52,7 +52,7 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | two rules unbounded (one-accept, no second queueing of a waiting thread), the rest bounded (depth 11 locks, 19 memory) | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Place and route | every net routed, no DRC, no negative slack at both corners | not run | none yet |
-| Equivalence of each routed netlist to its RTL | proved | 8 of 9 layouts proved, 265 s in all; `issue` to be laid out again from its committed configuration | `make equiv` |
+| Equivalence of each routed netlist to its RTL | proved | 8 of 9 layouts proved in 265 s, `issue` waits for a layout of its committed configuration | `make equiv` |
 | Synthesized netlist, short top-level test with the scoreboard | passes | passed, 19 s | `make gates` |
 | Synthesized netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 12 s | `make gates` |
 
