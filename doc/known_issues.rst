@@ -54,6 +54,12 @@ Checks not yet built
   its read index was registered) were taken through the stock flow by hand. The full block is
   about 740,000 cells, so layout must go unit by unit or at reduced sizes.
 
+- **Equivalence of the issue stage layout.** The routed netlist of ``issue`` that was at hand
+  came from a reduced configuration not yet committed, and the equivalence checker refused it
+  for a port of another width. ``make equiv-issue`` must run again on a layout of the committed
+  configuration. The other eight layouts were proved (see Verification, Gate level and
+  equivalence).
+
 Formal proofs
 -------------
 
