@@ -60,7 +60,7 @@ SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 export SIM VERILATOR JOBS TEST_TIMEOUT BUILD_TIMEOUT
 
-.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit pnr pnr-unit $(LAYOUTS:%=pnr-%) equiv $(LAYOUTS:%=equiv-%) gates model formal mutants format format-check check-tools clean
+.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit pnr pnr-unit $(LAYOUTS:%=pnr-%) equiv gates model formal mutants format format-check check-tools clean
 
 lint: $(BUILDS:%=lint-%)
 
@@ -140,6 +140,8 @@ EQUIV_MEMORY ?= 8
 EQUIV_THREADS ?= 2
 CLOCKS := clk_i
 routed_netlist = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+
+.PHONY: equiv $(LAYOUTS:%=equiv-%)
 
 equiv: $(LAYOUTS:%=equiv-%)
 	$(if $(LAYOUTS),,$(error $(LAYOUT_LIST) lists no layout))
