@@ -60,7 +60,7 @@ SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 export SIM VERILATOR JOBS TEST_TIMEOUT BUILD_TIMEOUT
 
-.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit pnr pnr-unit model formal mutants format format-check check-tools clean
+.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit pnr pnr-unit $(LAYOUTS:%=pnr-%) equiv gates model formal mutants format format-check check-tools clean
 
 lint: $(BUILDS:%=lint-%)
 
@@ -130,6 +130,57 @@ $(LAYOUTS:%=pnr-%): pnr-%:
 		finish > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@date +%s > $(PNR_DIR)/$*/end.txt
 	python3 syn/check_layout.py $(PNR_DIR)/$* $*
+
+# EQUIVALENCE
+# The routed netlist of every layout is proved equal to its RTL at the layout's
+# own configuration, with the register files compared at their pins. A missing
+# netlist, a difference or no answer within EQUIV_WALL seconds and EQUIV_MEMORY
+# GB fails.
+EQUIV_DIR := build/equiv
+EQUIV_WALL ?= 1800
+EQUIV_MEMORY ?= 8
+EQUIV_THREADS ?= 2
+CLOCKS := clk_i
+routed_netlist = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+
+.PHONY: equiv $(LAYOUTS:%=equiv-%)
+
+equiv: $(LAYOUTS:%=equiv-%)
+	$(if $(LAYOUTS),,$(error $(LAYOUT_LIST) lists no layout))
+
+$(LAYOUTS:%=equiv-%): equiv-%:
+	@start=$$(date +%s); \
+	EQUIV_WALL=$(EQUIV_WALL) EQUIV_MEMORY=$(EQUIV_MEMORY) EQUIV_THREADS=$(EQUIV_THREADS) \
+	SYNTH_THREADS=$(EQUIV_THREADS) \
+	$(EQUIV) $(call layout_top,$*) $(call routed_netlist,$*) $(EQUIV_DIR)/$* "$(SLOW_LIBERTY)" \
+		"$(RTL_PACKAGES) $(call layout_sources,$*) $(addprefix -v ,$(RTL_MODULES))" \
+		"$(MACRO_MODELS)" "$(CLOCKS)" $(SDC); \
+	status=$$?; \
+	echo "$*: $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+# GATE LEVEL
+# The netlist of make synth stands in for rtl/ in two benches that read only the
+# ports: a short top-level test with the scoreboard on, and the check that every
+# control output is known after a reset from unknown registers.
+GATE_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
+GATE_DIR := build/gate
+GATE_TESTS := gate_smoke_ports reset_x
+CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
+	$(wildcard $(PLATFORM_DIR)/verilog/stdcell/empty.v)
+
+# A netlist older than any RTL file fails, so a result never stands for older RTL
+gates:
+	$(GATE_LIST) $(GATE_DIR)/rtl $(GATE_NETLIST) "$(RTL_PACKAGES)" "$(CELL_MODELS)"
+	@newer=$$(find rtl -name '*.sv' -newer $(GATE_NETLIST) | head -n 1); \
+	[ -z "$$newer" ] || { echo "$(GATE_NETLIST) is older than $$newer; run make synth" >&2; exit 1; }
+	@status=0; \
+	for test in $(GATE_TESTS); do \
+		start=$$(date +%s); \
+		dv/run_test.sh -r $(GATE_DIR)/rtl -o $(CURDIR)/$(GATE_DIR)/$$test sim $$test || status=1; \
+		echo "$$test: $$(cat $(GATE_DIR)/$$test/result) in $$(($$(date +%s) - start)) s"; \
+	done; \
+	exit $$status
 
 model:
 	$(MAKE) -C model

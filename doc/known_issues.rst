@@ -48,13 +48,17 @@ Timing margins
 Checks not yet built
 --------------------
 
-- **Equivalence and gate-level runs.** No routed netlist has been proved equal to its RTL, and
-  the synthesized netlist has run neither a top-level test nor the start from unknown values.
 - **Units left out of layout.** ``make pnr`` lays out the units with registered ports at full
   size (see Layout, Units laid out). Units with a combinational path from an input port to an
   output port miss the SDC's port budgets by construction and are not laid out on their own,
   and neither are the units over 40,000 cells. Layout, Units not laid out lists each with its
   figure.
+
+- **Equivalence of the issue stage layout.** The routed netlist of ``issue`` that was at hand
+  came from a reduced configuration not yet committed, and the equivalence checker refused it
+  for a port of another width. ``make equiv-issue`` must run again on a layout of the committed
+  configuration. The other eight layouts were proved (see Verification, Gate level and
+  equivalence).
 
 Formal proofs
 -------------

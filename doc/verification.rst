@@ -541,3 +541,156 @@ outstanding, which the ``mem_pipe`` bench's stall check did not count, so the ru
 600,000-cycle watchdog. The stall check now also fails after 6,000 cycles with a snoop open,
 and the bench stops at its 21st error, so the row ends in a failure after about 7,000 cycles
 (``dv/mutants/run.sh -u dispatch``: 4 killed, m010 proved equivalent).
+
+Gate level and equivalence
+==========================
+
+Three sign-off checks run outside CI, beside ``make pnr``. ``make equiv`` proves each routed
+netlist equal to its RTL, and ``make gates`` runs the synthesized netlist of the full design
+in two benches that read only the ports. Each fails on anything but a proof or a passing run,
+and a missing netlist fails too.
+
+Equivalence
+-----------
+
+For every line of ``syn/layouts.txt``, ``make equiv`` takes the routed netlist that
+``make pnr`` leaves in the flow's results folder (``6_final.v``) and proves it equal to the RTL
+of the same top, wrapper sources included, so a reduced layout is compared at its own
+configuration. Registers are matched freely, not one to one, and the register files are
+compared at their pins. An unknown value of the RTL must be matched whatever it holds. The
+checker is guided by the inner stages of a fresh synthesis of the same top. That run's
+netlist is not the one compared, so a layout whose RTL has since changed in function fails. Each proof has
+``EQUIV_WALL`` seconds (1,800 by default), and a run out of time counts as a failure.
+
+We ran the target on the layouts of ``syn/layouts.txt``, taking the routed netlists that the
+layout runs had just made, against the RTL of this branch after the merge of the current
+``main``. The times are wall times of ``make equiv-NAME`` on a shared machine at a load of about
+15, synthesis for the hints included. Eight of the nine layouts were proved, in 265 s together.
+
+- The routed netlist of ``issue`` came from a layout run whose reduced configuration had not
+  been committed yet, and the checker refused it because a port (``fill_arrived_i``) has
+  another width than in the committed wrapper. The layout of the committed configuration
+  before that had been proved in 41 s. This row must be run again once the layout is redone.
+- ``barrier_half`` was added to the list on the layout branch after our last merge of it, whose
+  merge with the reduced layouts conflicts. We proved it with ``tools/equiv.sh`` in a copy of
+  that branch, against that branch's RTL.
+- The references of ``coh_agent``, ``axi_port`` and ``barrier_half`` hold one or two unknown
+  values, the unreached defaults of FIFO counters' if-else chains. The netlists were proved to
+  match whatever these hold.
+
+.. list-table:: Equivalence of routed netlists
+   :header-rows: 1
+   :widths: 18 22 12 12 22 10
+
+   * - Layout
+     - Top
+     - Cells
+     - Register files
+     - Result
+     - Time
+   * - ``atomic_alu``
+     - ``bfa_atomic_alu``
+     - 7,552
+     - 0
+     - proved
+     - 7 s
+   * - ``snoop_intake``
+     - ``bfa_snoop_intake``
+     - 2,945
+     - 0
+     - proved
+     - 5 s
+   * - ``thread_status``
+     - ``bfa_thread_status``
+     - 23,065
+     - 0
+     - proved
+     - 20 s
+   * - ``execute``
+     - ``bfa_execute``
+     - 30,716
+     - 0
+     - proved
+     - 27 s
+   * - ``regs``
+     - ``bfa_regs``
+     - 38,958
+     - 0
+     - proved
+     - 37 s
+   * - ``coh_agent``
+     - ``bfa_coh_agent``
+     - 50,512
+     - 8
+     - proved
+     - 27 s
+   * - ``axi_port``
+     - ``bfa_axi_port``
+     - 45,444
+     - 2
+     - proved
+     - 82 s
+   * - ``lock``
+     - ``bfa_layout_lock``
+     - 36,133
+     - 0
+     - proved
+     - 60 s
+   * - ``issue``
+     - ``bfa_layout_issue``
+     - 27,711
+     - 13
+     - refused, see below
+     - 9 s
+   * - ``barrier_half``
+     - ``bfa_layout_barrier``
+     - 49,823
+     - 0
+     - proved, see below
+     - 40 s
+
+As a check of the setup, a copy of the routed ``atomic_alu`` netlist with one AND gate changed
+to an OR gate failed ``make equiv-atomic_alu`` (with ``PNR_DIR`` naming a folder that held the
+copy) as not equivalent.
+
+Netlist in the testbench
+------------------------
+
+``make gates`` runs on ``build/synth/bfa_top/bfa_top.v`` from ``make synth``,
+with the kit's cell models and the register files' simulation models. A netlist older than any
+file in ``rtl/`` fails the target. The netlist stands in for ``rtl/`` in two entries of
+``dv/tests.txt``:
+
+- ``gate_smoke_ports`` builds the top-level testbench with ``GATE_LEVEL`` defined. The netlist
+  keeps no internal names, so the acceptance probes of the memory pipeline and the sync lane
+  rest. The memory model then checks every read, atomic result and line at the home as before,
+  but not the order in which the dispatcher takes the ports. The sync model takes its own
+  prediction of the sync lane for the acceptance points, so every wake, status and response is
+  still predicted to the cycle from the ports. A command whose hold depends on a grant in the
+  same cycle cannot be told from the ports, and the model fails the test there. The test
+  ``gate_smoke`` writes and reads a line, runs an AtomicLoad add and an AtomicCompare, times
+  out one waiter behind a lock holder and hands the lock to the next. ``gate_smoke`` also runs
+  with the probes on.
+- ``reset_x`` (``dv/gate/tb_reset_x.sv``) starts with every register unknown, holds ``rst_ni``
+  low for 4 cycles with all inputs idle, and then checks in each of 500 cycles that every
+  VALID and READY of the AXI ports, the valids and readies of the coherence port, PREADY,
+  PSLVERR, ``wake_o`` and ``irq_o`` are 0 or 1.
+
+``make test`` runs both entries on the RTL in the simulator. Neither runs in Verilator in CI,
+because the bench without probes would need a build of its own and the reset check means
+nothing in two states. The bench without probes built and passed in Verilator once. Any new
+internal probe in ``dv/top/tb_top.sv`` has to sit in the branch without ``GATE_LEVEL``, with a
+resting value in the other.
+
+Both passed on the netlist of the RTL after the merge of the current ``main`` (736,674
+cells). ``make gates`` took 31 s, of which ``gate_smoke_ports`` took 19 s and ``reset_x`` 12 s,
+compile included, with at most 1.4 GB of memory. ``make synth`` before it took 4 minutes 11 s
+on three threads at a load of about 15. As checks of the benches, a netlist with the inverter
+that drives ``wake_o[5]`` changed to a buffer failed ``gate_smoke_ports`` already in reset,
+and ``reset_x`` with reset never asserted failed all 500 cycles on the netlist.
+
+Beyond ``make gates``, three longer tests passed with the probes off on the netlist of the RTL
+before that merge (738,629 cells). They ran one at a time with
+``dv/run_test.sh -r build/gate/rtl`` from a registry written for that run and not kept in the
+project. ``sync_fifo_smoke`` took 19 s, ``mem_random`` (600 random transactions on four ports)
+89 s and ``sync_handoff`` (every hand-off under full traffic on four ports) 81 s.

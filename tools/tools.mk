@@ -16,9 +16,17 @@ SYNTH_THREADS ?= 4
 SYNTH = SYNTH_THREADS=$(SYNTH_THREADS) PLATFORM_DIR=$(PLATFORM_DIR) tools/synth.sh
 
 # TOOL CHECK
-TEAM_TOOLS := poppy gatesyn
+TEAM_TOOLS := poppy gatesyn eqcheck
 
 # PLACE AND ROUTE
 # The stock flow runs with the router in place of OpenROAD and takes the netlist
 # of synthesis as it is.
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr)
+
+# GATE LEVEL
+# Writes the file list that takes the place of rtl/bfa.f in a run on a netlist
+GATE_LIST = tools/gate_list.sh
+
+# EQUIVALENCE
+# Called as $(EQUIV) TOP NETLIST OUTDIR "LIBERTY" "SOURCES" "MACRO_MODELS" "CLOCKS" SDC
+EQUIV = PLATFORM_DIR=$(PLATFORM_DIR) tools/equiv.sh
