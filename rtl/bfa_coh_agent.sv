@@ -764,11 +764,20 @@ module bfa_coh_agent
 
   // A fill is refused its credit only while every entry is reserved, or while a snoop that
   // was refused holds the turn for the last one. The credit is low in the first cycle after
-  // reset.
+  // reset, and settled_q keeps the check off that cycle, because a reset can end one edge after
+  // it began.
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
   a_ack_credit_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) |-> ack_credit_o ==
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q |-> ack_credit_o ==
       (ack_reserved_q < (snoop_turn_q ? AckCountWidth'(AckDepth - 1) : AckCountWidth'(AckDepth))));
 
   a_snoop_leaves_last_entry :
