@@ -93,28 +93,24 @@ ones over 40,000 cells, are covered by the reduced layouts of the lock engine an
 Results
 -------
 
-Slacks are in picoseconds and area is the standard-cell area. The first seven rows come from one
-``make -k pnr`` run on three cores, and ``barrier_half`` from ``make pnr-unit
-LAYOUT=barrier_half`` right after it, on a shared machine with a load average near 16. The
-eight layouts took 30 minutes in all. ``axi_port`` was run again with ``make pnr-unit
-LAYOUT=axi_port`` after the last change to the response slots and gave the same figures in 4.4
-minutes. ``lock`` and ``issue`` come from ``make pnr-lock`` and ``make pnr-issue`` on the same
-design, run side by side on two cores and one. Every layout ends with every net routed, no DRC
+Slacks are in picoseconds and area is the standard-cell area. Every row comes from one ``make
+-k pnr`` of all ten layouts, one after another on three cores, which took 46 minutes on a
+machine that ran the CI checks beside it. Every layout ends with every net routed, no DRC
 violation and no negative slack at either corner.
 
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
-``atomic_alu``               6,634         7,965        988     73.3    16.1    540.5    27.6   0        0     1.5
-``snoop_intake``             2,558         3,221        440    154.7    20.7    267.9    27.6   0        0     1.2
-``thread_status``           16,488        23,895      3,039     54.5    15.0    528.1    24.7   0        0     4.2
-``execute``                 21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     2.7
-``regs``                    24,193        40,179      5,160    262.9    54.5    300.2    29.6   0        0     4.1
-``coh_agent``               34,080        52,502      6,539    355.7    39.4    637.8    24.9   0        0     4.3
-``axi_port``                39,207        47,374      6,379    108.9    43.8    579.9     9.9   0        0     5.7
-``barrier_half``            38,471        51,555      7,093     92.8    42.8    214.3    30.9   0        0     6.5
-``lock``                    31,227        37,396      4,739     94.1    46.2    218.1    25.4   0        0     5.9
-``issue``                   26,865        40,114      4,971     63.5    42.7    523.6     8.6   0        0     6.2
+``atomic_alu``               6,634         7,965        988     73.3    16.1    540.5    27.6   0        0     2.7
+``snoop_intake``             2,542         3,203        440    273.3    23.1    647.5    27.7   0        0     2.2
+``thread_status``           16,488        23,895      3,039     54.5    15.0    528.1    24.7   0        0     4.5
+``execute``                 21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     6.2
+``regs``                    24,193        40,179      5,160    262.9    54.5    300.2    29.6   0        0     3.7
+``coh_agent``               34,093        50,830      6,414    385.9    26.6    654.9    17.7   0        0     3.3
+``axi_port``                39,207        47,374      6,379    108.9    43.8    579.9     9.9   0        0     3.8
+``barrier_half``            38,471        51,555      7,093     92.8    42.8    214.3    30.9   0        0     5.1
+``lock``                    31,227        37,396      4,739     94.1    46.2    218.1    25.4   0        0     5.7
+``issue``                   26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     8.9
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
 The 40,000-cell limit is applied to the synthesized count. The layout adds port buffers, hold
@@ -172,7 +168,11 @@ unit does not read keep their default values.
    * - ``BfaLayoutIssueCfg``
      - ``syn/bfa_layout_issue.sv``
      - ``num_ops`` 16, ``num_lines`` 16, ``num_pages`` 16
-     - 26,865 (``make pnr-issue``)
+     - 26,249 (``make pnr-issue``)
+   * - ``BfaLayoutBarrierCfg``
+     - ``syn/bfa_layout_barrier.sv``
+     - ``num_barriers`` 32
+     - 38,471 (``make pnr-barrier_half``)
    * - ``BfaLayoutTopCfg``
      - ``syn/bfa_layout_top.sv``
      - ``num_ports`` 1, ``num_trackers`` 16, ``num_ops`` 16, ``num_lines`` 16, ``num_locks`` 4,
@@ -243,8 +243,11 @@ does not confirm their margin:
 
 The deadline compare (``u_deadline_sched.time_q`` to ``reached_q``) does not depend on the
 thread count and is the worst path between registers in the reduced layout. The full-block
-figures below come from ``make synth`` of the design with the walker's latest change, which gave
-736,674 cells and 15.1 ps to spare.
+figures below come from ``make synth`` of the design before the snoop fairness change, which gave
+736,674 cells and 15.1 ps to spare. ``make synth`` of the released design gives 742,242 cells and
+4.6 ps to spare, on the path from the sync lane's command register to
+``u_lock_engine.s1_others_q``. The routed figures by endpoint were read from a layout of the same
+lock engine, which that change does not touch.
 
 .. list-table:: Lock engine paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -295,7 +298,9 @@ estimate missed by 87.3 ps between registers (the tracker's wait slot into the l
 and by 123.3 ps to ``hit_issue_o``. ``make synth`` of the whole block lists no memory-pipeline
 path among its worst, so the two syntheses disagree, and neither is routed at full size. The
 routed slacks below were read by hand from ``make pnr-issue`` in the same way as for the lock
-engine.
+engine, on the issue stage before the replay turn was added. The turn adds one flop and a gate
+on the victim read and fill selects, and the released issue layout meets with 55.7 ps at the
+slow corner (see Results).
 
 .. list-table:: Issue stage paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1

@@ -157,6 +157,27 @@ package bfa_pkg;
       id_value: 32'hBFA0_0100
   };
 
+  // Barrier layout: half of the barriers, each with the same logic as at full size
+  localparam bfa_cfg_t BfaLayoutBarrierCfg = '{
+      num_ports: 4,
+      num_trackers: 32,
+      num_ops: 128,
+      num_lines: 64,
+      num_locks: 256,
+      num_threads: 128,
+      num_barriers: 32,
+      num_walkers: 4,
+      num_pages: 256,
+      resp_slots: 64,
+      write_clean_credits: 8,
+      ack_queue_depth: 8,
+      atomic_base: 44'h000_4000_0000,
+      atomic_size: 44'h000_0010_0000,
+      sync_base: 44'h000_4010_0000,
+      sync_size: 44'h000_0001_0000,
+      id_value: 32'hBFA0_0100
+  };
+
   // AXI5 ENCODINGS
   typedef enum logic [1:0] {
     BurstFixed = 2'b00,

@@ -2,25 +2,7 @@
 module bfa_layout_barrier
   import bfa_pkg::*;
 #(
-    parameter bfa_cfg_t Cfg = '{
-        num_ports: 4,
-        num_trackers: 32,
-        num_ops: 128,
-        num_lines: 64,
-        num_locks: 256,
-        num_threads: 128,
-        num_barriers: 32,
-        num_walkers: 4,
-        num_pages: 256,
-        resp_slots: 64,
-        write_clean_credits: 8,
-        ack_queue_depth: 8,
-        atomic_base: 44'h000_4000_0000,
-        atomic_size: 44'h000_0010_0000,
-        sync_base: 44'h000_4010_0000,
-        sync_size: 44'h000_0001_0000,
-        id_value: 32'hBFA0_0100
-    }
+    parameter bfa_cfg_t Cfg = BfaLayoutBarrierCfg
 ) (
     input logic                 clk_i,
     input logic                 rst_ni,
