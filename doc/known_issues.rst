@@ -9,14 +9,14 @@ Testbench with the fault they show.
 Timing margins
 --------------
 
-- ``make synth`` of the full design meets 1,667 ps at the slow corner with 6 ps to spare, by the
-  synthesis estimate of the layout (wires, clock tree and port buffers). The worst estimated path
-  is the lock engine's descriptor read at acceptance (the sync lane's command register to the S1
-  reader flags). The lock engine is laid out only at 24 threads and 8 locks (``make pnr-lock``),
-  where that path and the node update of the next item are far shallower (740.9 ps and 417.1 ps
-  of routed slack, against 15.1 ps and 68.2 ps by ``make synth`` of the full design after the
-  walker's latest change), so the full-size margin is unconfirmed after layout. Routing gave 57 ps to 357 ps more than the estimate on
-  every lock path compared (see Layout, Lock engine).
+- ``make synth`` of the full design meets 1,667 ps at the slow corner with 4.6 ps to spare
+  (742,242 cells), by the synthesis estimate of the layout (wires, clock tree and port buffers).
+  The worst estimated path runs from the sync lane's command register to the lock engine's S1
+  flags (``u_lock_engine.s1_others_q``). The lock engine is laid out only at 24 threads and 8
+  locks (``make pnr-lock``), where its worst full-size paths are far shallower (740.9 ps and
+  417.1 ps of routed slack on the S1 reader flags and the node update), so the full-size margin
+  is unconfirmed after layout. Routing gave 57 ps to 357 ps more than the estimate on every lock
+  path compared (see Layout, Lock engine).
 - Before repair, with ideal clocks and wires by fan-out alone, the worst path misses by a few
   hundred picoseconds, and the figure moves from run to run, because the unrepaired netlist
   drives some high-fan-out nets with weak cells. Three runs during the last changes gave -313 ps,
@@ -34,12 +34,16 @@ Timing margins
   input registers), synthesized at the full configuration, missed by 87.3 ps between registers
   (the tracker's wait slot into the line store state) and by 123.3 ps at ``hit_issue_o``, by the
   estimate. The issue layout (``make pnr-issue``, all 32 trackers but 16 lines) meets with
-  303.0 ps between registers, but its slot decode is two levels shallower than at full size.
-- No configuration brings the whole block under 40,000 cells. The smallest,
-  ``BfaLayoutTopCfg``, synthesizes to 87,239 cells (``make synth-unit UNIT=bfa_layout_top``),
-  because the 512-bit line paths and the per-ID tables of a port do not shrink with the
-  configuration struct. The top is laid out only unit by unit, so no layout covers the paths
-  between units.
+  55.7 ps at the slow corner, and before the replay turn was added it had 303.0 ps between
+  registers. Its slot decode is two levels shallower than at full size.
+- **Whole top at a reduced configuration: not laid out.** No configuration of the struct brings
+  the whole block under the 40,000 cells that one layout may hold. The best figure is 87,239
+  cells (``make synth-unit UNIT=bfa_layout_top`` at ``BfaLayoutTopCfg``, one port and every
+  table at its smallest macro size), because the 512-bit line paths and the 256-entry per-ID
+  tables of a port do not shrink with the configuration struct. The block is laid out unit by
+  unit, so no layout covers the paths between units or the top's own port boundary as one
+  piece. The units at the port boundary (``axi_port``, ``coh_agent``, ``regs``,
+  ``thread_status``) are laid out with the same SDC.
 - At ``BfaLayoutTopCfg`` Verilator reports width warnings in ``bfa_barrier``, ``bfa_regs`` and
   ``bfa_coh_agent`` (bit selects whose indexes are wider than 8 threads, 4 locks and 2 barriers
   need, and compares that are constant with one ack entry and one write-clean credit), so that
@@ -53,12 +57,6 @@ Checks not yet built
   output port miss the SDC's port budgets by construction and are not laid out on their own,
   and neither are the units over 40,000 cells. Layout, Units not laid out lists each with its
   figure.
-
-- **Equivalence of the issue stage layout.** The routed netlist of ``issue`` that was at hand
-  came from a reduced configuration not yet committed, and the equivalence checker refused it
-  for a port of another width. ``make equiv-issue`` must run again on a layout of the committed
-  configuration. The other eight layouts were proved (see Verification, Gate level and
-  equivalence).
 
 Formal proofs
 -------------

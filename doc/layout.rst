@@ -88,7 +88,7 @@ ones over 40,000 cells, are covered by the reduced layouts of the lock engine an
   index 32-entry vectors.
 - ``bfa_resp_slots``, ``bfa_resp_order`` and ``bfa_axi_read_path`` meet at their ports too, but
   they are laid out inside ``bfa_axi_port``. We leave their own runs out to keep ``make pnr``
-  under half an hour on three cores.
+  short.
 
 Results
 -------

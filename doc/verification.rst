@@ -60,8 +60,8 @@ threads and trackers at the default configuration, and no bench runs those units
 Figures
 -------
 
-We measured these in a CI run (``.ci/run`` in a clean clone), in which all 70
-``v`` tests passed in Verilator and contributed data.
+We measured these in a CI run (``.ci/run`` in a clean clone), in which all 87 data files of the
+``v`` tests were merged.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -73,7 +73,7 @@ We measured these in a CI run (``.ci/run`` in a clean clone), in which all 70
      - Make target
    * - Lines
      - at least 90%
-     - 99.9% (1,466 of 1,468)
+     - 99.9% (1,467 of 1,469)
      - ``make coverage``
    * - Branches
      - at least 90%
@@ -81,7 +81,7 @@ We measured these in a CI run (``.ci/run`` in a clean clone), in which all 70
      - ``make coverage``
    * - Cover point bins
      - every bin
-     - 323 of 323 in 13 covergroups
+     - 324 of 324 in 13 covergroups
      - ``make coverage``
 
 The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The missed lines
@@ -562,23 +562,15 @@ checker is guided by the inner stages of a fresh synthesis of the same top. That
 netlist is not the one compared, so a layout whose RTL has since changed in function fails. Each proof has
 ``EQUIV_WALL`` seconds (1,800 by default), and a run out of time counts as a failure.
 
-We ran the target on the layouts of ``syn/layouts.txt``, taking the routed netlists that the
-layout runs had just made, against the RTL of this branch after the merge of the current
-``main``. The times are wall times of ``make equiv-NAME`` on a shared machine at a load of about
-15, synthesis for the hints included. Eight of the nine layouts were proved, in 265 s together.
+We ran ``make -k equiv`` on the routed netlists of the ``make pnr`` run given in Layout,
+Results, against the same RTL. All ten layouts were proved, in 382 s together. The times are
+wall times of each ``make equiv-NAME``, synthesis for the hints included, on a machine that ran
+the CI checks beside it. The cells are the instances of the routed netlist. The references of
+``coh_agent``, ``axi_port`` and ``barrier_half`` hold one or two unknown values, the unreached
+defaults of FIFO counters' if-else chains, and the netlists were proved to match whatever these
+hold.
 
-- The routed netlist of ``issue`` came from a layout run whose reduced configuration had not
-  been committed yet, and the checker refused it because a port (``fill_arrived_i``) has
-  another width than in the committed wrapper. The layout of the committed configuration
-  before that had been proved in 41 s. This row must be run again once the layout is redone.
-- ``barrier_half`` was added to the list on the layout branch after our last merge of it, whose
-  merge with the reduced layouts conflicts. We proved it with ``tools/equiv.sh`` in a copy of
-  that branch, against that branch's RTL.
-- The references of ``coh_agent``, ``axi_port`` and ``barrier_half`` hold one or two unknown
-  values, the unreached defaults of FIFO counters' if-else chains. The netlists were proved to
-  match whatever these hold.
-
-.. list-table:: Equivalence of routed netlists
+.. list-table:: Equivalence of routed netlists (``make equiv``)
    :header-rows: 1
    :widths: 18 22 12 12 22 10
 
@@ -593,61 +585,61 @@ layout runs had just made, against the RTL of this branch after the merge of the
      - 7,552
      - 0
      - proved
-     - 7 s
+     - 12 s
    * - ``snoop_intake``
      - ``bfa_snoop_intake``
-     - 2,945
+     - 2,927
      - 0
      - proved
-     - 5 s
+     - 3 s
    * - ``thread_status``
      - ``bfa_thread_status``
      - 23,065
      - 0
      - proved
-     - 20 s
+     - 17 s
    * - ``execute``
      - ``bfa_execute``
      - 30,716
      - 0
      - proved
-     - 27 s
+     - 17 s
    * - ``regs``
      - ``bfa_regs``
      - 38,958
      - 0
      - proved
-     - 37 s
+     - 29 s
    * - ``coh_agent``
      - ``bfa_coh_agent``
-     - 50,512
+     - 48,976
      - 8
      - proved
-     - 27 s
+     - 24 s
    * - ``axi_port``
      - ``bfa_axi_port``
-     - 45,444
+     - 45,446
      - 2
      - proved
-     - 82 s
+     - 76 s
+   * - ``barrier_half``
+     - ``bfa_layout_barrier``
+     - 49,823
+     - 0
+     - proved
+     - 40 s
    * - ``lock``
      - ``bfa_layout_lock``
      - 36,133
      - 0
      - proved
-     - 60 s
+     - 65 s
    * - ``issue``
      - ``bfa_layout_issue``
-     - 27,711
+     - 36,131
      - 13
-     - refused, see below
-     - 9 s
-   * - ``barrier_half``
-     - ``bfa_layout_barrier``
-     - 49,823
-     - 0
-     - proved, see below
-     - 40 s
+     - proved
+     - 99 s
 
 As a check of the setup, a copy of the routed ``atomic_alu`` netlist with one AND gate changed
 to an OR gate failed ``make equiv-atomic_alu`` (with ``PNR_DIR`` naming a folder that held the
@@ -682,15 +674,14 @@ nothing in two states. The bench without probes built and passed in Verilator on
 internal probe in ``dv/top/tb_top.sv`` has to sit in the branch without ``GATE_LEVEL``, with a
 resting value in the other.
 
-Both passed on the netlist of the RTL after the merge of the current ``main`` (736,674
-cells). ``make gates`` took 31 s, of which ``gate_smoke_ports`` took 19 s and ``reset_x`` 12 s,
-compile included, with at most 1.4 GB of memory. ``make synth`` before it took 4 minutes 11 s
-on three threads at a load of about 15. As checks of the benches, a netlist with the inverter
+Both passed on the netlist of the released RTL (742,242 cells). ``make gates`` took 19 s, of
+which ``gate_smoke_ports`` took 11 s and ``reset_x`` 8 s, compile included. ``make synth``
+before it took 351 s on three threads on a machine that ran the CI checks beside it. As checks of the benches, a netlist with the inverter
 that drives ``wake_o[5]`` changed to a buffer failed ``gate_smoke_ports`` already in reset,
 and ``reset_x`` with reset never asserted failed all 500 cycles on the netlist.
 
-Beyond ``make gates``, three longer tests passed with the probes off on the netlist of the RTL
-before that merge (738,629 cells). They ran one at a time with
+Beyond ``make gates``, three longer tests passed with the probes off on the netlist of an earlier
+form of the RTL (738,629 cells), before the snoop fairness change. They ran one at a time with
 ``dv/run_test.sh -r build/gate/rtl`` from a registry written for that run and not kept in the
 project. ``sync_fifo_smoke`` took 19 s, ``mem_random`` (600 random transactions on four ports)
 89 s and ``sync_handoff`` (every hand-off under full traffic on four ports) 81 s.

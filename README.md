@@ -17,6 +17,9 @@ threads on hardware locks and barriers, and wakes them on cycles that software c
  APB4 --> bfa_regs (lock modes, pages, barriers, status, error capture) --> irq_o
 ```
 
+This is release 1.0. Every feature of the first release is in the RTL and tested at the top
+level, and each unit in `syn/layouts.txt` has been placed and routed and proved equal to its RTL.
+
 The specification is `doc/interface.rst`. Design-review findings and their tests are in
 `doc/design_review.rst`, and open items are in `doc/known_issues.rst`.
 
@@ -30,7 +33,8 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
   64 owned lines with write-back or write-through per 4 KB page, and a two-stage atomic ALU behind
   an align stage, with 32-bit halves and the carry registered between them.
 - A coherence port with ACQUIRE_UNIQUE (carrying the victim's eviction), WRITE_CLEAN, DATA_UNIQUE,
-  snoops and their races.
+  snoops and their races. A home that snoops in every cycle slows memory operations but never
+  stops them, with a progress bound given in the specification.
 - 256 locks in exclusive FIFO, priority or reader-writer mode, 128 waiter nodes, deadlines with
   mass expiry and background unlinking, and 64 counting or timed barriers.
 - APB4 registers with one wait state, per-thread status words and error capture, and a C header
@@ -44,21 +48,33 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Atomics on one word | 1 per 2 cycles | 0.500 per cycle | `make test` (top_same_word_rate) |
 | Primary misses, 80-cycle home, write-back pages | at least 0.35 per cycle | 0.360 per cycle | `make test` (top_miss_rate_wb) |
 | Primary misses, 80-cycle home, write-through pages | at least 0.35 per cycle | 0.354 per cycle | `make test` (top_miss_rate_wt) |
-| Release to wake of the next waiter, full traffic on four ports | exactly 4 cycles, 4 + k with k expired nodes ahead | 360 of 360 hand-offs on target, k up to 16 | `make test` (sync_handoff) |
+| Release to wake of the next waiter, full traffic on four ports | exactly 4 cycles, 4 + k with k expired nodes ahead | 367 of 367 hand-offs on target, k up to 28 | `make test` (sync_handoff) |
 | Timeout wake | timebase D + 2, all 128 in one cycle | every timeout on target, 128 in one cycle | `make test` (sync_timeout) |
 | Timed and counting barriers | all participants in one cycle at max(R, a + 3) | 157 of 157 wakes on target, 128 in one cycle | `make test` (sync_barrier) |
-| Clock, ASAP7 slow corner | about 600 MHz (1,667 ps) | met with 6 ps to spare by the layout estimate of synthesis (738,629 cells) | `make synth` |
-| Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines, 100% of branches, all 323 cover bins hit | `make coverage` |
-| Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | two rules unbounded (one-accept, no second queueing of a waiting thread), the rest bounded (depth 11 locks, 19 memory) | `make formal` |
+| Progress while the home snoops in every cycle its rules allow | every operation within the bound of the specification | every operation executed, longest wait 172 cycles, at most 0.011 of its bound | `make test` (top_snoop_storm) |
+| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 4.6 ps to spare by the layout estimate of synthesis (742,242 cells) | `make synth` |
+| Clock after layout, WC and BC, ten unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all ten met, worst setup 41.4 ps (WC, `execute`), worst hold 9.9 ps (BC, `axi_port`) | `make pnr` |
+| Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
+| Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines, 100% of branches, all 324 cover bins hit | `make coverage` |
+| Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns and no second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 19 memory) | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Place and route | every net routed, no DRC, no negative slack at both corners | not run | none yet |
-| Equivalence of each routed netlist to its RTL | proved | 8 of 9 layouts proved in 265 s, `issue` waits for a layout of its committed configuration | `make equiv` |
-| Synthesized netlist, short top-level test with the scoreboard | passes | passed, 19 s | `make gates` |
-| Synthesized netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 12 s | `make gates` |
+| Equivalence of each routed netlist to its RTL | proved | all ten proved, 382 s | `make equiv` |
+| Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 11 s | `make gates` |
+| Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 8 s | `make gates` |
 
-The clock figure is the synthesis tool's estimate of the layout, not a routed result. The
-coverage figures count only procedural code and `?:` operators, as Verilator measures them, and
-`doc/verification.rst` says what that leaves out. Open items are in `doc/known_issues.rst`.
+The full-design clock figure is the synthesis tool's estimate of the layout. The block is about
+740,000 cells, so it is routed unit by unit, each layout under 40,000 cells as synthesized, and
+`doc/layout.rst` gives each layout's figures. We lay out at full size the units whose ports are
+registered and that fit: `bfa_axi_port`, `bfa_coh_agent`, `bfa_execute`, `bfa_regs`,
+`bfa_thread_status`, and `bfa_atomic_alu` and `bfa_snoop_intake` as short flow checks. The
+barrier unit is laid out with 32 of its 64 barriers, since each barrier has the same logic. The
+lock engine (24 threads, 8 locks, all four walkers) and the issue stage with its tables (32
+trackers, 16 operations, 16 lines) hold the worst paths of the full synthesis and are laid out at
+reduced sizes, behind wrappers in `syn/` that register their inputs. No configuration brings the
+whole top under 40,000 cells, so it is not laid out as one piece.
+
+The coverage figures count only procedural code and `?:` operators, as Verilator measures them,
+and `doc/verification.rst` says what that leaves out. Open items are in `doc/known_issues.rst`.
 
 ## Using it
 
@@ -66,7 +82,10 @@ coverage figures count only procedural code and `?:` operators, as Verilator mea
 needs and calls it). `make coverage` reads the Verilator runs that `make test` leaves behind, so it
 runs after it. `make model` runs the Murphi models of the coherence messages and the memory
 pipeline (43 minutes on a heavily loaded machine), `make synth` synthesizes the full design and
-`make synth-unit UNIT=name` one unit. `make equiv` proves the routed netlists of `make pnr` equal
-to their RTL, and `make gates` runs the netlist of `make synth` in a short top-level test and a
-reset check from unknown state. Their times are in `doc/verification.rst`. The tools behind each
-step, and their versions, are listed in `tools/README.rst`.
+`make synth-unit UNIT=name` one unit. `make pnr` places and routes every layout of
+`syn/layouts.txt` and checks each from the router's reports (46 minutes on three cores), and
+`make pnr-unit LAYOUT=name` one of them. `make equiv` proves the routed netlists equal to their
+RTL (382 s), and `make gates` runs the netlist of `make synth` (351 s) in a short top-level test
+and a reset check from unknown state (19 s). These four run outside CI, and the times were taken
+on a machine that ran the CI checks beside them. The tools behind each step, and their versions,
+are listed in `tools/README.rst`.
