@@ -57,6 +57,11 @@ package bfa_lock_pkg;
     logic                     resume_valid;
     logic [ThreadIdWidth-1:0] resume;
     logic [LevelWidth-1:0]    resume_level;
+    logic                     semaphore;     // a walk that grants nothing posts a unit
+    logic                     move;          // SIGNAL or BROADCAST on a condition variable
+    logic                     broadcast;
+    logic [ThreadIdWidth-1:0] last;          // tail at the BROADCAST's S1
+    logic [LockIdWidth-1:0]   mutex;         // where a moved node goes
   } bfa_walk_t;
 
   // How the insertion left out of a walk copy changes the visit, if S1 made it

@@ -445,11 +445,15 @@ package bfa_pkg;
   } bfa_barrier_state_t;
 
   // SYNC COMMANDS
-  typedef enum logic [1:0] {
-    SyncAcquire       = 2'd0,
-    SyncAcquireShared = 2'd1,
-    SyncRelease       = 2'd2,
-    SyncArrive        = 2'd3
+  // The kind is offset bits [14:12], so area 1 holds the condition-variable commands
+  typedef enum logic [2:0] {
+    SyncAcquire       = 3'd0,
+    SyncAcquireShared = 3'd1,
+    SyncRelease       = 3'd2,
+    SyncArrive        = 3'd3,
+    SyncWait          = 3'd4,
+    SyncSignal        = 3'd5,
+    SyncBroadcast     = 3'd6
   } bfa_sync_kind_e;
 
   localparam logic [TimeWidth-1:0] NoDeadline = '1;
@@ -473,6 +477,7 @@ package bfa_pkg;
   // Sync aperture: offset[15:14] area, [13:12] command, [11:4] index, [3:0] zero.
   // Command data: [63:0] deadline, [65:64] priority, [66] sense.
   localparam int unsigned SyncKindLsb = 12;
+  localparam int unsigned SyncKindWidth = 3;
   localparam int unsigned SyncIndexLsb = 4;
   localparam int unsigned SyncAreaLsb = 14;
   localparam int unsigned SyncPriorityLsb = 64;
@@ -498,7 +503,9 @@ package bfa_pkg;
     SyncErrBarrierSense    = 4'd5,
     SyncErrBarrierDisabled = 4'd6,
     SyncErrBadIndex        = 4'd7,
-    SyncErrBadThread       = 4'd8
+    SyncErrBadThread       = 4'd8,
+    SyncErrWrongMode       = 4'd9,
+    SyncErrCountOverflow   = 4'd10
   } bfa_sync_error_e;
 
   typedef struct packed {
@@ -512,11 +519,25 @@ package bfa_pkg;
   } bfa_status_t;
 
   // LOCK AND BARRIER CONFIGURATION
-  typedef enum logic [1:0] {
-    LockFifo         = 2'd0,
-    LockPriority     = 2'd1,
-    LockReaderWriter = 2'd2
+  typedef enum logic [2:0] {
+    LockFifo         = 3'd0,
+    LockPriority     = 3'd1,
+    LockReaderWriter = 3'd2,
+    LockSemaphore    = 3'd3,
+    LockCondition    = 3'd4
   } bfa_lock_mode_e;
+
+  localparam int unsigned SemCountWidth = 16;
+  localparam logic [SemCountWidth-1:0] SemCountMax = '1;
+
+  // LockMode register: the initial count is used by a semaphore, the mutex by a condition
+  // variable, and both are kept as written in every mode
+  typedef struct packed {
+    logic [SemCountWidth-1:0] initial_count;
+    logic [LockIdWidth-1:0]   mutex;
+    logic [4:0]               reserved;
+    bfa_lock_mode_e           mode;
+  } bfa_lock_cfg_t;
 
   typedef struct packed {
     logic                        enable;
@@ -584,6 +605,7 @@ package bfa_pkg;
   localparam logic [ApbAddrWidth-1:0] RegPageBase = 16'h0100;
   localparam logic [ApbAddrWidth-1:0] RegLockModeBase = 16'h0400;
   localparam logic [ApbAddrWidth-1:0] RegStatusBase = 16'h0800;
+  localparam logic [ApbAddrWidth-1:0] RegLockCountBase = 16'h0C00;
   localparam logic [ApbAddrWidth-1:0] RegBarrierBase = 16'h1000;
   localparam int unsigned RegBarrierStride = 32;
   localparam logic [4:0] RegBarrierConfig = 5'h00;
