@@ -477,7 +477,8 @@ A sync command is a write with all of these properties:
 
 - AWLEN 0, AWSIZE 4 (16 bytes), AWADDR aligned to 16 bytes, AWATOP[5:4] = 0 and all 16 strobes
   set
-- offset bits [15:14] (the offset is AWADDR minus ``sync_base``) equal to zero.
+- offset bit 15 (the offset is AWADDR minus ``sync_base``) equal to zero, and offset bits
+  [14:12] other than 7.
 
 AWBURST, AWLOCK, AWCACHE, AWPROT and AWQOS are not checked. The offset and the write data carry
 the command (see `Sync commands`_), and AWUSER carries the thread number.
@@ -808,12 +809,14 @@ the thread number.
    * - Bits
      - Field
    * - [15:14]
-     - Area, must be 0 (``SyncAreaLsb``)
+     - Area, 0 or 1 (``SyncAreaLsb``)
    * - [13:12]
-     - Command (``bfa_sync_kind_e``, ``SyncKindLsb``): 0 ACQUIRE, 1 ACQUIRE_SHARED, 2 RELEASE,
-       3 ARRIVE
+     - Command. In area 0: 0 ACQUIRE, 1 ACQUIRE_SHARED, 2 RELEASE, 3 ARRIVE. In area 1: 0 WAIT,
+       1 SIGNAL, 2 BROADCAST, and 3 is refused. Bits [14:12] together are the kind
+       (``bfa_sync_kind_e``, ``SyncKindLsb``), 0 to 6.
    * - [11:4]
-     - Lock number, or barrier number for ARRIVE (``SyncIndexLsb``)
+     - Lock number, or barrier number for ARRIVE, or condition-variable number for WAIT, SIGNAL
+       and BROADCAST (``SyncIndexLsb``)
    * - [3:0]
      - Zero, because a command is 16-byte aligned
 
@@ -825,21 +828,25 @@ the thread number.
      - Field
    * - [63:0]
      - Deadline D, compared with ``timebase_i``. All ones (``NoDeadline``) means no deadline.
-       Used by ACQUIRE and ACQUIRE_SHARED.
+       Used by ACQUIRE, ACQUIRE_SHARED and WAIT.
    * - [65:64]
-     - Priority, 3 highest (``SyncPriorityLsb``). Used by ACQUIRE on a priority lock and ignored
-       everywhere else.
+     - Priority, 3 highest (``SyncPriorityLsb``). Used by ACQUIRE on a priority lock and by WAIT
+       when its thread is queued on a priority mutex, and ignored everywhere else.
    * - [66]
      - Sense (``SyncSenseBit``). Used by ARRIVE.
    * - [127:67]
      - Ignored
 
 For example, thread 9 acquires lock 5 by writing to ``0x4010_0050`` with AWUSER 9, releases it at
-``0x4010_2050``, and arrives at barrier 3 at ``0x4010_3030``.
+``0x4010_2050``, and arrives at barrier 3 at ``0x4010_3030``. It waits on condition variable 6
+at ``0x4010_4060`` and signals it at ``0x4010_5060``.
 
-ACQUIRE takes a lock exclusively, or as the writer on a reader-writer lock. ACQUIRE_SHARED takes
-a reader-writer lock as a reader. RELEASE gives up whichever hold the thread has. ARRIVE arrives
-at a barrier.
+ACQUIRE takes a lock exclusively, or as the writer on a reader-writer lock, or one unit of a
+semaphore. ACQUIRE_SHARED takes a reader-writer lock as a reader. RELEASE gives up whichever hold
+the thread has, or posts one unit to a semaphore. ARRIVE arrives at a barrier. WAIT releases the
+mutex of a condition variable and sleeps on the condition variable. SIGNAL moves one waiter and
+BROADCAST every waiter of a condition variable onto the mutex's queue (see `Semaphores and
+condition variables`_).
 
 Status words
 ------------
@@ -888,17 +895,18 @@ status read in the sync aperture. Software can read any word over APB (see `Regi
      - No command since reset
    * - 1
      - IDLE
-     - Last command was a successful RELEASE
+     - Last command was a successful RELEASE, SIGNAL or BROADCAST
    * - 2
      - GRANTED
      - Lock held, granted at once or by a hand-off
    * - 3
      - WAITING
-     - Queued on a lock, or arrived at a barrier and not yet released
+     - Queued on a lock or a condition variable, moved from a condition variable and not yet
+       woken, or arrived at a barrier and not yet released
    * - 4
      - TIMEOUT
-     - Acquire refused at once because its deadline had passed, or queued and not granted by its
-       deadline
+     - Acquire or WAIT refused at once because its deadline had passed, or queued and not granted
+       by its deadline
    * - 5
      - RELEASED
      - Released from a barrier
@@ -946,16 +954,40 @@ status read in the sync aperture. Software can read any word over APB (see `Regi
      - lock
      - hold
      - 0
+   * - WAIT queued, refused (try-lock) or rejected
+     - first S1 + 1
+     - WAITING, TIMEOUT or ERROR
+     - condition variable
+     - 0
+     - 0
+   * - SIGNAL or BROADCAST
+     - S1 + 1
+     - IDLE
+     - condition variable
+     - 0
+     - 0
+   * - Moved node queued on the mutex at requeue S1 in cycle q
+     - q + 1
+     - WAITING
+     - mutex
+     - 0
+     - 0
+   * - Moved node granted at requeue S1 in cycle q
+     - q + 2, with the wake
+     - GRANTED
+     - mutex
+     - 0
+     - 0
    * - Grant by a hand-off visit in cycle v
      - v + 2, with the wake
      - GRANTED
      - lock
      - kind
      - 0
-   * - Timeout of a queued node with deadline D
+   * - Timeout of a queued or moved node with deadline D
      - timebase D + 2, with the wake
      - TIMEOUT
-     - lock
+     - lock the node is on
      - kind
      - 0
    * - ARRIVE accepted in cycle a
@@ -981,13 +1013,16 @@ status read in the sync aperture. Software can read any word over APB (see `Regi
 hold was a reader hold, and S1 is the cycle after acceptance. The error field is zero in every
 row except the last. When a wake and an immediate write (from S1 or an ARRIVE) would take effect
 in the same cycle for one thread, the status shows the wake's value. Two immediate writes never
-take effect in the same cycle, because the sync lane hands on one command per cycle and both
-units make a command's status visible two cycles after its acceptance.
+take effect in the same cycle, because the sync lane hands on one command per cycle, S1 handles
+one command or moved node per cycle, and both units make a command's status visible two cycles
+after its acceptance. "The lock the node is on" is the condition variable while the node waits
+on it, and the mutex from the visit that moves it on.
 
 Responses and rejected commands
 -------------------------------
 
-The lock engine signals done at S1 and the barrier unit in the cycle after acceptance. B leaves
+The lock engine signals done at S1 (at the first S1 cycle of a WAIT) and the barrier unit in
+the cycle after acceptance. B leaves
 the port at the earliest one cycle after done, later if per-ID order or BREADY holds it. B is
 OKAY for every command that is not rejected, including a refused try-lock, and SLVERR for a
 rejected one.
@@ -998,8 +1033,8 @@ and the first that applies gives the code. The lock engine checks at S1 and the 
 acceptance.
 
 A thread is waiting up to the cycle before its wake. The wait starts in the cycle in which the
-WAITING status of a queued acquire becomes visible (S1 + 1), or in the cycle after the acceptance
-of an ARRIVE that is not rejected (a + 1, one cycle before its WAITING status becomes visible). A
+WAITING status of a queued acquire or of a WAIT becomes visible (S1 + 1, first S1 + 1 for a
+WAIT), or in the cycle after the acceptance of an ARRIVE that is not rejected (a + 1, one cycle before its WAITING status becomes visible). A
 rejected command overwrites the status word with ERROR but does not end the wait, so the thread
 stays waiting and its wake still comes.
 
@@ -1018,16 +1053,26 @@ stays waiting and its wake still comes.
      - Lock number at or above ``num_locks``, or barrier number at or above ``num_barriers``
    * - 3
      - SyncErrThreadWaiting
-     - Any command from a thread that is waiting (on a lock or a barrier)
+     - Any command from a thread that is waiting (on a lock, a condition variable or a barrier)
+   * - 9
+     - SyncErrWrongMode
+     - ACQUIRE or RELEASE on a condition variable, WAIT, SIGNAL or BROADCAST on a lock that is not
+       a condition variable, or WAIT whose mutex is not in exclusive FIFO or exclusive priority
+       mode
    * - 4
      - SyncErrSharedExclusive
      - ACQUIRE_SHARED on a lock that is not in reader-writer mode
    * - 2
      - SyncErrAlreadyHeld
      - ACQUIRE or ACQUIRE_SHARED by the lock's holder, its writer or a member of its reader set
+       (never on a semaphore)
    * - 1
      - SyncErrNotHolder
-     - RELEASE by a thread that is neither the holder or writer nor in the reader set
+     - RELEASE by a thread that is neither the holder or writer nor in the reader set (never on a
+       semaphore), or WAIT by a thread that does not hold the mutex
+   * - 10
+     - SyncErrCountOverflow
+     - RELEASE on a semaphore whose count is 65,535
    * - 6
      - SyncErrBarrierDisabled
      - ARRIVE at a disabled barrier
@@ -1045,7 +1090,7 @@ A wake can reach a thread before the B of the command that made it wait, for exa
 is low or when a counting barrier of one releases three cycles after acceptance. Each thread (and
 every thread model in the testbench) therefore keeps a sticky wake-pending bit:
 
-- it clears the bit before it sends ACQUIRE, ACQUIRE_SHARED or ARRIVE,
+- it clears the bit before it sends ACQUIRE, ACQUIRE_SHARED, WAIT or ARRIVE,
 - its wake pulse sets the bit,
 - when B returns and the status reads WAITING, it sleeps only while the bit is clear, and returns
   at once when it is set.
@@ -1060,6 +1105,12 @@ Each lock runs in the mode set by its mode register (``bfa_lock_mode_e``):
   order within a level
 - reader-writer FIFO (2) with one writer or any number of readers, waiters in arrival order and
   consecutive readers granted together
+- counting semaphore (3) with a count and waiters in arrival order
+- condition variable (4), whose waiters are moved onto the queue of its mutex
+
+The rules of this section and the next four are those of the first three modes. Semaphores and
+condition variables use the same queues, walks, deadlines and unlinker, with the differences
+given in `Semaphores and condition variables`_.
 
 Each thread owns one waiter node (node n is thread n), which holds the lock number, priority,
 reader or writer, deadline and the node's place in its lock's queue. A node is linked from the
@@ -1198,17 +1249,29 @@ of `Holds before acceptance`_ is ``num_walkers`` (4) or more.
 Holds before acceptance
 -----------------------
 
-The lock engine holds a command at S0 in two cases. The barrier unit holds an ARRIVE only in the
-case given in `Barriers`_. A held command stays on the sync lane and holds every command behind
-it.
+The lock engine holds a command at S0 in the cases below. The barrier unit holds an ARRIVE only
+in the cases given in `Barriers`_. A held command stays on the sync lane and holds every command
+behind it. Each case looks at the state of the cycle in which the command is presented, and a
+command is accepted in the first cycle in which none applies.
 
-- Walker guarantee. In each cycle we count the hand-offs that make a visit in that cycle, plus one
-  when the command in S1 is a RELEASE. A RELEASE is held at S0 in every cycle in which that count
-  is ``num_walkers - 1`` (3) or more. Other commands never start a hand-off and are not held for
+- Walker guarantee. In each cycle we count the hand-offs and moves that make a visit in that
+  cycle, plus one when the command in S1 is a RELEASE, a SIGNAL, a BROADCAST or a WAIT in its
+  first S1 cycle. A RELEASE, WAIT, SIGNAL or BROADCAST is held at S0 in every cycle in which that
+  count is ``num_walkers - 1`` (3) or more. Other commands never start a walk and are not held for
   this.
-- Own node. An ACQUIRE or ACQUIRE_SHARED is held at S0 while its thread's own node is linked and
-  expired. The unlinker removes that node first once it is a candidate. A thread whose node is
-  linked and live is waiting, so its command is not held and is rejected at S1 instead.
+- Own node. An ACQUIRE, ACQUIRE_SHARED or WAIT is held at S0 while its thread's own node is
+  linked and expired. The unlinker removes that node first once it is a candidate. A thread whose
+  node is linked and live is waiting, so its command is not held and is rejected at S1 instead.
+- Semaphore post. A RELEASE of a lock in semaphore mode (by its mode at S0) is held while a
+  hand-off on that lock makes a visit in the cycle, or while the command in S1 is a RELEASE of
+  the same lock.
+- Mutex read. A WAIT is held in the first cycle in which it is presented, while the lock engine
+  reads the number of its condition variable's mutex.
+- Moves. A WAIT, SIGNAL or BROADCAST is held while a move makes a visit anywhere in the engine,
+  or while the command in S1 is a SIGNAL or BROADCAST.
+- Second WAIT cycle. The lock engine accepts no command in the cycle after a WAIT's acceptance.
+- Requeue. The lock engine accepts no command in a cycle in which S0 takes a moved node (the
+  cycle after each visit that moves a node).
 
 Commands that meet on one lock
 ------------------------------
@@ -1254,6 +1317,140 @@ The rules above settle these cases:
 - A RELEASE by a thread whose own node is still linked is not held and executes normally. A
   timeout followed at once by a re-acquire is held at S0 until the unlinker removes the old node.
 
+Semaphores and condition variables
+----------------------------------
+
+Any of the 256 locks can be a counting semaphore (mode 3) or a condition variable (mode 4). Both
+keep the queue, walk, deadline and unlinker rules of the exclusive FIFO mode unless this section
+says otherwise. The hand-off, timeout and barrier timing of the other modes is unchanged.
+
+Semaphores
+~~~~~~~~~~
+
+A semaphore has a count from 0 to 65,535 and no holder. A LockMode write that is not refused sets
+the count to the written initial count. ACQUIRE takes one unit and RELEASE posts one. Any thread
+can post, one thread can take several units, and the AlreadyHeld and NotHolder checks never
+apply.
+
+ACQUIRE at S1, after the checks:
+
+- When the count that S1 sees is above zero, it is granted at once, whatever its deadline and even
+  while a hand-off is in progress. The count drops by one. Status GRANTED, no wake.
+- Otherwise the try-lock rule applies (TIMEOUT when D is at or below ``timebase_i``), and when D
+  is still ahead the node is queued at the tail.
+
+A node therefore queues only at count zero, and a count above zero never stands beside a live
+queued node.
+
+RELEASE at S1, after the checks (CountOverflow when the count is 65,535):
+
+- When at least one node (live or expired) is linked, a hand-off starts and the count is left
+  alone. The walk visits the queue exactly as on an exclusive FIFO lock, so the first live node
+  is granted and wakes at t + 4 + k. A walk that ends without a grant adds one to the count in
+  its last visit, and S1 in that cycle sees the new count.
+- Otherwise the count rises by one at once.
+- Status IDLE in both cases.
+
+The semaphore post hold of `Holds before acceptance`_ keeps a second RELEASE away from a walk in
+progress, because that RELEASE would add its unit while a live node stayed queued. A walk on a
+semaphore is started only by a RELEASE, since the unlinker starts walks only on reader-writer
+locks. The LockCount register reads the count (see `Registers`_).
+
+For example, with count 0 and expired nodes A and B queued, a RELEASE accepted at t = 300 starts
+a walk that skips A at 302 and B at 303 and adds one to the count at 303. An ACQUIRE in S1 at 303
+sees count 1 and is granted at once, and one in S1 at 302 queues behind B and is granted by the
+walk at 304.
+
+Condition variables
+~~~~~~~~~~~~~~~~~~~
+
+A condition variable names a mutex, a lock in exclusive FIFO or exclusive priority mode, in its
+LockMode register. WAIT, SIGNAL and BROADCAST are the only commands it takes. Its queue is FIFO
+and holds the nodes of waiting threads, each with its WAIT's deadline and priority.
+
+A WAIT accepted in cycle t uses S1 in t + 1 and t + 2, and no command is accepted in t + 1.
+
+- First S1 cycle (t + 1). The checks run against the condition variable and its mutex, in the
+  order of the error table, and the NotHolder check asks whether the thread holds the mutex. When
+  D is at or below ``timebase_i``, the WAIT is refused as a failed try-lock: status TIMEOUT with
+  the condition variable's number, B OKAY, no wake, and the thread still holds the mutex.
+  Otherwise the mutex is released exactly as a RELEASE would release it, and a hand-off starts
+  when a node is linked on the mutex. The status word reads WAITING with the condition
+  variable's number from t + 2. The done for B is signalled in this cycle in every case.
+- Second S1 cycle (t + 2). For a WAIT that was neither rejected nor refused, the thread's node is
+  queued at the tail of the condition variable. This always happens, so a node whose D is reached
+  between the two cycles is queued already expired and times out at D + 2.
+
+No other command reaches S1 between the two cycles, so a SIGNAL can't fall between the release
+and the queueing.
+
+SIGNAL or BROADCAST at S1, after the checks, starts a move when a node is linked on the condition
+variable, and otherwise changes nothing. Its status is IDLE with the condition variable's number
+in both cases. A move is a walk on the condition variable. It visits one node per cycle as a
+hand-off does, with its first visit in the cycle after S1, and acts as follows:
+
+- An expired node is skipped and stays linked. It times out at D + 2.
+- A live node is taken out of the condition variable's queue and passed to the requeue slot. A
+  SIGNAL's move ends there.
+- A BROADCAST's move goes on through every node that was linked at its S1 and ends at the visit to
+  the node that was the tail then, or at a visit that leaves no node it has not visited.
+
+A move is in progress from its S1 through the cycle of its last visit, and for the unlinker it
+counts as a hand-off on the condition variable. Only one move is in progress at a time.
+
+The requeue slot feeds S0 ahead of the sync lane. The node moved at a visit in cycle v is taken
+by S0 in v + 1, and S1 handles it in v + 2 as an ACQUIRE of the mutex by the moved thread, with
+the WAIT's deadline and priority and without the checks. It sends no done and no B.
+
+- When the node is live, the mutex is not held and no hand-off on it is in progress, it is
+  granted. The thread holds the mutex, and its wake and status GRANTED with the mutex's number come
+  in v + 4.
+- When the node is live otherwise, it queues on the mutex as an ACQUIRE would (tail, or by
+  priority on a priority mutex). Its status reads WAITING with the mutex's number from v + 3.
+- When ``timebase_i`` has reached D at that S1, the node queues on the mutex already expired, and
+  it times out at D + 2. Its status reads WAITING with the mutex's number from v + 3.
+
+A SIGNAL accepted in cycle t whose move finds its live node after k expired ones therefore wakes
+that thread at t + 6 + k when the mutex is free. Each node of a BROADCAST takes S0 for one cycle,
+so a BROADCAST over n waiters holds the sync lane for n cycles.
+
+The deadline of a WAIT bounds the whole wait. A node with deadline D is never granted once
+``timebase_i`` has reached D, wherever it is, and it wakes with TIMEOUT at D + 2 with the number of
+the lock it is on (the condition variable, or the mutex from the visit that moved it). A thread
+that wakes with TIMEOUT does not hold the mutex. Every node that a WAIT queues gets exactly one
+wake.
+
+Commands that meet on a semaphore or a condition variable
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These outcomes follow from the rules above.
+
+- Two ACQUIREs of a semaphore at count 1 in S1 in cycles s and s + 1: the first is granted and
+  the second queues or is refused.
+- An ACQUIRE of a semaphore in S1 in the cycle of the last visit of a walk that ends without a
+  grant sees the posted unit and is granted at once.
+- A RELEASE of a semaphore presented while a walk on it is in progress is accepted in the cycle
+  after the walk's last visit at the earliest, so its S1 sees the walk's result.
+- A WAIT presented while a move is in progress is accepted only after the move's last visit, so
+  its node is never visited by that move.
+- A SIGNAL accepted in the cycle after a WAIT's second S1 cycle sees that WAIT's node.
+- A SIGNAL whose first visit falls in the cycle in which ``timebase_i`` equals the head waiter's D
+  skips that waiter, which times out at D + 2 on the condition variable. One cycle earlier, the
+  waiter is moved, is expired by its requeue S1 when D is one cycle ahead of the visit, queues on
+  the mutex expired, and times out at D + 2 on the mutex.
+- A moved node whose mutex is held by another thread waits on the mutex's queue for that
+  thread's RELEASE or WAIT, whose hand-off grants it at t + 4 + k.
+- A thread that does not hold the mutex at WAIT is rejected with NotHolder, and nothing changes.
+
+Registers and busy rules
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A LockMode write (see `Registers`_) is refused with Busy when, in its first access cycle, the lock
+is busy by the rule there, or it is a semaphore whose count differs from its initial count, or it
+is the mutex of a condition variable that is busy by that rule (so the mutex's mode can't change
+under a waiting thread). A lock is also busy while a move on it is in progress, and a mutex while
+a node moved onto it is taken by S0 or is in S1.
+
 
 Barriers
 --------
@@ -1297,7 +1494,9 @@ ACQUIRE_SHARED from the same thread in the cycle before, so that the acquire is 
 ARRIVE waits. The ARRIVE is accepted in the next cycle (S1 + 1). If the acquire queued, the
 thread is waiting from that cycle on, so the ARRIVE is rejected with SyncErrThreadWaiting. This
 keeps a thread from waiting on a lock and a barrier at once. The sync lane hands on nothing else
-in the held cycle.
+in the held cycle. In the same way, an ARRIVE is held while the lock engine accepted a WAIT from
+the same thread in either of the two cycles before, and it is rejected with SyncErrThreadWaiting
+when that WAIT was neither rejected nor refused.
 
 .. list-table:: Example, counting barrier of two
    :header-rows: 1
@@ -2000,12 +2199,19 @@ write clears a WC register.
      - LockMode l
      - RW
      - 0
-     - [1:0] mode of lock l (``bfa_lock_mode_e``)
+     - [2:0] mode of lock l (``bfa_lock_mode_e``), [15:8] mutex of a condition variable,
+       [31:16] initial count of a semaphore (``bfa_lock_cfg_t``). Both fields are kept as written
+       in every mode.
    * - ``0x0800 + 4n``, n = 0 to 127
      - Status n
      - RO
      - 0
      - Status word of thread n
+   * - ``0x0C00 + 4l``, l = 0 to 255
+     - LockCount l
+     - RO
+     - 0
+     - [15:0] count of lock l in semaphore mode, zero in the other modes
    * - ``0x1000 + 32b``, b = 0 to 63
      - BarrierConfig b
      - RW
@@ -2048,19 +2254,25 @@ When several apply, the code is the first that applies in this order.
 
 - Unmapped (1): any read or write of an unmapped offset. A read returns zero.
 - ReadOnly (2): a write to a read-only register (ID, ErrAddrLow, ErrAddrHigh, Status,
-  BarrierState).
+  LockCount, BarrierState).
 - Busy (3): a LockMode write while the lock is busy in the first access cycle, or a write of a
   barrier register while the barrier is busy in that cycle. A lock is busy in a cycle when it is
   held, has any node linked, has a hand-off in progress, is named by the command in S1, or is
-  named by a command presented at the lock engine's input (accepted or held). A barrier is busy
+  named by a command presented at the lock engine's input (accepted or held). The further Busy
+  cases of semaphores and condition variables are given in `Semaphores and condition
+  variables`_. A barrier is busy
   in a cycle when its arrival count is not zero, a release is pending, an ARRIVE for it is
   presented at the barrier unit's input (accepted or held), or an ARRIVE for it was accepted in
   the cycle before.
-- BadValue (4): a write whose PSTRB is not all ones, a LockMode write of the reserved value 3, or a
-  BarrierConfig write that sets enable with a participant count of 0 or above ``num_threads``.
+- BadValue (4): a write whose PSTRB is not all ones, a LockMode write of a reserved mode (5 to 7)
+  or of mode 4 with a mutex number at or above ``num_locks`` or equal to the lock's own number, or
+  a BarrierConfig write that sets enable with a participant count of 0 or above ``num_threads``.
 
-A command reads its lock's mode when it is accepted (S0), and the barrier unit reads a barrier's
-configuration when it checks an ARRIVE, so no command can see a mode or configuration change in
+A LockMode write that is not refused also sets the lock's count to the written initial count,
+at the same edge at which the mode changes. A command reads its lock's mode when it is accepted
+(S0). A WAIT reads its mutex number when it is first presented and the mutex's mode at
+acceptance, and the barrier unit reads a barrier's configuration when it checks an ARRIVE. So no
+command can see a mode or configuration change in
 the middle of its work. A command on the lock accepted in the first access cycle of a LockMode
 write makes that write fail with Busy, and one accepted in the second access cycle or later sees
 the new mode. The same holds for an ARRIVE and a barrier write, and an ARRIVE held in the first
