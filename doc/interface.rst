@@ -1093,7 +1093,10 @@ every thread model in the testbench) therefore keeps a sticky wake-pending bit:
 - it clears the bit before it sends ACQUIRE, ACQUIRE_SHARED, WAIT or ARRIVE,
 - its wake pulse sets the bit,
 - when B returns and the status reads WAITING, it sleeps only while the bit is clear, and returns
-  at once when it is set.
+  at once when it is set,
+- after a WAIT, a status of TIMEOUT with the bit still clear when B returns means that the WAIT
+  was refused and the thread still holds the mutex. Once a wake has come, TIMEOUT means that the
+  thread does not hold it.
 
 Locks
 -----
@@ -1114,7 +1117,7 @@ given in `Semaphores and condition variables`_.
 
 Each thread owns one waiter node (node n is thread n), which holds the lock number, priority,
 reader or writer, deadline and the node's place in its lock's queue. A node is linked from the
-cycle after the S1 that queues it until a grant or the unlinker removes it. In any cycle a node
+cycle after the S1 that queues it until a grant, a move or the unlinker removes it. In any cycle a node
 with deadline D is live while ``timebase_i`` is below D and expired once ``timebase_i`` has
 reached D. A node with no deadline is always live.
 
@@ -1235,9 +1238,10 @@ Unlinker
 
 Expired nodes stay linked until a run grant or the unlinker removes them. The unlinker removes at
 most one node per cycle. In cycle u a node is a candidate when it is linked and expired in u, its
-lock is not the lock of the command in S1 in u, and its lock has no hand-off in progress in u.
-The unlinker removes the candidate whose thread has an acquire held at S0 in u (see below) when
-there is one, and otherwise the lowest-numbered candidate. The removal is seen from u + 1. It
+lock is not the lock of the command in S1 in u (for a moved node in S1, its mutex), and its lock
+has no hand-off or move in progress in u. The unlinker removes the candidate whose thread has an
+ACQUIRE, ACQUIRE_SHARED or WAIT held at S0 by the own-node rule in u (see below) when there is
+one, and otherwise the lowest-numbered candidate. The removal is seen from u + 1. It
 sends no wake.
 
 When the unlinker removes the first node of a reader-writer lock that readers hold with no
@@ -1270,8 +1274,8 @@ command is accepted in the first cycle in which none applies.
 - Moves. A WAIT, SIGNAL or BROADCAST is held while a move makes a visit anywhere in the engine,
   or while the command in S1 is a SIGNAL or BROADCAST.
 - Second WAIT cycle. The lock engine accepts no command in the cycle after a WAIT's acceptance.
-- Requeue. The lock engine accepts no command in a cycle in which S0 takes a moved node (the
-  cycle after each visit that moves a node).
+- Requeue. In a cycle in which S0 takes a moved node (the cycle after each visit that moves a
+  node), the sync lane hands on no command, to the lock engine or to the barrier unit.
 
 Commands that meet on one lock
 ------------------------------
@@ -1358,8 +1362,9 @@ locks. The LockCount register reads the count (see `Registers`_).
 
 For example, with count 0 and expired nodes A and B queued, a RELEASE accepted at t = 300 starts
 a walk that skips A at 302 and B at 303 and adds one to the count at 303. An ACQUIRE in S1 at 303
-sees count 1 and is granted at once, and one in S1 at 302 queues behind B and is granted by the
-walk at 304.
+sees count 1 and is granted at once. If instead an ACQUIRE is in S1 at 302, it queues behind B,
+the visit to B at 303 is not the last one, and the walk grants that ACQUIRE at 304 with its wake
+at 306 and the count still 0.
 
 Condition variables
 ~~~~~~~~~~~~~~~~~~~
@@ -1396,7 +1401,11 @@ hand-off does, with its first visit in the cycle after S1, and acts as follows:
   the node that was the tail then, or at a visit that leaves no node it has not visited.
 
 A move is in progress from its S1 through the cycle of its last visit, and for the unlinker it
-counts as a hand-off on the condition variable. Only one move is in progress at a time.
+counts as a hand-off on the condition variable. Only one move is in progress at a time. A moved
+node is no longer linked on the condition variable from the cycle after its visit, and it is
+never an unlinker candidate while it is in the requeue slot. It goes to the mutex that the
+condition variable named at the move's S1, which is the one its WAIT read, because the condition
+variable is busy from the WAIT's acceptance until the last moved node has left S1.
 
 The requeue slot feeds S0 ahead of the sync lane. The node moved at a visit in cycle v is taken
 by S0 in v + 1, and S1 handles it in v + 2 as an ACQUIRE of the mutex by the moved thread, with
@@ -1412,7 +1421,7 @@ the WAIT's deadline and priority and without the checks. It sends no done and no
 
 A SIGNAL accepted in cycle t whose move finds its live node after k expired ones therefore wakes
 that thread at t + 6 + k when the mutex is free. Each node of a BROADCAST takes S0 for one cycle,
-so a BROADCAST over n waiters holds the sync lane for n cycles.
+so a BROADCAST over n waiters holds the sync lane for n cycles, and an ARRIVE waits as well.
 
 The deadline of a WAIT bounds the whole wait. A node with deadline D is never granted once
 ``timebase_i`` has reached D, wherever it is, and it wakes with TIMEOUT at D + 2 with the number of
@@ -1448,8 +1457,9 @@ Registers and busy rules
 A LockMode write (see `Registers`_) is refused with Busy when, in its first access cycle, the lock
 is busy by the rule there, or it is a semaphore whose count differs from its initial count, or it
 is the mutex of a condition variable that is busy by that rule (so the mutex's mode can't change
-under a waiting thread). A lock is also busy while a move on it is in progress, and a mutex while
-a node moved onto it is taken by S0 or is in S1.
+under a waiting thread). A condition variable is also busy while a move on it is in progress and
+while a node moved from it is taken by S0 or is in S1, and its mutex is busy in those two cycles
+as well.
 
 
 Barriers
@@ -2269,7 +2279,8 @@ When several apply, the code is the first that applies in this order.
   a BarrierConfig write that sets enable with a participant count of 0 or above ``num_threads``.
 
 A LockMode write that is not refused also sets the lock's count to the written initial count,
-at the same edge at which the mode changes. A command reads its lock's mode when it is accepted
+and the first command that sees the new mode sees that count. A count change that S1 or a walk's
+last visit makes in cycle s is seen by LockCount reads and by the Busy check from s + 1. A command reads its lock's mode when it is accepted
 (S0). A WAIT reads its mutex number when it is first presented and the mutex's mode at
 acceptance, and the barrier unit reads a barrier's configuration when it checks an ARRIVE. So no
 command can see a mode or configuration change in
