@@ -2,8 +2,9 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: draw.sh [-s SEED] COUNT rtl/FILE[=TEST]..." >&2
-  echo "The test of a file defaults to its unit's name." >&2
+  echo "usage: draw.sh [-s SEED] [-c COMMIT] COUNT rtl/FILE[=TEST]..." >&2
+  echo "The test of a file defaults to its unit's name. With -c, only lines added or" >&2
+  echo "changed since COMMIT are drawn." >&2
   exit 1
 }
 
@@ -12,9 +13,11 @@ cd "$root"
 table=dv/mutants/table.tsv
 
 seed=
-while getopts s: option; do
+since=
+while getopts s:c: option; do
   case $option in
     s) seed=$OPTARG ;;
+    c) since=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -152,6 +155,22 @@ candidates=$(awk -F '\t' "$library"'
     print FILENAME "\t" FNR "\t" (control ? "control" : "data") "\t" ops "\t" text
   }
 ' table="$table" "$table" "${files[@]}")
+
+# Lines added or changed since the given commit, as "file<TAB>line"
+if [ -n "$since" ]; then
+  changed=$(for file in "${files[@]}"; do
+    git diff -U0 "$since" -- "$file" | awk -v file="$file" '
+      /^@@/ {
+        split($3, range, ",")
+        first = substr(range[1], 2) + 0
+        count = (2 in range) ? range[2] + 0 : 1
+        for (i = 0; i < count; i++) print file "\t" first + i
+      }
+    '
+  done)
+  candidates=$(awk -F '\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next } keep[$1 "\t" $2]' \
+    <(printf '%s\n' "$changed") <(printf '%s\n' "$candidates"))
+fi
 
 # DRAW
 want_control=$(((count + 1) / 2))
