@@ -1,4 +1,4 @@
-// Hand-off visitors: S2 and the walkers, and the choice of a free walker for each new walk.
+// Walk visitors: S2 and the walkers, and the choice of a free walker for each new walk.
 module bfa_lock_visitors
   import bfa_pkg::*;
   import bfa_lock_pkg::*;
@@ -9,9 +9,11 @@ module bfa_lock_visitors
     input logic clk_i,
     input logic rst_ni,
 
-    // New walks: a release in S1, or an unlink that lets readers in
+    // New walks: a release or a move in S1, or an unlink that lets readers in
     input logic                        release_start_i,
     input bfa_walk_t                   release_walk_i,
+    input logic                        move_start_i,
+    input bfa_walk_t                   move_walk_i,
     input logic                        unlink_start_i,
     input bfa_walk_t                   unlink_walk_i,
     input logic      [LockIdWidth-1:0] s1_lock_i,
@@ -35,6 +37,8 @@ module bfa_lock_visitors
     output logic [NumVisitors-1:0] continues_o,
     output logic [NumVisitors-1:0] writer_grant_o,
     output logic [NumVisitors-1:0] reader_grant_o,
+    output logic [NumVisitors-1:0] moved_o,
+    output logic [NumVisitors-1:0] posted_o,
     output logic [NumVisitors-1:0][Cfg.num_threads-1:0] granted_o,
     output logic [Cfg.num_threads-1:0] granted_all_o,
     output bfa_queue_cut_t [NumVisitors-1:0] cuts_o,
@@ -96,6 +100,8 @@ module bfa_lock_visitors
         .next_insert_o           (next_inserts[v]),
         .writer_grant_o          (writer_grant_o[v]),
         .reader_grant_o          (reader_grant_o[v]),
+        .moved_o                 (moved_o[v]),
+        .posted_o                (posted_o[v]),
         .granted_o               (granted_o[v]),
         .cut_o                   (cuts_o[v]),
         .cut_nodes_o             (cut_nodes_o[v]),
@@ -130,10 +136,12 @@ module bfa_lock_visitors
       seen_high = seen_high || walker_free[NumWalkers-1-w];
     end
 
-    // A new walk has no insertion to apply, because S1 is releasing that lock or, for an unlink,
-    // works on another lock
-    load_visitor[0] = release_start_i;
-    load_walk[0] = release_walk_i;
+    // A new walk has no insertion to apply, because S1 is releasing or signalling that lock or,
+    // for an unlink, works on another lock. S2 loads in every cycle and its start is an AND-OR
+    // of the two walks, so the late starts of S1 meet one gate before the walk register.
+    load_visitor[0] = 1'b1;
+    load_walk[0] = (release_walk_i & {$bits(bfa_walk_t) {release_start_i}}) |
+        (move_walk_i & {$bits(bfa_walk_t) {move_start_i}});
     load_insert[0] = '0;
     for (int unsigned w = 0; w < NumWalkers; w++) begin
       load_visitor[w+1] = (continues[0] && pass_pick[w]) || (unlink_start_i && start_pick[w]);
@@ -145,7 +153,7 @@ module bfa_lock_visitors
   // Which visitors will walk the next lock in the next cycle. The lock compares come first and
   // the late choices of S1 and the allocation last, which keeps them out of S1.
   always_comb begin
-    visiting_o[0] = release_start_i && s1_lock_i == next_lock_i;
+    visiting_o[0] = (release_start_i || move_start_i) && s1_lock_i == next_lock_i;
     for (int unsigned w = 0; w < NumWalkers; w++) begin
       if (continues[0] && pass_pick[w]) begin
         visiting_o[w+1] = walks[0].lock == next_lock_i;
@@ -159,7 +167,17 @@ module bfa_lock_visitors
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic visitors_apart;
+  logic                       visitors_apart;
+  logic [    NumVisitors-1:0] move_walks;
+  logic [Cfg.num_threads-1:0] moved_nodes;
+
+  always_comb begin
+    moved_nodes = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      move_walks[v] = walks[v].valid && walks[v].move;
+      if (moved_o[v]) moved_nodes |= cut_nodes_o[v];
+    end
+  end
 
   always_comb begin
     visitors_apart = 1'b1;
@@ -178,6 +196,20 @@ module bfa_lock_visitors
 
   a_walker_for_s2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !continues[0] || |walker_free);
+
+  // A move is in progress from its start in S1 through its last visit
+  a_one_move :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({move_start_i, move_walks}));
+
+  a_one_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(release_start_i && move_start_i));
+
+  a_start_kinds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!release_start_i || !release_walk_i.move) && (!move_start_i || move_walk_i.move));
+
+  a_moved_not_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (moved_nodes & granted_all_o) == '0);
 
   a_walker_for_unlink :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,4 +1,4 @@
-// One hand-off in progress: visits a node per cycle until a live waiter is granted.
+// One walk in progress, a hand-off or a move: visits a node per cycle from the queue's head.
 module bfa_lock_walker
   import bfa_pkg::*;
   import bfa_lock_pkg::*;
@@ -38,6 +38,8 @@ module bfa_lock_walker
     output bfa_walk_insert_t next_insert_o,
     output logic writer_grant_o,
     output logic reader_grant_o,
+    output logic moved_o,  // the visited node leaves the condition variable
+    output logic posted_o,  // a semaphore walk ends without a grant
     output logic [Cfg.num_threads-1:0] granted_o,
     output bfa_queue_cut_t cut_o,
     output logic [Cfg.num_threads-1:0] cut_nodes_o,
@@ -130,20 +132,31 @@ module bfa_lock_walker
 
   // VISIT
   // A live writer is left queued while readers hold the lock (a hand-off started by an unlink).
+  // A move takes a live node off the condition variable without a grant, and a BROADCAST then
+  // goes on until it has visited the node that was the tail at its start.
   logic                     live;
+  logic                     sweep;
+  logic                     at_last;
   logic                     continue_valid;
   logic [ThreadIdWidth-1:0] continue_node;
   logic [   LevelWidth-1:0] continue_level;
 
+  // Nothing is queued on a condition variable during a move, so the copy's node is the visited one
+  assign at_last = walk_q.node == walk_q.last;
+  assign sweep   = walk_q.move && walk_q.broadcast;
+
   always_comb begin
     live = walk.valid && !walk.expired;
-    reader_grant_o = live && visited.reader;
-    writer_grant_o = live && !visited.reader && !readers_hold;
+    moved_o = live && walk_q.move;
+    reader_grant_o = live && visited.reader && !walk_q.move;
+    writer_grant_o = live && !visited.reader && !readers_hold && !walk_q.move;
 
     continue_valid = walk.resume_valid || visited.next_valid;
     continue_node = walk.resume_valid ? walk.resume : visited.next;
     continue_level = walk.resume_valid ? walk.resume_level : visited.next_level;
-    continues_o = walk.valid && walk.expired && continue_valid;
+    continues_o = walk.valid && (walk.expired || sweep) && continue_valid && !(sweep && at_last);
+
+    posted_o = walk.valid && walk_q.semaphore && walk.expired && !continue_valid;
   end
 
   // NEXT VISIT
@@ -164,6 +177,18 @@ module bfa_lock_walker
     next_walk_o.expired = |(continue_hit & (expired_i | expiring_i));
     next_walk_o.resume = continue_node;
     next_walk_o.resume_level = continue_level;
+    next_walk_o.semaphore = walk_q.semaphore;
+    next_walk_o.move = walk_q.move;
+    next_walk_o.broadcast = walk_q.broadcast;
+    next_walk_o.last = walk_q.last;
+    next_walk_o.mutex = walk_q.mutex;
+
+    // The cut of this visit bridges the queue at this edge, so the next copy takes the bridged
+    // pointer as the waiter pool will hold it.
+    if (moved_o) begin
+      next_walk_o.state.prev_valid = visited.prev_valid;
+      next_walk_o.state.prev = visited.prev;
+    end
 
     next_insert_o.first = insert_i.lock == walk.lock && insert_i.mode == LockPriority &&
         insert_i.level > continue_level;
@@ -187,9 +212,9 @@ module bfa_lock_walker
       cut_o.following = closer.next;
       cut_o.following_level = closer.next_level;
       cut_o.following_reader = closer.next_reader;
-    end else if (writer_grant_o) begin
-      granted_o = decode(walk.node);
-      cut_nodes_o = granted_o;
+    end else if (writer_grant_o || moved_o) begin
+      granted_o = decode(walk.node) & {NumNodes{writer_grant_o}};
+      cut_nodes_o = decode(walk.node);
       cut_o.valid = 1'b1;
       cut_o.prior_valid = visited.prev_valid;
       cut_o.prior = visited.prev;
@@ -215,7 +240,7 @@ module bfa_lock_walker
     cut_prior_o = '0;
     if (reader_grant_o) begin
       cut_prior_o = pick(nodes_i, run_prior);
-    end else if (writer_grant_o) begin
+    end else if (writer_grant_o || moved_o) begin
       cut_prior_o = pick(nodes_i, node_prior);
     end
   end
@@ -256,11 +281,13 @@ module bfa_lock_walker
 `ifndef SYNTHESIS
   node_set_t foreign;
   node_set_t visit_hit;
+  node_set_t linked_nodes;
 
   always_comb begin
     visit_hit = decode(walk.node);
     for (int unsigned n = 0; n < NumNodes; n++) begin
       foreign[n] = members[n] && nodes_i[n].lock != walk.lock;
+      linked_nodes[n] = nodes_i[n].linked;
     end
   end
 
@@ -294,6 +321,22 @@ module bfa_lock_walker
 
   a_granted_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (granted_o & expired_i) == '0);
+
+  a_move_never_grants :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !walk_q.move || !(writer_grant_o || reader_grant_o || |granted_o));
+
+  a_moved_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !moved_o || (walk_q.move &&
+      (visit_hit & expired_i) == '0 && |(visit_hit & linked_nodes) && visited.lock == walk.lock));
+
+  a_posted_at_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !posted_o || (walk_q.semaphore && !continues_o && !writer_grant_o && !reader_grant_o));
+
+  a_move_not_semaphore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !walk_q.valid || !(walk_q.move && walk_q.semaphore));
 `endif
 
 endmodule
