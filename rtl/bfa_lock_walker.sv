@@ -155,9 +155,12 @@ module bfa_lock_walker
     continue_node = walk.resume_valid ? walk.resume : visited.next;
     continue_level = walk.resume_valid ? walk.resume_level : visited.next_level;
     continues_o = walk.valid && (walk.expired || sweep) && continue_valid && !(sweep && at_last);
-
-    posted_o = walk.valid && walk_q.semaphore && walk.expired && !continue_valid;
   end
+
+  // S1 adds the post to the count it reads in the same cycle, so the post is taken from flops.
+  // Only a priority lock gets a node queued first, so a semaphore walk never resumes.
+  assign posted_o = walk_q.valid && walk_q.semaphore && walk_q.expired && !insert_behind_q &&
+      !walk_q.state.next_valid;
 
   // NEXT VISIT
   // The next node's copy leaves out this cycle's insertion and records where it would go. A
@@ -332,7 +335,8 @@ module bfa_lock_walker
 
   a_posted_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !posted_o || (walk_q.semaphore && !continues_o && !writer_grant_o && !reader_grant_o));
+    posted_o == (walk.valid && walk_q.semaphore && !continues_o && !writer_grant_o &&
+        !reader_grant_o));
 
   a_move_not_semaphore :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
