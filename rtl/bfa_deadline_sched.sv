@@ -9,6 +9,7 @@ module bfa_deadline_sched
     input logic [TimeWidth-1:0] timebase_i,
 
     input logic [Cfg.num_threads-1:0] linked_i,
+    input logic [Cfg.num_threads-1:0] transit_i,  // moved, not yet on the mutex
     input logic [Cfg.num_threads-1:0] granted_i,
 
     // Deadline check at acceptance, for S1, and insertion at S1
@@ -19,6 +20,10 @@ module bfa_deadline_sched
     output logic                     close_o,
     input  logic                     insert_valid_i,
     input  logic [ThreadIdWidth-1:0] insert_node_i,
+
+    // Second S1 cycle of a WAIT, which queues whatever the deadline
+    input logic step_i,
+    input logic insert_step_i,
 
     output logic [Cfg.num_threads-1:0] expired_o,
     output logic [Cfg.num_threads-1:0] expiring_o,
@@ -81,9 +86,27 @@ module bfa_deadline_sched
     end
   end
 
+  // A WAIT's second cycle comes one cycle after the check made at acceptance. A deadline that
+  // the timebase reaches in that cycle is queued expired and wakes in the next cycle, because its
+  // comparator has already passed.
+  logic step_reached_q;
+  logic step_close_q;
+  logic late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_reached_q <= 1'b0;
+      step_close_q   <= 1'b0;
+    end else if (step_i) begin
+      step_reached_q <= close_q;
+      step_close_q   <= timed && check_deadline_i == reference;
+    end
+  end
+
   assign timed = check_deadline_i != NoDeadline;
   assign reached_o = reached_q;
-  assign close = close_q;
+  assign close = insert_step_i ? step_close_q || step_reached_q : close_q;
+  assign late = insert_step_i && step_reached_q;
 
   // COMPARATORS
   logic      [NumNodes-1:0][TimeWidth-1:0] deadline_q;
@@ -99,7 +122,8 @@ module bfa_deadline_sched
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
       insert_hit[n] = insert_valid_i && insert_node_i == ThreadIdWidth'(n);
-      due[n] = linked_i[n] && timed_q[n] && !expired_q[n] && deadline_q[n] == ahead_q;
+      due[n] = (linked_i[n] || transit_i[n]) && timed_q[n] && !expired_q[n] &&
+          deadline_q[n] == ahead_q;
       hit[n] = due[n] && !granted_i[n];
     end
   end
@@ -121,13 +145,14 @@ module bfa_deadline_sched
         if (insert_hit[n]) begin
           timed_q[n]    <= timed;
           expired_q[n]  <= close;
-          newly_expired_q[n] <= close;
+          newly_expired_q[n] <= close && !late;
+          wake_q[n] <= newly_expired_q[n] || late;
         end else begin
           expired_q[n] <= expired_q[n] || hit[n];
           newly_expired_q[n] <= hit[n];
+          wake_q[n] <= newly_expired_q[n];
         end
       end
-      wake_q <= newly_expired_q;
     end
   end
 
@@ -188,10 +213,13 @@ module bfa_deadline_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) (granted_i & expired_q) == '0);
 
   a_granted_linked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (granted_i & ~linked_i) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (granted_i & ~linked_i & ~transit_i) == '0);
 
   a_insert_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (insert_hit & linked_i) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (insert_hit & (linked_i | transit_i)) == '0);
+
+  a_transit_unlinked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (transit_i & linked_i) == '0);
 
   a_wake_after_expiry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wake_q & ~expired_q) == '0);

@@ -1,4 +1,4 @@
-// Lock descriptors: the writer or exclusive holder, and the reader set of every lock.
+// Lock descriptors: the writer or exclusive holder, the reader set and the semaphore count.
 module bfa_lock_table
   import bfa_pkg::*;
   import bfa_lock_pkg::*;
@@ -13,7 +13,7 @@ module bfa_lock_table
     input  logic           [    LockIdWidth-1:0] read_lock_i,
     input  logic           [  ThreadIdWidth-1:0] read_thread_i,
     input  logic           [Cfg.num_threads-1:0] read_thread_hit_i,
-    input  bfa_lock_mode_e [  Cfg.num_locks-1:0] lock_mode_i,
+    input  bfa_lock_cfg_t  [  Cfg.num_locks-1:0] lock_cfg_i,
     output bfa_lock_mode_e                       read_mode_o,
     output logic                                 read_held_o,
     output logic                                 read_holder_o,        // the thread holds it
@@ -21,27 +21,43 @@ module bfa_lock_table
     output logic                                 read_reader_o,        // the thread reads it
     output logic                                 read_other_readers_o,
 
-    // Writes of S1
-    input logic                       s1_write_i,
-    input logic [    LockIdWidth-1:0] s1_lock_i,
-    input logic [  ThreadIdWidth-1:0] s1_thread_i,
-    input logic [Cfg.num_threads-1:0] s1_thread_hit_i,
-    input logic                       grant_writer_i,
-    input logic                       grant_reader_i,
-    input logic                       release_writer_i,
-    input logic                       release_reader_i,
-    input logic                       readers_left_i,
+    // Second read, of a lock number held in a flop (a WAIT's mutex or a requeue's mutex)
+    input  logic           [LockIdWidth-1:0] second_lock_i,
+    output bfa_lock_mode_e                   second_mode_o,
+    output logic                             second_held_o,
+    output logic                             second_holder_o, // read_thread_i holds it
 
-    // Grants of S2 and the walkers
+    // Writes of S1
+    input  logic                       s1_write_i,
+    input  logic [    LockIdWidth-1:0] s1_lock_i,
+    input  logic [  ThreadIdWidth-1:0] s1_thread_i,
+    input  logic [Cfg.num_threads-1:0] s1_thread_hit_i,
+    input  logic                       grant_writer_i,
+    input  logic                       grant_reader_i,
+    input  logic                       release_writer_i,
+    input  logic                       release_reader_i,
+    input  logic                       readers_left_i,
+    input  logic                       s1_count_write_i,
+    input  logic [  SemCountWidth-1:0] s1_count_i,
+    output logic [  SemCountWidth-1:0] s1_count_o,        // count of the S1 lock before this cycle
+
+    // Count loaded by a mode write
+    input logic                     count_load_valid_i,
+    input logic [  LockIdWidth-1:0] count_load_lock_i,
+    input logic [SemCountWidth-1:0] count_load_value_i,
+
+    // Grants and posts of S2 and the walkers
     input bfa_walk_t [    NumVisitors-1:0]                      walks_i,
     input logic      [    NumVisitors-1:0]                      writer_grant_i,
     input logic      [    NumVisitors-1:0]                      reader_grant_i,
+    input logic      [    NumVisitors-1:0]                      posted_i,
     input logic      [    NumVisitors-1:0][Cfg.num_threads-1:0] granted_i,
     input logic      [Cfg.num_threads-1:0][    LockIdWidth-1:0] node_lock_i,
 
-    output logic [Cfg.num_locks-1:0] held_o,
-    output logic [Cfg.num_locks-1:0] readers_o,
-    output logic [Cfg.num_locks-1:0] walked_o    // a visitor is on the lock
+    output logic [Cfg.num_locks-1:0]                    held_o,
+    output logic [Cfg.num_locks-1:0]                    readers_o,
+    output logic [Cfg.num_locks-1:0]                    walked_o,   // a visitor is on the lock
+    output logic [Cfg.num_locks-1:0][SemCountWidth-1:0] count_o
 );
 
   localparam int unsigned NumNodes = Cfg.num_threads;
@@ -55,9 +71,20 @@ module bfa_lock_table
   logic      [NumLocks-1:0][ThreadIdWidth-1:0] holder_q;
   logic      [NumLocks-1:0]                    readers_any_q;
   node_set_t                                   readers_q     [NumLocks];
+  logic      [NumLocks-1:0][SemCountWidth-1:0] count_q;
 
   assign held_o    = held_q;
   assign readers_o = readers_any_q;
+  assign count_o   = count_q;
+
+  // A semaphore walk grants a unit, not the lock, so its writer grants leave the holder alone
+  logic [NumVisitors-1:0] holder_grant;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      holder_grant[v] = writer_grant_i[v] && !walks_i[v].semaphore;
+    end
+  end
 
   // VISITOR LOCKS
   // One decoder per visitor feeds every per-lock update, so a visitor's lock bits drive a few
@@ -120,7 +147,7 @@ module bfa_lock_table
     row = '0;
     for (int unsigned index = 0; index < NumLocks; index++) begin
       if (read_lock_i == LockIdWidth'(index)) begin
-        read_mode_o = lock_mode_i[index];
+        read_mode_o = lock_cfg_i[index].mode;
         base_held = held_q[index];
         base_holder = holder_q[index];
         base_readers = readers_any_q[index];
@@ -137,7 +164,7 @@ module bfa_lock_table
       visitor_reader[v] = |(granted_i[v] & read_thread_hit_i);
       visitor_others[v] = |(granted_i[v] & ~read_thread_hit_i);
       visitor_others_left[v] = |(granted_i[v] & ~read_thread_hit_i & ~s1_thread_hit_i);
-      if (writer_grant_i[v] && walks_i[v].valid && walks_i[v].lock == read_lock_i) begin
+      if (holder_grant[v] && walks_i[v].valid && walks_i[v].lock == read_lock_i) begin
         visitor_writer = 1'b1;
         visitor_holder = walks_i[v].node;
       end
@@ -181,6 +208,60 @@ module bfa_lock_table
     end
   end
 
+  // S1 COUNT READ
+  // Only S1 uses a count, so it is read there from the flops and needs no forwarding. A post of
+  // this cycle is added by S1 itself.
+  always_comb begin
+    s1_count_o = '0;
+    for (int unsigned index = 0; index < NumLocks; index++) begin
+      if (s1_lock_i == LockIdWidth'(index)) s1_count_o = count_q[index];
+    end
+  end
+
+  // SECOND READ
+  // The lock number comes from a flop, so this read runs beside the first one.
+  logic                     second_base_held;
+  logic [ThreadIdWidth-1:0] second_base_holder;
+  logic                     second_writer;
+  logic [ThreadIdWidth-1:0] second_writer_node;
+
+  always_comb begin
+    second_mode_o = LockFifo;
+    second_base_held = 1'b0;
+    second_base_holder = '0;
+    for (int unsigned index = 0; index < NumLocks; index++) begin
+      if (second_lock_i == LockIdWidth'(index)) begin
+        second_mode_o = lock_cfg_i[index].mode;
+        second_base_held = held_q[index];
+        second_base_holder = holder_q[index];
+      end
+    end
+
+    second_writer = 1'b0;
+    second_writer_node = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (holder_grant[v] && walks_i[v].valid && walks_i[v].lock == second_lock_i) begin
+        second_writer = 1'b1;
+        second_writer_node = walks_i[v].node;
+      end
+    end
+
+    second_held_o = second_base_held || second_writer;
+    second_holder_o = second_writer ? second_writer_node == read_thread_i :
+        second_base_held && second_base_holder == read_thread_i;
+
+    if (s1_write_i && s1_lock_i == second_lock_i) begin
+      if (grant_writer_i) begin
+        second_held_o   = 1'b1;
+        second_holder_o = s1_thread_i == read_thread_i;
+      end
+      if (release_writer_i) begin
+        second_held_o   = 1'b0;
+        second_holder_o = 1'b0;
+      end
+    end
+  end
+
   // DESCRIPTOR UPDATE
   logic [NumLocks-1:0]                    held_d;
   logic [NumLocks-1:0][ThreadIdWidth-1:0] holder_d;
@@ -194,7 +275,7 @@ module bfa_lock_table
     for (int unsigned index = 0; index < NumLocks; index++) begin
       for (int unsigned v = 0; v < NumVisitors; v++) begin
         if (visitor_hit[v][index]) begin
-          if (writer_grant_i[v]) begin
+          if (holder_grant[v]) begin
             held_d[index]   = 1'b1;
             holder_d[index] = walks_i[v].node;
           end
@@ -213,6 +294,34 @@ module bfa_lock_table
         if (release_writer_i) held_d[index] = 1'b0;
         if (release_reader_i) readers_any_d[index] = readers_left_i;
       end
+    end
+  end
+
+  // COUNT UPDATE
+  // A walk posts only on a lock that S1 does not write in that cycle, except an ACQUIRE that
+  // took the post through forwarding, and a mode write never meets either.
+  logic [NumLocks-1:0][SemCountWidth-1:0] count_d;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumLocks; index++) begin
+      logic posted;
+      posted = 1'b0;
+      for (int unsigned v = 0; v < NumVisitors; v++) begin
+        if (visitor_hit[v][index] && posted_i[v]) posted = 1'b1;
+      end
+      count_d[index] = posted ? count_q[index] + SemCountWidth'(1) : count_q[index];
+      if (s1_count_write_i && s1_lock_i == LockIdWidth'(index)) count_d[index] = s1_count_i;
+      if (count_load_valid_i && count_load_lock_i == LockIdWidth'(index)) begin
+        count_d[index] = count_load_value_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
     end
   end
 
@@ -277,7 +386,7 @@ module bfa_lock_table
           readers_any_q[index] == |readers_q[index];
       grants = (s1_write_i && grant_writer_i && s1_lock_i == LockIdWidth'(index)) ? 1 : 0;
       for (int unsigned v = 0; v < NumVisitors; v++) begin
-        if (walks_i[v].valid && walks_i[v].lock == LockIdWidth'(index) && writer_grant_i[v]) begin
+        if (walks_i[v].valid && walks_i[v].lock == LockIdWidth'(index) && holder_grant[v]) begin
           grants++;
         end
       end
@@ -300,6 +409,30 @@ module bfa_lock_table
   a_one_column_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !s1_column || (reader_granted & s1_thread_hit_i) == '0);
+
+  // Counts move by one at a time and never wrap
+  logic [NumLocks-1:0] count_step_sound;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumLocks; index++) begin
+      count_step_sound[index] = count_load_valid_i && count_load_lock_i == LockIdWidth'(index) ||
+          count_d[index] == count_q[index] ||
+          count_d[index] == count_q[index] + SemCountWidth'(1) && count_q[index] != SemCountMax ||
+          count_d[index] == count_q[index] - SemCountWidth'(1) && count_q[index] != '0;
+    end
+  end
+
+  a_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &count_step_sound);
+
+  a_load_meets_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(count_load_valid_i && s1_count_write_i && count_load_lock_i == s1_lock_i));
+
+  a_semaphore_never_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(s1_write_i && grant_writer_i && 32'(s1_lock_i) < NumLocks &&
+      lock_cfg_i[s1_lock_i].mode == LockSemaphore));
 
   a_granted_on_own_lock :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (reader_granted & ~column_write) == '0);

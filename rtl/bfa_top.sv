@@ -259,18 +259,28 @@ module bfa_top
   );
 
   // LOCK ENGINE
-  bfa_lock_mode_e [     NumLocks-1:0]                  lock_mode;
-  logic           [     NumLocks-1:0]                  lock_busy;
+  bfa_lock_mode_e [NumLocks-1:0]                    lock_mode;
+  bfa_lock_cfg_t  [NumLocks-1:0]                    lock_cfg;
+  logic           [NumLocks-1:0]                    lock_busy;
+  logic           [NumLocks-1:0][SemCountWidth-1:0] unused_lock_count;
+  logic                                             unused_requeue_take;
 
-  logic                                                lock_status_valid;
-  logic           [ThreadIdWidth-1:0]                  lock_status_thread;
-  bfa_status_t                                         lock_status;
+  always_comb begin
+    for (int unsigned index = 0; index < NumLocks; index++) begin
+      lock_cfg[index] = '0;
+      lock_cfg[index].mode = lock_mode[index];
+    end
+  end
 
-  logic           [   NumThreads-1:0]                  thread_waiting;
-  logic           [   NumThreads-1:0]                  grant_wake;
-  logic           [   NumThreads-1:0]                  timeout_wake;
-  logic           [   NumThreads-1:0][LockIdWidth-1:0] wake_lock;
-  logic           [   NumThreads-1:0]                  wake_shared;
+  logic                                             lock_status_valid;
+  logic        [ThreadIdWidth-1:0]                  lock_status_thread;
+  bfa_status_t                                      lock_status;
+
+  logic        [   NumThreads-1:0]                  thread_waiting;
+  logic        [   NumThreads-1:0]                  grant_wake;
+  logic        [   NumThreads-1:0]                  timeout_wake;
+  logic        [   NumThreads-1:0][LockIdWidth-1:0] wake_lock;
+  logic        [   NumThreads-1:0]                  wake_shared;
 
   bfa_lock_engine #(
       .Cfg(Cfg)
@@ -291,8 +301,13 @@ module bfa_top
       .timeout_wake_o       (timeout_wake),
       .wake_lock_o          (wake_lock),
       .wake_shared_o        (wake_shared),
-      .lock_mode_i          (lock_mode),
+      .lock_cfg_i           (lock_cfg),
       .lock_busy_o          (lock_busy),
+      .count_load_valid_i   (1'b0),
+      .count_load_lock_i    ('0),
+      .count_load_value_i   ('0),
+      .lock_count_o         (unused_lock_count),
+      .requeue_take_o       (unused_requeue_take),
       .error_valid_o        (error_valid[ErrSourceLock]),
       .error_o              (error_event[ErrSourceLock])
   );

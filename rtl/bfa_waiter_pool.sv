@@ -13,8 +13,11 @@ module bfa_waiter_pool
     output logic             [  Cfg.num_locks-1:0] queued_o,
     input  logic             [Cfg.num_threads-1:0] expired_i,
 
-    // S1 lookup and insertion, matched against the lock at acceptance
+    // S1 lookup and insertion, matched against the lock at acceptance, or against a lock number
+    // from a flop when the select (also from a flop) is set
     input  logic              [    LockIdWidth-1:0] next_lock_i,
+    input  logic              [    LockIdWidth-1:0] second_lock_i,
+    input  logic                                    second_select_i,
     input  logic                                    advance_i,
     input  bfa_queue_insert_t                       lookup_i,
     output logic              [Cfg.num_threads-1:0] lookup_match_o,
@@ -25,6 +28,7 @@ module bfa_waiter_pool
     output bfa_waiter_node_t                        head_node_o,
     output logic                                    linked_o,
     output logic                                    live_o,
+    output logic              [  ThreadIdWidth-1:0] tail_o,
 
     // Where the insertion goes when no grant cuts the queue, for a walk that goes on beside it
     output logic             [Cfg.num_threads-1:0] walk_prev_hit_o,
@@ -37,6 +41,10 @@ module bfa_waiter_pool
     input logic [NumCuts-1:0] cut_on_lookup_i,
     input logic [NumCuts-1:0] cut_run_i,
     input bfa_waiter_node_t [NumCuts-1:0] cut_prior_i,  // node before each cut
+
+    // A node cut by a move takes the mutex as its lock
+    input logic [Cfg.num_threads-1:0] moved_i,
+    input logic [LockIdWidth-1:0] moved_mutex_i,
 
     // Unlinker: the node of an acquire held at S0, or the lowest candidate
     input  logic                                   unlink_valid_i,
@@ -131,17 +139,21 @@ module bfa_waiter_pool
   logic             follow_removed;
   bfa_queue_cut_t   lookup_cut;
 
-  // Node lock fields change only by insertion, so the match taken at acceptance holds in S1. It
-  // is empty while S1 is, which keeps S1's valid bit out of the unlinker's candidates.
+  // Node lock fields of linked nodes change only by insertion, so the match taken at acceptance
+  // holds in S1. It is empty while S1 is, which keeps S1's valid bit out of the unlinker's
+  // candidates.
   node_set_t        match_q;
   node_set_t        match_d;
+  node_set_t        second_match;
 
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
       if (insert_valid_i && lookup_i.node == ThreadIdWidth'(n)) begin
         match_d[n] = lookup_i.lock == next_lock_i;
+        second_match[n] = lookup_i.lock == second_lock_i;
       end else begin
         match_d[n] = node_q[n].lock == next_lock_i;
+        second_match[n] = node_q[n].lock == second_lock_i;
       end
     end
   end
@@ -149,8 +161,10 @@ module bfa_waiter_pool
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       match_q <= '0;
+    end else if (!advance_i) begin
+      match_q <= '0;
     end else begin
-      match_q <= advance_i ? match_d : '0;
+      match_q <= second_select_i ? second_match : match_d;
     end
   end
 
@@ -201,6 +215,7 @@ module bfa_waiter_pool
   // two count. A release that would start a hand-off never meets a grant.
   assign linked_o = |match;
   assign live_o = |(match & ~removed_runs & ~expired_i);
+  assign tail_o = encode(match & last);
 
   // NEW NODE
   bfa_waiter_node_t fresh;
@@ -363,6 +378,7 @@ module bfa_waiter_pool
       end
 
       if (retag_hit[n]) node_d[n].run = retag_to;
+      if (moved_i[n]) node_d[n].lock = moved_mutex_i;
 
       if (insert_valid_i && prev_hit[n]) begin
         node_d[n].next_valid = 1'b1;
@@ -521,6 +537,11 @@ module bfa_waiter_pool
 
   a_prior_by_pointer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) prev_node == pick(node_q, prev_hit));
+
+  a_moved_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      moved_i
+  ) && (moved_i & ~removed) == '0);
 
   a_insert_unlink_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,6 +12,11 @@ typedef struct {
   int resume;
   int start;  // acceptance cycle of the release, -1 for a hand-off started by an unlink
   int visits;  // visits already made
+  bit counting;
+  bit move;
+  bit broadcast;
+  int last;
+  int mutex;
 } walk_t;
 
 class lock_model;
@@ -21,6 +26,7 @@ class lock_model;
   int holder[NumLocks];
   bit readers[NumLocks][NumThreads];
   int queue[NumLocks][$];
+  int units[NumLocks];
 
   // NODES
   bit linked[NumThreads];
@@ -30,6 +36,7 @@ class lock_model;
   int run[NumThreads];
   longint unsigned deadline[NumThreads];
   bit expired[NumThreads];
+  bit transit[NumThreads];  // moved, not yet queued on the mutex
 
   // PIPELINE
   bit s1_valid;
@@ -41,6 +48,22 @@ class lock_model;
   int grant_visits_next[NumThreads];
   bit timeout_next[NumThreads];
   int run_counter;
+  bit s1_step;  // second S1 cycle of a WAIT
+  bit s1_requeue;
+  int s1_node;  // node of the requeue in S1
+  int s1_start;  // grant timing of the requeue in S1, as for a visit
+  int s1_visits;
+  bit wait_ready;  // the presented WAIT was held in the last cycle
+  bit requeue_valid;
+  int requeue_node;
+  int requeue_source;  // condition variable of the moved node
+  int s1_source;
+  int requeue_start;
+  int requeue_visits;
+  int moved_now;  // node cut by a move in this cycle
+  int moved_start;
+  int moved_visits;
+  int moved_source;
 
   // EXPECTED OUTPUTS OF THE CURRENT CYCLE
   bit ready;
@@ -59,6 +82,8 @@ class lock_model;
   int grant_start[NumThreads];
   int grant_visits[NumThreads];
   bit [NumLocks-1:0] busy;
+  int count_out[NumLocks];  // counts as the engine shows them, before this cycle's changes
+  bit requeue_take;  // S0 takes a moved node in this cycle
   int unlinked;
 
   int stat[string];
@@ -80,6 +105,7 @@ class lock_model;
     for (int lock = 0; lock < NumLocks; lock++) begin
       held[lock]   = 1'b0;
       holder[lock] = 0;
+      units[lock]  = 0;
       queue[lock].delete();
       for (int n = 0; n < NumThreads; n++) readers[lock][n] = 1'b0;
     end
@@ -91,6 +117,7 @@ class lock_model;
       run[n] = 0;
       deadline[n] = 0;
       expired[n] = 1'b0;
+      transit[n] = 1'b0;
       grant_next[n] = 1'b0;
       grant_start_next[n] = -1;
       grant_visits_next[n] = 0;
@@ -101,6 +128,18 @@ class lock_model;
     s1_accepted = 0;
     for (int v = 0; v < NumVisitors; v++) visitor[v] = '{default: 0};
     run_counter = 0;
+    s1_step = 1'b0;
+    s1_requeue = 1'b0;
+    s1_node = 0;
+    s1_start = -1;
+    s1_visits = 0;
+    wait_ready = 1'b0;
+    requeue_valid = 1'b0;
+    requeue_node = 0;
+    requeue_source = 0;
+    s1_source = 0;
+    requeue_start = -1;
+    requeue_visits = 0;
   endfunction
 
   // QUEUE HELPERS
@@ -144,6 +183,38 @@ class lock_model;
     return busy_count;
   endfunction
 
+  function bit is_walk_start(bfa_sync_kind_e kind);
+    return kind == SyncRelease || kind == SyncWait || kind == SyncSignal || kind == SyncBroadcast;
+  endfunction
+
+  function bit is_signal(bfa_sync_kind_e kind);
+    return kind == SyncSignal || kind == SyncBroadcast;
+  endfunction
+
+  // A move runs, or the command in S1 may start one
+  function bit moving();
+    for (int v = 0; v < NumVisitors; v++) if (visitor[v].valid && visitor[v].move) return 1'b1;
+    return s1_valid && is_signal(s1_cmd.kind);
+  endfunction
+
+  // The lock whose descriptor S1 works on, -1 when S1 is empty
+  function int s1_target(bfa_lock_cfg_t [NumLocks-1:0] cfg);
+    if (s1_requeue) return node_lock[s1_node];
+    if (s1_step) return int'(s1_cmd.index);
+    if (!s1_valid) return -1;
+    if (s1_cmd.kind == SyncWait) begin
+      return int'(s1_cmd.index) < NumLocks ? int'(cfg[int'(s1_cmd.index)].mutex) : 0;
+    end
+    return int'(s1_cmd.index);
+  endfunction
+
+  function bit walking_on(int lock, visit_e result[NumVisitors]);
+    for (int v = 0; v < NumVisitors; v++) begin
+      if (visitor[v].valid && visitor[v].lock == lock && result[v] == VisitContinue) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Expected outputs while reset is asserted
   function void reset_cycle(bit cmd_valid, bfa_sync_cmd_t cmd);
     clear();
@@ -154,13 +225,15 @@ class lock_model;
     grant_wake = '0;
     timeout_wake = '0;
     busy = '0;
+    requeue_take = 1'b0;
+    for (int lock = 0; lock < NumLocks; lock++) count_out[lock] = 0;
     unlinked = -1;
     if (cmd_valid && int'(cmd.index) < NumLocks) busy[int'(cmd.index)] = 1'b1;
   endfunction
 
   // ONE CYCLE
   function void step(bit cmd_valid, bfa_sync_cmd_t cmd, bit [NumThreads-1:0] waiting,
-                     bfa_lock_mode_e [NumLocks-1:0] mode, longint unsigned now, int cycle);
+                     bfa_lock_cfg_t [NumLocks-1:0] cfg, longint unsigned now, int cycle);
     bit linked_start[NumThreads];
     bit expired_start[NumThreads];
     visit_e result[NumVisitors];
@@ -168,10 +241,16 @@ class lock_model;
     walk_t next_visitor[NumVisitors];
     int committed;
     bit acquire_in;
+    bit wait_in;
     bit stale;
+    bit post_blocked;
+    bit hold_all;
+    int target;
     int unlink;
     bit unlink_start;
-    bit start_handoff;
+    int walk_lock;
+    bit start_move;
+    bit step_next;
     int inserted;
 
     // Registered outputs
@@ -197,13 +276,17 @@ class lock_model;
     error = '0;
     status_thread = 0;
     unlinked = -1;
+    moved_now = -1;
+    for (int lock = 0; lock < NumLocks; lock++) count_out[lock] = units[lock];
 
-    // Expiry: a node is expired from the cycle in which the timebase equals its deadline
+    // Expiry: a node is expired from the cycle in which the timebase equals its deadline, also
+    // while a move carries it to the mutex
     for (int n = 0; n < NumThreads; n++) begin
-      if (linked[n] && !expired[n] && deadline[n] != NoDeadline) begin
+      if ((linked[n] || transit[n]) && !expired[n] && deadline[n] != NoDeadline) begin
         if (deadline[n] == now) begin
           expired[n] = 1'b1;
           timeout_next[n] = 1'b1;
+          if (transit[n]) bump("moved node expired in the requeue slot");
         end else if (deadline[n] < now) begin
           $error("model: node %0d passed its deadline unexpired", n);
         end
@@ -213,28 +296,47 @@ class lock_model;
     end
 
     // Busy locks, from the state at the start of the cycle
+    target = s1_target(cfg);
     for (int lock = 0; lock < NumLocks; lock++) begin
       busy[lock] = held[lock] || any_readers(lock) || queue[lock].size() != 0 || visited(lock) ||
-          (cmd_valid && int'(cmd.index) == lock) || (s1_valid && int'(s1_cmd.index) == lock);
+          (cmd_valid && int'(cmd.index) == lock) || target == lock ||
+          (s1_valid && int'(s1_cmd.index) == lock) || (s1_requeue && s1_source == lock) ||
+          (requeue_valid && (node_lock[requeue_node] == lock || requeue_source == lock));
     end
 
     // S0
-    committed = walkers_busy() + ((s1_valid && s1_cmd.kind == SyncRelease) ? 1 : 0);
+    requeue_take = requeue_valid;
+    committed = walkers_busy() + ((s1_valid && is_walk_start(s1_cmd.kind)) ? 1 : 0);
     acquire_in = cmd.kind == SyncAcquire || cmd.kind == SyncAcquireShared;
+    wait_in = cmd.kind == SyncWait;
     stale = int'(cmd.thread) < NumThreads && linked[int'(cmd.thread)] && expired[int'(cmd.thread)];
-    ready = !(cmd_valid && ((acquire_in && stale) ||
-                            (cmd.kind == SyncRelease && committed >= NumWalkers - 1)));
-    if (cmd_valid && !ready) bump(acquire_in ? "acquire held in S0" : "release held in S0");
+    post_blocked = cmd.kind == SyncRelease && int'(cmd.index) < NumLocks &&
+        cfg[int'(cmd.index)].mode == LockSemaphore && (visited(int'(cmd.index)) ||
+        (s1_valid && s1_cmd.kind == SyncRelease && s1_cmd.index == cmd.index));
+    hold_all = requeue_valid || (s1_valid && s1_cmd.kind == SyncWait);
+    ready = !hold_all && !(cmd_valid && (((acquire_in || wait_in) && stale) ||
+                                         (is_walk_start(cmd.kind) && committed >= NumWalkers - 1) ||
+                                         (wait_in && !wait_ready) ||
+                                         ((wait_in || is_signal(cmd.kind)) && moving()) ||
+                                         post_blocked));
+    if (cmd_valid && !ready) begin
+      if (hold_all) bump(requeue_valid ? "command held for a requeue" : "command held behind a WAIT");
+      else if (acquire_in) bump("acquire held in S0");
+      else if (cmd.kind == SyncRelease) bump(post_blocked ? "post held in S0" : "release held in S0");
+      else if (wait_in) bump(wait_ready ? "WAIT held in S0" : "WAIT held in its first cycle");
+      else bump("signal held in S0");
+    end
 
     // Unlinker choice
     unlink = -1;
     if (committed < NumWalkers) begin
-      if (cmd_valid && acquire_in && stale && unlinkable(int'(cmd.thread))) begin
+      if (cmd_valid && (acquire_in || wait_in) && stale && unlinkable(int'(cmd.thread), target))
+      begin
         unlink = int'(cmd.thread);
         bump("unlink for a held acquire");
       end else begin
         for (int n = 0; n < NumThreads; n++) begin
-          if (unlinkable(n)) begin
+          if (unlinkable(n, target)) begin
             unlink = n;
             break;
           end
@@ -262,10 +364,17 @@ class lock_model;
     end
 
     // S1
-    start_handoff = 1'b0;
+    walk_lock = -1;
+    start_move = 1'b0;
+    step_next = 1'b0;
     inserted = -1;
-    if (s1_valid) begin
-      execute(waiting, mode, now, linked_start, expired_start, result, start_handoff, inserted);
+    if (s1_requeue) begin
+      requeue(cfg, result, inserted);
+    end else if (s1_step) begin
+      queue_wait(now, inserted);
+    end else if (s1_valid) begin
+      execute(waiting, cfg, now, linked_start, expired_start, result, walk_lock, start_move,
+              step_next, inserted);
     end
 
     // Next visits, with a node linked ahead of the walk visited first
@@ -293,18 +402,23 @@ class lock_model;
     if (unlink >= 0) apply_unlink(unlink);
 
     // Visitor registers: S2 is reloaded by S1, its walk passes to the lowest free walker
-    if (start_handoff) begin
-      visitor[0] = '{
-          valid: 1,
-          lock: int'(s1_cmd.index),
-          node: queue[int'(s1_cmd.index)][0],
-          resume_valid: 0,
-          resume: 0,
-          start: s1_accepted,
-          visits: 0
-      };
-    end else begin
-      visitor[0] = '{default: 0};
+    visitor[0] = '{default: 0};
+    if (walk_lock >= 0) begin
+      visitor[0].valid = 1'b1;
+      visitor[0].lock = walk_lock;
+      visitor[0].node = queue[walk_lock][0];
+      visitor[0].start = s1_accepted;
+      visitor[0].counting = cfg[walk_lock].mode == LockSemaphore;
+    end else if (start_move) begin
+      int lock = int'(s1_cmd.index);
+      visitor[0].valid = 1'b1;
+      visitor[0].lock = lock;
+      visitor[0].node = queue[lock][0];
+      visitor[0].start = s1_accepted;
+      visitor[0].move = 1'b1;
+      visitor[0].broadcast = s1_cmd.kind == SyncBroadcast;
+      visitor[0].last = queue[lock][$];
+      visitor[0].mutex = int'(cfg[lock].mutex);
     end
     begin
       bit free[NumVisitors];
@@ -324,15 +438,11 @@ class lock_model;
       if (unlink_start) begin
         for (int v = NumVisitors - 1; v >= 1; v--) begin
           if (free[v]) begin
-            visitor[v] = '{
-                valid: 1,
-                lock: node_lock[unlink],
-                node: queue[node_lock[unlink]][0],
-                resume_valid: 0,
-                resume: 0,
-                start: -1,
-                visits: 0
-            };
+            visitor[v] = '{default: 0};
+            visitor[v].valid = 1'b1;
+            visitor[v].lock = node_lock[unlink];
+            visitor[v].node = queue[node_lock[unlink]][0];
+            visitor[v].start = -1;
             free[v] = 1'b0;
             bump("hand-off started by an unlink");
             break;
@@ -341,7 +451,23 @@ class lock_model;
       end
     end
 
+    // Requeue slot: S0 takes the node that the last cycle's move cut, ahead of the lane
+    s1_requeue = requeue_valid;
+    s1_node = requeue_node;
+    s1_start = requeue_start;
+    s1_visits = requeue_visits;
+    s1_source = requeue_source;
+    requeue_valid = moved_now >= 0;
+    if (moved_now >= 0) begin
+      requeue_source = moved_source;
+      requeue_node = moved_now;
+      requeue_start = moved_start;
+      requeue_visits = moved_visits;
+    end
+
     // S0 to S1
+    wait_ready = cmd_valid && wait_in && !ready;
+    s1_step = step_next;
     s1_valid = cmd_valid && ready;
     if (s1_valid) begin
       s1_cmd = cmd;
@@ -356,12 +482,10 @@ class lock_model;
   endfunction
 
   // A lock is left alone while S1, S2 or a walker works on it
-  function bit unlinkable(int n);
-    int lock;
+  function bit unlinkable(int n, int target);
     if (!linked[n] || !expired[n]) return 1'b0;
-    lock = node_lock[n];
-    if (s1_valid && int'(s1_cmd.index) == lock) return 1'b0;
-    return !visited(lock);
+    if (node_lock[n] == target) return 1'b0;
+    return !visited(node_lock[n]);
   endfunction
 
   // VISIT
@@ -374,6 +498,30 @@ class lock_model;
       outcome = VisitEnd;
       return;
     end
+
+    // A move takes live nodes to the requeue slot: SIGNAL the first, BROADCAST each up to the
+    // tail it saw
+    if (visitor[v].move) begin
+      int after = successor(lock, node);
+      bit ends = after < 0 || (visitor[v].broadcast && node == visitor[v].last);
+      if (!expired[node]) begin
+        take(lock, node);
+        node_lock[node] = visitor[v].mutex;
+        transit[node] = 1'b1;
+        moved_now = node;
+        moved_source = lock;
+        moved_start = visitor[v].start;
+        moved_visits = visitor[v].visits;
+        bump("node moved");
+        if (!visitor[v].broadcast) ends = 1'b1;
+      end else begin
+        bump("expired node skipped by a move");
+      end
+      outcome = ends ? VisitEnd : VisitContinue;
+      next_node = ends ? -1 : after;
+      return;
+    end
+
     if (!expired[node]) begin
       outcome = VisitEnd;
       if (reader[node]) begin
@@ -397,6 +545,10 @@ class lock_model;
         if (live_count != members.size()) bump("run granted with expired members");
       end else if (any_readers(lock)) begin
         bump("walk stopped at a writer while readers hold");
+      end else if (visitor[v].counting) begin
+        take(lock, node);
+        grant(node, v);
+        bump("unit handed to a waiter");
       end else begin
         held[lock]   = 1'b1;
         holder[lock] = node;
@@ -410,6 +562,10 @@ class lock_model;
       if (next_node < 0) begin
         outcome = VisitEnd;
         bump("walk found no live node");
+        if (visitor[v].counting) begin
+          units[lock]++;
+          bump("unit posted by a walk");
+        end
       end else begin
         outcome = VisitContinue;
       end
@@ -423,41 +579,59 @@ class lock_model;
   endfunction
 
   // S1
-  function void execute(bit [NumThreads-1:0] waiting, bfa_lock_mode_e [NumLocks-1:0] mode,
+  function void execute(bit [NumThreads-1:0] waiting, bfa_lock_cfg_t [NumLocks-1:0] cfg,
                         longint unsigned now, bit linked_start[NumThreads],
                         bit expired_start[NumThreads], visit_e result[NumVisitors],
-                        output bit start_handoff, output int inserted);
+                        output int walk_lock, output bit start_move, output bit step_next,
+                        output int inserted);
     bfa_sync_cmd_t command = s1_cmd;
     int thread = int'(command.thread);
     int lock = int'(command.index);
     bit acquire = command.kind == SyncAcquire || command.kind == SyncAcquireShared;
     bit shared = command.kind == SyncAcquireShared;
     bit releasing = command.kind == SyncRelease;
-    bit walking = 1'b0;
+    bit waits = command.kind == SyncWait;
+    bit signals = is_signal(command.kind);
+    bit reached = command.deadline != NoDeadline && command.deadline <= now;
+    bit walking;
+    bit counting;
+    int mutex;
     bfa_lock_mode_e lock_mode;
+    bfa_lock_mode_e mutex_mode;
     bfa_sync_error_e code;
 
-    start_handoff = 1'b0;
+    walk_lock = -1;
+    start_move = 1'b0;
+    step_next = 1'b0;
     inserted = -1;
-    for (int v = 0; v < NumVisitors; v++) begin
-      if (visitor[v].valid && visitor[v].lock == lock && result[v] == VisitContinue) walking = 1'b1;
-    end
-    lock_mode = lock < NumLocks ? mode[lock] : LockFifo;
+    lock_mode = lock < NumLocks ? cfg[lock].mode : LockFifo;
+    mutex = lock < NumLocks ? int'(cfg[lock].mutex) : 0;
+    mutex_mode = mutex < NumLocks ? cfg[mutex].mode : LockFifo;
+    counting = lock_mode == LockSemaphore;
+    walking = walking_on(waits ? mutex : lock, result);
 
     if (thread >= NumThreads) begin
       code = SyncErrBadThread;
     end else if (lock >= NumLocks) begin
       code = SyncErrBadIndex;
     end else if (waiting[thread] || grant_wake[thread] || timeout_wake[thread] ||
-                 (linked_start[thread] && (!expired_start[thread] || acquire))) begin
+                 (linked_start[thread] && (!expired_start[thread] || acquire || waits))) begin
       code = SyncErrThreadWaiting;
+    end else if (((command.kind == SyncAcquire || releasing) && lock_mode == LockCondition) ||
+                 ((waits || signals) && lock_mode != LockCondition) ||
+                 (waits && mutex_mode != LockFifo && mutex_mode != LockPriority)) begin
+      code = SyncErrWrongMode;
     end else if (shared && lock_mode != LockReaderWriter) begin
       code = SyncErrSharedExclusive;
-    end else if (acquire && ((held[lock] && holder[lock] == thread) || readers[lock][thread])) begin
+    end else if (acquire && !counting &&
+                 ((held[lock] && holder[lock] == thread) || readers[lock][thread])) begin
       code = SyncErrAlreadyHeld;
-    end else if (releasing && !(held[lock] && holder[lock] == thread) &&
-                 !readers[lock][thread]) begin
+    end else if ((releasing && !counting && !(held[lock] && holder[lock] == thread) &&
+                  !readers[lock][thread]) || (waits && !(held[mutex] && holder[mutex] == thread)))
+    begin
       code = SyncErrNotHolder;
+    end else if (releasing && counting && units[lock] == 65535) begin
+      code = SyncErrCountOverflow;
     end else begin
       code = SyncErrNone;
     end
@@ -485,20 +659,26 @@ class lock_model;
 
     if (acquire) begin
       bit granted_now;
-      if (shared) begin
+      if (counting) begin
+        granted_now = units[lock] > 0;
+      end else if (shared) begin
         granted_now = !held[lock] && (any_readers(lock) ? !live_queued(lock) : !walking);
       end else begin
         granted_now = !held[lock] && !any_readers(lock) && !walking;
       end
       if (granted_now) begin
         status.state = StatusGranted;
-        if (shared) readers[lock][thread] = 1'b1;
-        else begin
+        if (counting) begin
+          units[lock]--;
+          bump(visited(lock) ? "unit taken during a walk" : "unit taken");
+        end else if (shared) begin
+          readers[lock][thread] = 1'b1;
+        end else begin
           held[lock]   = 1'b1;
           holder[lock] = thread;
         end
-        bump(visited(lock) ? "granted at once, walk ending" : "granted at once");
-      end else if (command.deadline != NoDeadline && command.deadline <= now) begin
+        if (!counting) bump(visited(lock) ? "granted at once, walk ending" : "granted at once");
+      end else if (reached) begin
         status.state = StatusTimeout;
         bump("try-lock refused");
       end else begin
@@ -506,39 +686,117 @@ class lock_model;
         enqueue(lock_mode, now);
         inserted = thread;
       end
-    end else begin
+    end else if (releasing) begin
       status.state = StatusIdle;
-      if (held[lock] && holder[lock] == thread) begin
+      if (counting) begin
+        if (queue[lock].size() != 0) begin
+          walk_lock = lock;
+          bump("hand-off started by a post");
+        end else begin
+          units[lock]++;
+          bump("unit posted at once");
+        end
+      end else if (held[lock] && holder[lock] == thread) begin
         status.shared = 1'b0;
         held[lock] = 1'b0;
-        start_handoff = queue[lock].size() != 0 && !walking;
+        if (queue[lock].size() != 0 && !walking) walk_lock = lock;
       end else begin
         status.shared = 1'b1;
         readers[lock][thread] = 1'b0;
-        start_handoff = !any_readers(lock) && queue[lock].size() != 0 && !walking;
+        if (!any_readers(lock) && queue[lock].size() != 0 && !walking) walk_lock = lock;
       end
-      if (start_handoff) bump("hand-off started by a release");
+      if (walk_lock >= 0 && !counting) bump("hand-off started by a release");
+    end else if (waits) begin
+      if (reached) begin
+        status.state = StatusTimeout;
+        bump("WAIT refused at its deadline");
+      end else begin
+        status.state = StatusWaiting;
+        held[mutex] = 1'b0;
+        if (queue[mutex].size() != 0 && !walking) begin
+          walk_lock = mutex;
+          bump("hand-off started by a WAIT");
+        end
+        step_next = 1'b1;
+      end
+    end else begin
+      status.state = StatusIdle;
+      if (queue[lock].size() != 0) begin
+        start_move = 1'b1;
+        bump(command.kind == SyncBroadcast ? "BROADCAST started a move" : "SIGNAL started a move");
+      end else begin
+        bump("signal with no waiter");
+      end
+    end
+  endfunction
+
+  // Second S1 cycle of a WAIT: the node goes to the condition variable's tail, expired if its
+  // deadline is the timebase of this cycle
+  function void queue_wait(longint unsigned now, output int inserted);
+    int thread = int'(s1_cmd.thread);
+    int lock = int'(s1_cmd.index);
+    deadline[thread] = s1_cmd.deadline;
+    expired[thread] = 1'b0;
+    if (s1_cmd.deadline != NoDeadline && s1_cmd.deadline <= now) begin
+      if (s1_cmd.deadline != now) $error("model: WAIT queued past its deadline");
+      expired[thread] = 1'b1;
+      timeout_next[thread] = 1'b1;
+      bump("WAIT queued expired");
+    end
+    place(lock, thread, int'(s1_cmd.level), 1'b0, LockCondition);
+    inserted = thread;
+    bump("WAIT queued");
+  endfunction
+
+  // Requeue in S1: an ACQUIRE of the mutex by the moved node, without checks or done
+  function void requeue(bfa_lock_cfg_t [NumLocks-1:0] cfg, visit_e result[NumVisitors],
+                        output int inserted);
+    int node = s1_node;
+    int mutex = node_lock[node];
+    inserted = -1;
+    transit[node] = 1'b0;
+    if (!expired[node] && !held[mutex] && !any_readers(mutex) && !walking_on(mutex, result)) begin
+      held[mutex] = 1'b1;
+      holder[mutex] = node;
+      grant_next[node] = 1'b1;
+      grant_start_next[node] = s1_start >= 0 ? s1_start + 2 : -1;
+      grant_visits_next[node] = s1_visits;
+      bump("requeue granted");
+    end else begin
+      status_valid = 1'b1;
+      status_thread = node;
+      status = '0;
+      status.index = LockIdWidth'(mutex);
+      status.state = StatusWaiting;
+      place(mutex, node, level[node], 1'b0, cfg[mutex].mode);
+      inserted = node;
+      bump(expired[node] ? "requeue queued expired" : "requeue queued");
     end
   endfunction
 
   function void enqueue(bfa_lock_mode_e lock_mode, longint unsigned now);
     bfa_sync_cmd_t command = s1_cmd;
     int thread = int'(command.thread);
-    int lock = int'(command.index);
-    int size = queue[lock].size();
-    linked[thread] = 1'b1;
-    node_lock[thread] = lock;
-    level[thread] = int'(command.level);
-    reader[thread] = command.kind == SyncAcquireShared;
     deadline[thread] = command.deadline;
     expired[thread] = 1'b0;
     if (command.deadline != NoDeadline && command.deadline - now <= 4) begin
       bump($sformatf("queued with deadline %0d cycles ahead", command.deadline - now));
     end
+    place(int'(command.index), thread, int'(command.level), command.kind == SyncAcquireShared,
+          lock_mode);
+  endfunction
+
+  function void place(int lock, int thread, int node_level, bit node_reader,
+                      bfa_lock_mode_e lock_mode);
+    int size = queue[lock].size();
+    linked[thread] = 1'b1;
+    node_lock[thread] = lock;
+    level[thread] = node_level;
+    reader[thread] = node_reader;
     if (lock_mode == LockPriority) begin
       int place = 0;
       for (int i = 0; i < queue[lock].size(); i++) begin
-        if (level[queue[lock][i]] >= int'(command.level)) place = i + 1;
+        if (level[queue[lock][i]] >= node_level) place = i + 1;
       end
       queue[lock].insert(place, thread);
       if (place < size) bump("priority insertion ahead of the tail");

@@ -517,6 +517,182 @@ endtask
 // A thread that holds a lock only waits with a deadline, so random traffic never deadlocks.
 // In bursts most deadlines fall on one cycle every 32, so the unlinker lags and releases walk
 // long runs of expired nodes while new waiters arrive.
+// SEMAPHORE COUNT
+task automatic semaphore_counts();
+  int id;
+  int post;
+  int plan;
+  set_mode(80, LockSemaphore, 0, 2);
+  set_mode(81, LockSemaphore, 0, 65534);
+
+  // Two units go at once, the third acquire waits, and any thread posts
+  acquire_now(80, 1);
+  acquire_now(80, 2);
+  id = send(SyncAcquire, 80, 3);
+  expect_state(id, StatusWaiting, "acquire of an empty semaphore");
+  settle();
+  post = send(SyncRelease, 80, 4);
+  expect_handoff(3, post, 0, "post to a waiter");
+  id = send(SyncRelease, 80, 4);
+  expect_state(id, StatusIdle, "post with nobody waiting");
+  acquire_now(80, 1);
+  id = send(SyncAcquireShared, 80, 5);
+  expect_error(id, SyncErrSharedExclusive, "shared acquire of a semaphore");
+
+  // A post over expired waiters, and an acquire that queues behind the walk
+  plan = cycle + 14;
+  for (int thread = 6; thread <= 8; thread++)
+    void'(send(SyncAcquire, 80, thread, time_of(plan + 1)));
+  release_at(80, 9, plan, post);
+  until_cycle(plan);
+  id = send(SyncAcquire, 80, 10);
+  expect_state(id, StatusWaiting, "acquire during a post's walk");
+  expect_handoff(10, post, 3, "post past expired waiters");
+  settle();
+
+  // A walk that finds nobody leaves the unit, and the next acquires take it during a walk
+  plan = cycle + 14;
+  for (int thread = 11; thread <= 13; thread++)
+    void'(send(SyncAcquire, 80, thread, time_of(plan + 1)));
+  release_at(80, 9, plan, post);
+  void'(send(SyncRelease, 80, 14));
+  void'(send(SyncAcquire, 80, 15));
+  void'(send(SyncAcquire, 80, 16, time_of(cycle + 3)));
+  settle();
+
+  // The count stops at 65535
+  id = send(SyncRelease, 81, 20);
+  expect_state(id, StatusIdle, "post up to the limit");
+  id = send(SyncRelease, 81, 20);
+  expect_error(id, SyncErrCountOverflow, "post past the limit");
+  acquire_now(81, 20);
+  release_everything();
+endtask
+
+// WAIT AND SIGNAL
+task automatic wait_and_signal();
+  int id;
+  int signal;
+  set_mode(82, LockFifo);
+  set_mode(83, LockCondition, 82);
+
+  // The signalled waiter queues on the held mutex and gets it with the next release
+  acquire_now(82, 1);
+  id = send(SyncWait, 83, 1);
+  expect_state(id, StatusWaiting, "WAIT");
+  acquire_now(82, 2);
+  signal = send(SyncSignal, 83, 2);
+  expect_state(signal, StatusIdle, "SIGNAL");
+  settle();
+  id = send(SyncRelease, 82, 2);
+  expect_handoff(1, id, 0, "moved waiter takes the mutex");
+
+  // With the mutex free the waiter wakes six cycles after the SIGNAL
+  id = send(SyncWait, 83, 1);
+  expect_state(id, StatusWaiting, "WAIT releasing a free mutex");
+  settle();
+  signal = send(SyncSignal, 83, 3);
+  expect_handoff(1, signal, 2, "SIGNAL with the mutex free");
+  id = send(SyncRelease, 82, 1);
+
+  // A WAIT hands the mutex to its next waiter
+  acquire_now(82, 4);
+  void'(send(SyncAcquire, 82, 5));
+  settle();
+  id = send(SyncWait, 83, 4);
+  expect_handoff(5, id, 0, "WAIT hands off the mutex");
+  signal = send(SyncSignal, 83, 6);
+  settle();
+  id = send(SyncRelease, 82, 5);
+  expect_handoff(4, id, 0, "second waiter after the release");
+  release_everything();
+endtask
+
+// BROADCAST OVER LIVE AND EXPIRED WAITERS
+task automatic broadcast_moves();
+  int id;
+  int plan;
+  set_mode(84, LockPriority);
+  set_mode(85, LockCondition, 84);
+  plan = cycle + 60;
+  for (int thread = 20; thread < 26; thread++) begin
+    acquire_now(84, thread);
+    void'(send(SyncWait, 85, thread, thread % 3 == 0 ? time_of(plan) : NoDeadline, thread % 4));
+  end
+  until_cycle(plan + 1);
+  acquire_now(84, 30);
+  id = send(SyncBroadcast, 85, 31);
+  expect_state(id, StatusIdle, "BROADCAST");
+  id = send(SyncSignal, 85, 32);
+  settle();
+  release_everything();
+
+  // Waiters whose deadlines fall while the move carries them
+  for (int offset = 2; offset <= 6; offset++) begin
+    acquire_now(84, 40);
+    id = send(SyncWait, 85, 40, time_of(cycle + offset + 8));
+    acquire_now(84, 41);
+    id = send(SyncWait, 85, 41, time_of(cycle + offset + 8));
+    settle();
+    acquire_now(84, 42);
+    until_cycle(cycle + 1);
+    void'(send(SyncBroadcast, 85, 43));
+    release_everything();
+  end
+endtask
+
+// WAIT DEADLINES 0 TO 4 CYCLES AFTER ITS FIRST S1 CYCLE, ON A CONTENDED MUTEX
+// A WAIT sent at the falling edge of cycle c is presented in c + 1, held there while the mutex
+// number is read, accepted in c + 2 and in S1 from c + 3.
+task automatic wait_deadlines();
+  int id;
+  int start;
+  set_mode(86, LockFifo);
+  set_mode(87, LockCondition, 86);
+  for (int offset = 0; offset <= 4; offset++) begin
+    acquire_now(86, 50);
+    void'(send(SyncAcquire, 86, 51));
+    settle();
+    start = cycle;
+    id = send(SyncWait, 87, 50, time_of(start + 3 + offset));
+    await(id);
+    checks++;
+    if (accepted_at[id] != start + 2) fail("WAIT not accepted in its second cycle");
+    expect_state(id, offset == 0 ? StatusTimeout : StatusWaiting, $sformatf(
+                 "WAIT with its deadline %0d cycles after S1", offset));
+    tick(8);
+    release_everything();
+  end
+endtask
+
+// MODE AND HOLDER CHECKS OF THE NEW COMMANDS
+task automatic wait_errors();
+  int id;
+  set_mode(88, LockFifo);
+  set_mode(89, LockCondition, 88);
+  set_mode(90, LockReaderWriter);
+  set_mode(91, LockCondition, 90);
+  acquire_now(88, 1);
+  id = send(SyncWait, 88, 1);
+  expect_error(id, SyncErrWrongMode, "WAIT on a FIFO lock");
+  id = send(SyncWait, 89, 2);
+  expect_error(id, SyncErrNotHolder, "WAIT without the mutex");
+  id = send(SyncAcquire, 89, 2);
+  expect_error(id, SyncErrWrongMode, "ACQUIRE of a condition variable");
+  id = send(SyncRelease, 89, 1);
+  expect_error(id, SyncErrWrongMode, "RELEASE of a condition variable");
+  id = send(SyncAcquireShared, 89, 2);
+  expect_error(id, SyncErrSharedExclusive, "shared acquire of a condition variable");
+  id = send(SyncSignal, 88, 2);
+  expect_error(id, SyncErrWrongMode, "SIGNAL on a FIFO lock");
+  acquire_now(90, 3);
+  id = send(SyncWait, 91, 3);
+  expect_error(id, SyncErrWrongMode, "WAIT with a reader-writer mutex");
+  id = send(SyncBroadcast, 89, 4);
+  expect_state(id, StatusIdle, "BROADCAST with nobody waiting");
+  release_everything();
+endtask
+
 function automatic longint unsigned random_deadline(bit timed, bit burst = 1'b0);
   if (burst && $urandom_range(0, 9) < 7) return time_of((cycle / 32 + 2) * 32);
   case ($urandom_range(
@@ -540,7 +716,8 @@ task automatic random_command(int lock_base, int lock_count, int thread_count, b
     thread = $urandom_range(0, Directed ? thread_count - 1 : NumThreads + 7);
     lock = Directed ? lock_base + $urandom_range(0, lock_count - 1) :
         $urandom_range(0, NumLocks + 3);
-    kind = bfa_sync_kind_e'($urandom_range(0, 2));
+    kind = bfa_sync_kind_e'($urandom_range(0, 5));
+    if (kind == SyncArrive) kind = SyncBroadcast;
     void'(send(kind, lock, thread, random_deadline(1'b1), $urandom_range(0, 3)));
     return;
   end
@@ -559,6 +736,32 @@ task automatic random_command(int lock_base, int lock_count, int thread_count, b
     return;
   end
   lock = lock_base + $urandom_range(0, lock_count - 1);
+
+  // Any thread posts a semaphore; a mutex holder waits on its condition variable, others signal
+  if (lock_mode[lock] == LockSemaphore && $urandom_range(0, 1) == 0) begin
+    void'(send(SyncRelease, lock, thread));
+    return;
+  end
+  if (lock_mode[lock] == LockCondition) begin
+    int mutex = int'(lock_mutex[lock]);
+    if (model.held[mutex] && model.holder[mutex] == thread) begin
+      void'(send(SyncWait, lock, thread, random_deadline(1'b1, burst), $urandom_range(0, 3)));
+    end else if ($urandom_range(0, 1) == 0) begin
+      void'(send($urandom_range(0, 3) == 0 ? SyncBroadcast : SyncSignal, lock, thread));
+    end else begin
+      void'(send(
+          SyncAcquire,
+          mutex,
+          thread,
+          random_deadline(
+              holds_any(thread), burst
+          ),
+          $urandom_range(
+              0, 3)
+      ));
+    end
+    return;
+  end
   kind = (lock_mode[lock] == LockReaderWriter && $urandom_range(0, 1) != 0) ? SyncAcquireShared :
       SyncAcquire;
   void'(send(kind, lock, thread, random_deadline(holds_any(thread), burst), $urandom_range(0, 3)));
@@ -585,9 +788,27 @@ function automatic int lock_base_of(int lock_count);
   return Directed ? NumLocks - lock_count : 0;
 endfunction
 
+// A condition variable takes a FIFO or priority lock of the range as its mutex, and a
+// semaphore a small count or one next to the limit
 task automatic random_modes(int lock_base, int lock_count);
+  bfa_lock_mode_e modes[$];
+  int mutexes[$];
   for (int lock = lock_base; lock < lock_base + lock_count; lock++) begin
-    set_mode(lock, bfa_lock_mode_e'($urandom_range(0, 2)));
+    modes.push_back(bfa_lock_mode_e'($urandom_range(0, 4)));
+  end
+  for (int i = 0; i < lock_count; i++) begin
+    if (modes[i] == LockFifo || modes[i] == LockPriority) mutexes.push_back(lock_base + i);
+  end
+  for (int i = 0; i < lock_count; i++) begin
+    int lock = lock_base + i;
+    case (modes[i])
+      LockSemaphore:
+      set_mode(lock, LockSemaphore, 0, $urandom_range(0, 19) == 0 ? 65534 : $urandom_range(0, 3));
+      LockCondition:
+      if (mutexes.size() == 0) set_mode(lock, LockFifo);
+      else set_mode(lock, LockCondition, mutexes[$urandom_range(0, mutexes.size()-1)]);
+      default: set_mode(lock, modes[i]);
+    endcase
   end
 endtask
 
@@ -613,10 +834,12 @@ task automatic reset_while_queued();
   checks++;
   if (linked_count == 0) fail("nothing queued when reset came");
 
-  // A command waits through reset and is taken in the first cycle after it
+  // A command waits through reset and is taken in the first cycle after it. The lock is made
+  // an ordinary one during reset, since the random modes may have made it anything.
   settle();
   reset_request = 1'b1;
   tick();
+  set_mode(lock_base, LockFifo);
   id = send(SyncAcquire, lock_base, 0);
   tick(3);
   reset_request = 1'b0;
@@ -662,7 +885,31 @@ task automatic coverage_check();
       "rejected SyncErrSharedExclusive",
       "priority insertion ahead of the tail",
       "queued with deadline 3 cycles ahead",
-      "queued with deadline 4 cycles ahead"
+      "queued with deadline 4 cycles ahead",
+      "unit taken",
+      "unit taken during a walk",
+      "unit posted at once",
+      "unit posted by a walk",
+      "unit handed to a waiter",
+      "hand-off started by a post",
+      "post held in S0",
+      "WAIT queued",
+      "WAIT queued expired",
+      "WAIT refused at its deadline",
+      "WAIT held in its first cycle",
+      "command held behind a WAIT",
+      "command held for a requeue",
+      "hand-off started by a WAIT",
+      "SIGNAL started a move",
+      "BROADCAST started a move",
+      "node moved",
+      "expired node skipped by a move",
+      "moved node expired in the requeue slot",
+      "requeue granted",
+      "requeue queued",
+      "requeue queued expired",
+      "rejected SyncErrWrongMode",
+      "rejected SyncErrCountOverflow"
     };
   end else begin
     needed = {needed, "rejected SyncErrBadIndex", "rejected SyncErrBadThread"};

@@ -42,7 +42,22 @@ module tb_lock_engine_core
   logic           [   NumThreads-1:0][LockIdWidth-1:0] wake_lock;
   logic           [   NumThreads-1:0]                  wake_shared;
   bfa_lock_mode_e [     NumLocks-1:0]                  lock_mode;
+  logic           [     NumLocks-1:0][  LockIdWidth-1:0] lock_mutex;
+  bfa_lock_cfg_t  [     NumLocks-1:0]                  lock_cfg;
   logic           [     NumLocks-1:0]                  lock_busy;
+  logic                                                count_load_valid;
+  logic           [  LockIdWidth-1:0]                  count_load_lock;
+  logic           [SemCountWidth-1:0]                  count_load_value;
+  logic           [     NumLocks-1:0][SemCountWidth-1:0] counts;
+  logic                                                requeue_take;
+
+  always_comb begin
+    for (int lock = 0; lock < NumLocks; lock++) begin
+      lock_cfg[lock] = '0;
+      lock_cfg[lock].mode = lock_mode[lock];
+      lock_cfg[lock].mutex = lock_mutex[lock];
+    end
+  end
   logic                                                error_valid;
   bfa_err_event_t                                      error;
 
@@ -65,8 +80,13 @@ module tb_lock_engine_core
       .timeout_wake_o       (timeout_wake),
       .wake_lock_o          (wake_lock),
       .wake_shared_o        (wake_shared),
-      .lock_mode_i          (lock_mode),
+      .lock_cfg_i           (lock_cfg),
       .lock_busy_o          (lock_busy),
+      .count_load_valid_i   (count_load_valid),
+      .count_load_lock_i    (count_load_lock),
+      .count_load_value_i   (count_load_value),
+      .lock_count_o         (counts),
+      .requeue_take_o       (requeue_take),
       .error_valid_o        (error_valid),
       .error_o              (error)
   );
@@ -111,6 +131,9 @@ module tb_lock_engine_core
     rst_n = 1'b0;
     cmd_valid = 1'b0;
     cmd = '0;
+    count_load_valid = 1'b0;
+    count_load_lock = '0;
+    count_load_value = '0;
     thread_waiting = '0;
     timebase = TimeStart;
     for (int n = 0; n < MaxThreads; n++) begin
@@ -123,6 +146,7 @@ module tb_lock_engine_core
       cycle++;
       timebase = TimeStart + longint'(cycle);
       rst_n = !reset_request;
+      count_load_valid = 1'b0;
       cmd_valid = pending.size() != 0;
       cmd = cmd_valid ? pending[0] : '0;
       thread_waiting = waiting;
@@ -134,7 +158,7 @@ module tb_lock_engine_core
   task automatic check_cycle();
     bit accepted;
     if (!rst_n) model.reset_cycle(cmd_valid, cmd);
-    else model.step(cmd_valid, cmd, thread_waiting, lock_mode, timebase, cycle);
+    else model.step(cmd_valid, cmd, thread_waiting, lock_cfg, timebase, cycle);
 
     // Handshake and S1 results
     checks++;
@@ -227,9 +251,17 @@ module tb_lock_engine_core
       if (timeouts > most_timeouts) most_timeouts = timeouts;
       if (grants > largest_run) largest_run = grants;
     end
+    if (requeue_take !== model.requeue_take) begin
+      fail($sformatf("requeue_take %b, expected %b", requeue_take, model.requeue_take));
+    end
     checks++;
     if (lock_busy !== model.busy) begin
       fail($sformatf("lock_busy %h, expected %h", lock_busy, model.busy));
+    end
+    for (int lock = 0; lock < NumLocks; lock++) begin
+      if (counts[lock] !== SemCountWidth'(model.count_out[lock])) begin
+        fail($sformatf("lock %0d count %0d, expected %0d", lock, counts[lock], model.count_out[lock]));
+      end
     end
 
     // Bookkeeping
@@ -294,17 +326,36 @@ module tb_lock_engine_core
   endfunction
 
   function automatic bit quiet();
-    return pending.size() == 0 && !model.s1_valid && model.walkers_busy() == 0;
+    return pending.size() == 0 && !model.s1_valid && !model.s1_step && !model.s1_requeue &&
+        !model.requeue_valid && model.walkers_busy() == 0;
   endfunction
 
   function automatic bit blocked(int thread);
-    return waiting[thread] || (model.linked[thread] && !model.expired[thread]);
+    return waiting[thread] || (model.linked[thread] && !model.expired[thread]) ||
+        model.transit[thread];
   endfunction
 
-  task automatic set_mode(int lock, bfa_lock_mode_e mode);
+  // A mode write also loads the count, as the register block does
+  task automatic set_mode(int lock, bfa_lock_mode_e mode, int mutex = 0, int units = 0);
     while (lock_busy[lock]) tick();
     lock_mode[lock] = mode;
+    lock_mutex[lock] = LockIdWidth'(mutex);
+    count_load_valid = 1'b1;
+    count_load_lock = LockIdWidth'(lock);
+    count_load_value = SemCountWidth'(units);
+    model.units[lock] = units;
+    tick();
   endtask
+
+  // Some thread that can send a command now, -1 when there is none
+  function automatic int free_thread(int thread_count);
+    int start = $urandom_range(0, thread_count - 1);
+    for (int i = 0; i < thread_count; i++) begin
+      int thread = (start + i) % thread_count;
+      if (!blocked(thread)) return thread;
+    end
+    return -1;
+  endfunction
 
   task automatic expect_state(int id, bfa_status_state_e state, string what);
     while (!result_of.exists(id)) tick();
@@ -352,12 +403,14 @@ module tb_lock_engine_core
     end
   endtask
 
-  // Releases everything until no lock is held and no node is queued
+  // Releases everything until no lock is held and no node is queued. Waiters on a condition
+  // variable are moved by BROADCAST and waiters on a semaphore served by posts.
   task automatic release_everything();
     for (int round = 0; round < 2000; round++) begin
       bit busy = 1'b0;
       settle();
       for (int lock = 0; lock < NumLocks; lock++) begin
+        int poster;
         if (model.held[lock] || model.any_readers(lock) || model.queue[lock].size() != 0) begin
           busy = 1'b1;
         end
@@ -366,6 +419,13 @@ module tb_lock_engine_core
         end
         for (int n = 0; n < NumThreads; n++) begin
           if (model.readers[lock][n] && !blocked(n)) void'(send(SyncRelease, lock, n));
+        end
+        poster = free_thread(NumThreads);
+        if (model.queue[lock].size() != 0 && poster >= 0) begin
+          if (lock_mode[lock] == LockCondition) void'(send(SyncBroadcast, lock, poster));
+          if (lock_mode[lock] == LockSemaphore && model.units[lock] < 65535) begin
+            void'(send(SyncRelease, lock, poster));
+          end
         end
       end
       if (!busy && quiet()) return;
@@ -384,7 +444,10 @@ module tb_lock_engine_core
   initial begin : main
     done_o   = 1'b0;
     passed_o = 1'b0;
-    for (int lock = 0; lock < NumLocks; lock++) lock_mode[lock] = LockFifo;
+    for (int lock = 0; lock < NumLocks; lock++) begin
+      lock_mode[lock]  = LockFifo;
+      lock_mutex[lock] = '0;
+    end
     tick(4);
     reset_request = 1'b0;
 
@@ -419,6 +482,16 @@ module tb_lock_engine_core
       held_acquire_unlinks();
       note("mass expiry");
       mass_expiry();
+      note("semaphore count");
+      semaphore_counts();
+      note("WAIT and SIGNAL");
+      wait_and_signal();
+      note("BROADCAST");
+      broadcast_moves();
+      note("WAIT deadlines");
+      wait_deadlines();
+      note("checks of the new commands");
+      wait_errors();
       note("reset while queued");
       reset_while_queued();
       note("random traffic");
