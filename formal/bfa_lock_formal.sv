@@ -27,6 +27,10 @@ module bfa_lock_formal
 
   typedef logic [NumThreads-1:0] thread_set_t;
 
+  function automatic logic is_lock_kind(input bfa_sync_kind_e kind);
+    return kind == SyncAcquire || kind == SyncAcquireShared || kind == SyncRelease;
+  endfunction
+
   // TIMEBASE
   // Loaded during reset and advanced by one in every other cycle. A fixed start lets the
   // bounded proof fold the 64-bit compares to a few bits. A free timebase takes a new value in
@@ -51,7 +55,7 @@ module bfa_lock_formal
 
   always_comb begin
     next_cmd = '0;
-    next_cmd.kind = command_kind_i == SyncArrive ? SyncRelease : command_kind_i;
+    next_cmd.kind = is_lock_kind(command_kind_i) ? command_kind_i : SyncRelease;
     next_cmd.index = LockIdWidth'(command_lock_i);
     next_cmd.thread = ThreadIdWidth'(command_thread_i);
     next_cmd.level = command_level_i;
@@ -79,7 +83,7 @@ module bfa_lock_formal
 
   always_comb begin
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-      mode_take[lock] = mode_write_i[lock] && !lock_busy[lock] && mode_next_i[lock] != 2'd3;
+      mode_take[lock] = mode_write_i[lock] && !lock_busy[lock] && mode_next_i[lock] <= LockReaderWriter;
     end
   end
 
@@ -93,21 +97,33 @@ module bfa_lock_formal
     end
   end
 
+  // Semaphores and condition variables are left out of these checks
+  bfa_lock_cfg_t [NumLocks-1:0] lock_cfg;
+
+  always_comb begin
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      lock_cfg[lock] = '0;
+      lock_cfg[lock].mode = mode_q[lock];
+    end
+  end
+
   // ENGINE
   // Done, error capture and the unused status fields are not part of these checks
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                done_valid;
-  bfa_sync_done_t                                      done;
-  logic                                                status_valid;
-  logic           [ThreadIdWidth-1:0]                  status_thread;
-  bfa_status_t                                         status;
-  thread_set_t                                         waiting_q;
-  thread_set_t                                         grant_wake;
-  thread_set_t                                         timeout_wake;
-  logic           [   NumThreads-1:0][LockIdWidth-1:0] wake_lock;
-  thread_set_t                                         wake_shared;
-  logic                                                error_valid;
-  bfa_err_event_t                                      error;
+  logic                                                  done_valid;
+  bfa_sync_done_t                                        done;
+  logic                                                  status_valid;
+  logic           [ThreadIdWidth-1:0]                    status_thread;
+  bfa_status_t                                           status;
+  thread_set_t                                           waiting_q;
+  thread_set_t                                           grant_wake;
+  thread_set_t                                           timeout_wake;
+  logic           [   NumThreads-1:0][  LockIdWidth-1:0] wake_lock;
+  thread_set_t                                           wake_shared;
+  logic                                                  error_valid;
+  bfa_err_event_t                                        error;
+  logic           [     NumLocks-1:0][SemCountWidth-1:0] unused_counts;
+  logic                                                  unused_requeue_take;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bfa_lock_engine #(
@@ -129,8 +145,13 @@ module bfa_lock_formal
       .timeout_wake_o       (timeout_wake),
       .wake_lock_o          (wake_lock),
       .wake_shared_o        (wake_shared),
-      .lock_mode_i          (mode_q),
+      .lock_cfg_i           (lock_cfg),
       .lock_busy_o          (lock_busy),
+      .count_load_valid_i   (1'b0),
+      .count_load_lock_i    ('0),
+      .count_load_value_i   ('0),
+      .lock_count_o         (unused_counts),
+      .requeue_take_o       (unused_requeue_take),
       .error_valid_o        (error_valid),
       .error_o              (error)
   );

@@ -25,8 +25,13 @@ module bfa_layout_lock
     output logic [Cfg.num_threads-1:0][LockIdWidth-1:0] wake_lock_o,
     output logic [Cfg.num_threads-1:0]                  wake_shared_o,
 
-    input  bfa_lock_mode_e [Cfg.num_locks-1:0] lock_mode_i,
-    output logic           [Cfg.num_locks-1:0] lock_busy_o,
+    input  bfa_lock_cfg_t [Cfg.num_locks-1:0]                    lock_cfg_i,
+    output logic          [Cfg.num_locks-1:0]                    lock_busy_o,
+    input  logic                                                 count_load_valid_i,
+    input  logic          [  LockIdWidth-1:0]                    count_load_lock_i,
+    input  logic          [SemCountWidth-1:0]                    count_load_value_i,
+    output logic          [Cfg.num_locks-1:0][SemCountWidth-1:0] lock_count_o,
+    output logic                                                 requeue_take_o,
 
     output logic           error_valid_o,
     output bfa_err_event_t error_o
@@ -38,25 +43,34 @@ module bfa_layout_lock
   // INPUT REGISTERS
   // The command register stands in for the sync lane's output register, which drives the
   // lock engine's command in the top.
-  logic           [ TimeWidth-1:0] timebase_q;
-  logic                            cmd_valid_q;
-  bfa_sync_cmd_t                   cmd_q;
-  logic           [NumThreads-1:0] thread_waiting_q;
-  bfa_lock_mode_e [  NumLocks-1:0] lock_mode_q;
+  logic          [    TimeWidth-1:0] timebase_q;
+  logic                              cmd_valid_q;
+  bfa_sync_cmd_t                     cmd_q;
+  logic          [   NumThreads-1:0] thread_waiting_q;
+  bfa_lock_cfg_t [     NumLocks-1:0] lock_cfg_q;
+  logic                              count_load_valid_q;
+  logic          [  LockIdWidth-1:0] count_load_lock_q;
+  logic          [SemCountWidth-1:0] count_load_value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timebase_q       <= '0;
-      cmd_valid_q      <= 1'b0;
-      cmd_q            <= '0;
-      thread_waiting_q <= '0;
-      lock_mode_q      <= '{default: LockFifo};
+      timebase_q         <= '0;
+      cmd_valid_q        <= 1'b0;
+      cmd_q              <= '0;
+      thread_waiting_q   <= '0;
+      lock_cfg_q         <= '0;
+      count_load_valid_q <= 1'b0;
+      count_load_lock_q  <= '0;
+      count_load_value_q <= '0;
     end else begin
-      timebase_q       <= timebase_i;
-      cmd_valid_q      <= cmd_valid_i;
-      cmd_q            <= cmd_i;
-      thread_waiting_q <= thread_waiting_i;
-      lock_mode_q      <= lock_mode_i;
+      timebase_q         <= timebase_i;
+      cmd_valid_q        <= cmd_valid_i;
+      cmd_q              <= cmd_i;
+      thread_waiting_q   <= thread_waiting_i;
+      lock_cfg_q         <= lock_cfg_i;
+      count_load_valid_q <= count_load_valid_i;
+      count_load_lock_q  <= count_load_lock_i;
+      count_load_value_q <= count_load_value_i;
     end
   end
 
@@ -80,8 +94,13 @@ module bfa_layout_lock
       .timeout_wake_o       (timeout_wake_o),
       .wake_lock_o          (wake_lock_o),
       .wake_shared_o        (wake_shared_o),
-      .lock_mode_i          (lock_mode_q),
+      .lock_cfg_i           (lock_cfg_q),
       .lock_busy_o          (lock_busy_o),
+      .count_load_valid_i   (count_load_valid_q),
+      .count_load_lock_i    (count_load_lock_q),
+      .count_load_value_i   (count_load_value_q),
+      .lock_count_o         (lock_count_o),
+      .requeue_take_o       (requeue_take_o),
       .error_valid_o        (error_valid_o),
       .error_o              (error_o)
   );
@@ -90,7 +109,15 @@ module bfa_layout_lock
 `ifndef SYNTHESIS
   a_control_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {cmd_ready_o, done_valid_o, status_write_valid_o, grant_wake_o, timeout_wake_o, error_valid_o}
+      {
+        cmd_ready_o,
+        done_valid_o,
+        status_write_valid_o,
+        grant_wake_o,
+        timeout_wake_o,
+        error_valid_o,
+        requeue_take_o
+      }
   ));
 `endif
 
