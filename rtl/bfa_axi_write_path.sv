@@ -60,6 +60,7 @@ module bfa_axi_write_path
   localparam logic [AddrWidth-1:0] AtomicLast = Cfg.atomic_base + Cfg.atomic_size - 1'b1;
   localparam logic [AddrWidth-1:0] SyncFirst = Cfg.sync_base;
   localparam logic [AddrWidth-1:0] SyncLast = Cfg.sync_base + Cfg.sync_size - 1'b1;
+  localparam int unsigned SyncKindEnd = SyncKindLsb + SyncKindWidth;
 
   if (Cfg.sync_base[15:0] != '0) begin : g_bad_sync_base
     $error("the sync aperture must start on a 64 KB boundary");
@@ -243,8 +244,9 @@ module bfa_axi_write_path
         end
       end
     end else if (head_sync_region) begin
+      // Kind 7 has no command and is refused like a bad area
       if (head.len == '0 && head.size == 3'd4 && head.addr[3:0] == '0 &&
-          head.addr[15:SyncAreaLsb] == '0) begin
+          head.addr[15:SyncKindEnd] == '0 && head.addr[SyncKindLsb+:SyncKindWidth] != '1) begin
         decoded.kind = WriteSync;
         decoded.resp = RespOkay;
       end else begin
@@ -512,7 +514,7 @@ module bfa_axi_write_path
       sync_cmd_q   <= '0;
     end else if (handshake && burst_q.kind == WriteSync && strobes_full) begin
       sync_valid_q        <= 1'b1;
-      sync_cmd_q.kind     <= bfa_sync_kind_e'(burst_q.addr[SyncAreaLsb-1:SyncKindLsb]);
+      sync_cmd_q.kind     <= bfa_sync_kind_e'(burst_q.addr[SyncKindLsb+:SyncKindWidth]);
       sync_cmd_q.index    <= burst_q.addr[SyncKindLsb-1:SyncIndexLsb];
       sync_cmd_q.thread   <= ThreadIdWidth'(burst_q.user);
       sync_cmd_q.deadline <= w_i.data[TimeWidth-1:0];
@@ -586,6 +588,11 @@ module bfa_axi_write_path
   SyncAfterHandshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     handshake && burst_q.kind == WriteSync && strobes_full |=> sync_valid_o);
+
+  SyncKindDefined :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sync_valid_o |-> sync_cmd_o.kind inside {SyncAcquire, SyncAcquireShared, SyncRelease,
+                                             SyncArrive, SyncWait, SyncSignal, SyncBroadcast});
 
   ReadyWithBurst :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_ready_q |-> burst_valid_q);
