@@ -15,9 +15,13 @@ module bfa_regs
     /* verilator lint_on UNUSEDSIGNAL */
     output apb_rsp_t apb_rsp_o,
 
-    output bfa_lock_mode_e [Cfg.num_locks-1:0] lock_mode_o,
-    input  logic           [Cfg.num_locks-1:0] lock_busy_i,
-    output logic           [Cfg.num_pages-1:0] page_write_through_o,
+    output bfa_lock_cfg_t [Cfg.num_locks-1:0]                    lock_cfg_o,
+    input  logic          [Cfg.num_locks-1:0]                    lock_busy_i,
+    input  logic          [Cfg.num_locks-1:0][SemCountWidth-1:0] lock_count_i,
+    output logic                                                 count_load_valid_o,
+    output logic          [  LockIdWidth-1:0]                    count_load_lock_o,
+    output logic          [SemCountWidth-1:0]                    count_load_value_o,
+    output logic          [Cfg.num_pages-1:0]                    page_write_through_o,
 
     output bfa_barrier_cfg_t   [Cfg.num_barriers-1:0]                barrier_cfg_o,
     input  logic               [Cfg.num_barriers-1:0]                barrier_busy_i,
@@ -55,6 +59,7 @@ module bfa_regs
     TargetPage,
     TargetLockMode,
     TargetStatus,
+    TargetLockCount,
     TargetBarrier
   } target_e;
 
@@ -84,6 +89,8 @@ module bfa_regs
         setup_target = TargetLockMode;
       end else if (paddr >= RegStatusBase && paddr < RegStatusBase + 16'(4 * NumThreads)) begin
         setup_target = TargetStatus;
+      end else if (paddr >= RegLockCountBase && paddr < RegLockCountBase + 16'(4 * NumLocks)) begin
+        setup_target = TargetLockCount;
       end else if (paddr >= RegBarrierBase
                    && paddr < RegBarrierBase + 16'(RegBarrierStride * NumBarriers)) begin
         setup_target = TargetBarrier;
@@ -122,7 +129,7 @@ module bfa_regs
   assign status_read_thread_o = apb_req_i.paddr[2+:ThreadIdWidth];
 
   // DECODE
-  logic [               7:0] lock_index;
+  logic [   LockIdWidth-1:0] lock_index;
   logic [ PageWordWidth-1:0] page_word;
   logic [BarrierIdWidth-1:0] barrier_index;
   logic [               4:0] barrier_field;
@@ -133,7 +140,7 @@ module bfa_regs
   assign barrier_field = address_q[4:0];
 
   // STORAGE
-  bfa_lock_mode_e     [       NumLocks-1:0] lock_mode_q;
+  bfa_lock_cfg_t      [       NumLocks-1:0] lock_cfg_q;
   logic               [NumPageWords*32-1:0] page_q;
   bfa_barrier_cfg_t   [    NumBarriers-1:0] barrier_cfg_q;
   logic               [               31:0] release_low_q;
@@ -165,6 +172,44 @@ module bfa_regs
         selected_busy    = selected_busy | barrier_busy_i[index];
       end
     end
+  end
+
+  // LOCK CHECKS
+  // Only the addressed lock is checked. A condition variable that names it as its mutex is
+  // found by comparing every stored mutex number with the registered address, so the late
+  // busy bits of the lock engine pass through one AND-OR tree, as deep as their select.
+  bfa_lock_cfg_t                     selected_lock;
+  bfa_lock_cfg_t                     written_lock;
+  logic          [     NumLocks-1:0] names_selected;
+  logic                              mutex_busy;
+  logic                              count_moved;
+  logic                              lock_busy;
+  logic                              lock_value_bad;
+  logic          [SemCountWidth-1:0] selected_count;
+
+  assign selected_lock  = lock_cfg_q[lock_index];
+  assign selected_count = lock_count_i[lock_index];
+  assign written_lock   = bfa_lock_cfg_t'(write_data_q);
+
+  for (genvar index = 0; index < NumLocks; index++) begin : g_names
+    assign names_selected[index] = lock_cfg_q[index].mode == LockCondition
+        && lock_cfg_q[index].mutex == lock_index;
+  end
+
+  assign mutex_busy = |(names_selected & lock_busy_i);
+  assign count_moved = selected_lock.mode == LockSemaphore
+      && selected_count != selected_lock.initial_count;
+  assign lock_busy = lock_busy_i[lock_index] || count_moved || mutex_busy;
+
+  always_comb begin
+    lock_value_bad = 1'b0;
+    unique case (written_lock.mode)
+      LockFifo, LockPriority, LockReaderWriter, LockSemaphore: ;
+      LockCondition: begin
+        lock_value_bad = 32'(written_lock.mutex) >= NumLocks || written_lock.mutex == lock_index;
+      end
+      default: lock_value_bad = 1'b1;
+    endcase
   end
 
   // READ AND CHECK
@@ -213,9 +258,16 @@ module bfa_regs
       TargetPage: read_data = page_q[32*page_word+:32];
 
       TargetLockMode: begin
-        read_data = 32'(lock_mode_q[lock_index]);
-        busy      = lock_busy_i[lock_index];
-        bad_value = bad_value || write_data_q[1:0] == 2'd3;
+        read_data = selected_lock;
+        busy      = lock_busy;
+        bad_value = bad_value || lock_value_bad;
+      end
+
+      TargetLockCount: begin
+        if (selected_lock.mode == LockSemaphore) begin
+          read_data[SemCountWidth-1:0] = selected_count;
+        end
+        read_only = 1'b1;
       end
 
       TargetStatus: begin
@@ -298,14 +350,17 @@ module bfa_regs
   // CONFIGURATION WRITES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_mode_q   <= {NumLocks{LockFifo}};
+      lock_cfg_q    <= '0;
       page_q        <= '0;
       barrier_cfg_q <= '0;
       release_low_q <= '0;
     end else if (commit) begin
       unique case (target_q)
         TargetPage: page_q[32*page_word+:32] <= write_data_q;
-        TargetLockMode: lock_mode_q[lock_index] <= bfa_lock_mode_e'(write_data_q[1:0]);
+        TargetLockMode: begin
+          lock_cfg_q[lock_index]          <= written_lock;
+          lock_cfg_q[lock_index].reserved <= '0;
+        end
         TargetBarrier: begin
           unique case (barrier_field)
             RegBarrierConfig: begin
@@ -319,7 +374,7 @@ module bfa_regs
             default: ;
           endcase
         end
-        default: ;
+        default:    ;
       endcase
     end
   end
@@ -333,7 +388,13 @@ module bfa_regs
   assign release_write_index_o = barrier_index;
   assign release_write_time_o = {write_data_q, release_low_q};
 
-  assign lock_mode_o = lock_mode_q;
+  assign lock_cfg_o = lock_cfg_q;
+
+  // The count is loaded at the edge at which the mode changes, so no command can see the new
+  // mode beside the old count
+  assign count_load_valid_o = commit && target_q == TargetLockMode;
+  assign count_load_lock_o = lock_index;
+  assign count_load_value_o = written_lock.initial_count;
   assign page_write_through_o = page_q[NumPages-1:0];
   assign barrier_cfg_o = barrier_cfg_q;
 
@@ -498,12 +559,44 @@ module bfa_regs
 
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_mode_check
     a_no_mode_change_when_busy :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q && lock_mode_q[lock] != $past(
-        lock_mode_q[lock]
+    assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q && lock_cfg_q[lock] != $past(
+        lock_cfg_q[lock]
     ) |-> !$past(
         lock_busy_i[lock]
     ));
+
+    a_mode_defined :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lock_cfg_q[lock].mode inside {LockFifo, LockPriority, LockReaderWriter, LockSemaphore,
+                                    LockCondition} && lock_cfg_q[lock].reserved == '0);
+
+    a_mutex_elsewhere :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lock_cfg_q[lock].mode == LockCondition |-> lock_cfg_q[lock].mutex != LockIdWidth'(lock)
+        && 32'(lock_cfg_q[lock].mutex) < NumLocks);
+
+    // A count load never reaches the mutex of a busy condition variable
+    a_load_not_under_condition :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_load_valid_o && lock_cfg_q[lock].mode == LockCondition
+        && lock_cfg_q[lock].mutex == count_load_lock_o |-> !lock_busy_i[lock]);
   end
+
+  a_load_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_load_valid_o |-> !lock_busy_i[count_load_lock_o]);
+
+  a_load_at_initial_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_load_valid_o && lock_cfg_q[count_load_lock_o].mode == LockSemaphore
+      |-> lock_count_i[count_load_lock_o] == lock_cfg_q[count_load_lock_o].initial_count);
+
+  a_load_with_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_load_valid_o |=> lock_cfg_q[$past(
+      count_load_lock_o
+  )].initial_count == $past(
+      count_load_value_o
+  ));
 
   for (genvar barrier = 0; barrier < NumBarriers; barrier++) begin : g_barrier_check
     a_no_config_change_when_busy :

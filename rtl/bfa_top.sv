@@ -259,18 +259,22 @@ module bfa_top
   );
 
   // LOCK ENGINE
-  bfa_lock_mode_e [     NumLocks-1:0]                  lock_mode;
-  logic           [     NumLocks-1:0]                  lock_busy;
+  bfa_lock_cfg_t [     NumLocks-1:0]                    lock_cfg;
+  logic          [     NumLocks-1:0]                    lock_busy;
+  logic          [     NumLocks-1:0][SemCountWidth-1:0] lock_count;
+  logic                                                 count_load_valid;
+  logic          [  LockIdWidth-1:0]                    count_load_lock;
+  logic          [SemCountWidth-1:0]                    count_load_value;
 
-  logic                                                lock_status_valid;
-  logic           [ThreadIdWidth-1:0]                  lock_status_thread;
-  bfa_status_t                                         lock_status;
+  logic                                                 lock_status_valid;
+  logic          [ThreadIdWidth-1:0]                    lock_status_thread;
+  bfa_status_t                                          lock_status;
 
-  logic           [   NumThreads-1:0]                  thread_waiting;
-  logic           [   NumThreads-1:0]                  grant_wake;
-  logic           [   NumThreads-1:0]                  timeout_wake;
-  logic           [   NumThreads-1:0][LockIdWidth-1:0] wake_lock;
-  logic           [   NumThreads-1:0]                  wake_shared;
+  logic          [   NumThreads-1:0]                    thread_waiting;
+  logic          [   NumThreads-1:0]                    grant_wake;
+  logic          [   NumThreads-1:0]                    timeout_wake;
+  logic          [   NumThreads-1:0][  LockIdWidth-1:0] wake_lock;
+  logic          [   NumThreads-1:0]                    wake_shared;
 
   bfa_lock_engine #(
       .Cfg(Cfg)
@@ -291,8 +295,12 @@ module bfa_top
       .timeout_wake_o       (timeout_wake),
       .wake_lock_o          (wake_lock),
       .wake_shared_o        (wake_shared),
-      .lock_mode_i          (lock_mode),
+      .lock_cfg_i           (lock_cfg),
       .lock_busy_o          (lock_busy),
+      .count_load_valid_i   (count_load_valid),
+      .count_load_lock_i    (count_load_lock),
+      .count_load_value_i   (count_load_value),
+      .lock_count_o         (lock_count),
       .error_valid_o        (error_valid[ErrSourceLock]),
       .error_o              (error_event[ErrSourceLock])
   );
@@ -379,8 +387,12 @@ module bfa_top
       .rst_ni               (rst_ni),
       .apb_req_i            (apb_req_i),
       .apb_rsp_o            (apb_rsp_o),
-      .lock_mode_o          (lock_mode),
+      .lock_cfg_o           (lock_cfg),
       .lock_busy_i          (lock_busy),
+      .lock_count_i         (lock_count),
+      .count_load_valid_o   (count_load_valid),
+      .count_load_lock_o    (count_load_lock),
+      .count_load_value_o   (count_load_value),
       .page_write_through_o (page_write_through),
       .barrier_cfg_o        (barrier_cfg),
       .barrier_busy_i       (barrier_busy),
