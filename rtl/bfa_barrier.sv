@@ -138,25 +138,36 @@ module bfa_barrier
 
   assign rejected = !thread_in_range || bad_index || thread_waiting || refused;
 
-  // ACQUIRE IN S1
-  // An ARRIVE waits one cycle behind an acquire of its own thread that the lock engine
-  // accepted in the cycle before. The acquire's S1 result then shows in thread_waiting_i, so
-  // a queued acquire rejects the ARRIVE and the thread never waits on both.
-  logic                     lock_acquire_q;
+  // ACQUIRE OR WAIT IN S1
+  // An ARRIVE waits behind an acquire of its own thread that the lock engine accepted in the
+  // cycle before, and behind a WAIT of its own thread for both of the WAIT's S1 cycles. The
+  // lock command's S1 result then shows in thread_waiting_i, so a queued acquire or WAIT
+  // rejects the ARRIVE and the thread never waits on a lock and a barrier at once.
+  logic lock_acquire_q;
   logic [ThreadIdWidth-1:0] lock_acquire_thread_q;
+  logic [1:0] lock_wait_q;  // WAIT accepted one and two cycles before
+  logic [1:0][ThreadIdWidth-1:0] lock_wait_thread_q;
+  logic wait_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_acquire_q        <= 1'b0;
       lock_acquire_thread_q <= '0;
+      lock_wait_q           <= '0;
+      lock_wait_thread_q    <= '0;
     end else begin
       lock_acquire_q <= lock_accept_i
           && (lock_accept_kind_i == SyncAcquire || lock_accept_kind_i == SyncAcquireShared);
       lock_acquire_thread_q <= lock_accept_thread_i;
+      lock_wait_q <= {lock_wait_q[0], lock_accept_i && lock_accept_kind_i == SyncWait};
+      lock_wait_thread_q <= {lock_wait_thread_q[0], lock_accept_thread_i};
     end
   end
 
-  assign cmd_ready_o = !(lock_acquire_q && lock_acquire_thread_q == thread);
+  assign wait_hold = (lock_wait_q[0] && lock_wait_thread_q[0] == thread)
+      || (lock_wait_q[1] && lock_wait_thread_q[1] == thread);
+
+  assign cmd_ready_o = !(lock_acquire_q && lock_acquire_thread_q == thread) && !wait_hold;
   assign accept = cmd_valid_i && cmd_ready_o;
   assign accepted = accept && !rejected;
 
@@ -418,6 +429,21 @@ module bfa_barrier
   a_hold_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && !cmd_ready_o |=> !lock_acquire_q);
+
+  // A WAIT of the same thread holds an ARRIVE in each of the two cycles after it
+  a_wait_holds_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) warm_q[1] && $past(
+      lock_accept_i && lock_accept_kind_i == SyncWait
+  ) && cmd_valid_i && cmd_i.thread == $past(
+      lock_accept_thread_i
+  ) |-> !cmd_ready_o);
+
+  a_wait_holds_second :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) warm_q[1] && $past(
+      lock_accept_i && lock_accept_kind_i == SyncWait, 2
+  ) && cmd_valid_i && cmd_i.thread == $past(
+      lock_accept_thread_i, 2
+  ) |-> !cmd_ready_o);
 
   a_no_arrive_beside_acquire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_valid_i && lock_accept_i));

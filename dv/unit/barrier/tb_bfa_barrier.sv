@@ -118,40 +118,43 @@ module tb_bfa_barrier;
   // MODEL
   // Every array holds what the spec makes visible in the current cycle. The monitor checks
   // the DUT against it at the falling edge and then applies the cycle's events.
-  logic            [  NumBarriers-1:0]      model_sense;
-  int unsigned                              model_count         [NumBarriers];
-  logic            [  NumBarriers-1:0][1:0] model_pending;
-  logic            [    TimeWidth-1:0]      model_fire_time     [NumBarriers] [2];
-  logic            [   NumThreads-1:0]      model_member        [NumBarriers] [2];
-  logic            [    TimeWidth-1:0]      model_release       [NumBarriers];
-  logic            [    TimeWidth-1:0]      release_shown       [NumBarriers] [2];
-  logic            [   NumThreads-1:0]      barrier_waiting;
-  logic            [  NumBarriers-1:0]      accepted_before;
+  logic [NumBarriers-1:0] model_sense;
+  int unsigned model_count[NumBarriers];
+  logic [NumBarriers-1:0][1:0] model_pending;
+  logic [TimeWidth-1:0] model_fire_time[NumBarriers][2];
+  logic [NumThreads-1:0] model_member[NumBarriers][2];
+  logic [TimeWidth-1:0] model_release[NumBarriers];
+  logic [TimeWidth-1:0] release_shown[NumBarriers][2];
+  logic [NumThreads-1:0] barrier_waiting;
+  logic [NumBarriers-1:0] accepted_before;
 
   // Lock side, as the thread-status unit would show it
-  longint unsigned                          lock_wait_from      [ NumThreads];
-  longint unsigned                          lock_wait_until     [ NumThreads];
-  logic                                     lock_acquire_before;
-  logic            [ThreadIdWidth-1:0]      lock_thread_before;
-  logic                                     lock_queues_before;
-  logic                                     lock_queues;
-  int unsigned                              lock_hold_cycles;
+  longint unsigned lock_wait_from[NumThreads];
+  longint unsigned lock_wait_until[NumThreads];
+  logic lock_acquire_before;
+  logic [ThreadIdWidth-1:0] lock_thread_before;
+  logic lock_queues_before;
+  logic [1:0] lock_wait_before;  // WAIT one and two cycles ago
+  logic [1:0][ThreadIdWidth-1:0] lock_wait_thread_before;
+  logic lock_queues;
+  int unsigned lock_hold_cycles;
 
   // Expected outputs of the cycle after an acceptance
-  logic                                     expect_done;
-  bfa_sync_done_t                           expect_done_value;
-  bfa_status_t                              expect_status;
-  logic            [ThreadIdWidth-1:0]      expect_thread;
-  logic                                     expect_error;
-  bfa_sync_error_e                          expect_code;
+  logic expect_done;
+  bfa_sync_done_t expect_done_value;
+  bfa_status_t expect_status;
+  logic [ThreadIdWidth-1:0] expect_thread;
+  logic expect_error;
+  bfa_sync_error_e expect_code;
 
   // Result of the last acceptance, for the directed cases
-  longint unsigned                          last_accept_time;
-  bfa_sync_error_e                          last_code;
-  int unsigned                              held_cycles;
-  int unsigned                              wakes_seen          [ NumThreads];
-  int unsigned                              closes_seen;
-  int unsigned                              code_seen           [         16];
+  longint unsigned last_accept_time;
+  bfa_sync_error_e last_code;
+  int unsigned held_cycles;
+  int unsigned wait_held_cycles;
+  int unsigned wakes_seen[NumThreads];
+  int unsigned closes_seen;
+  int unsigned code_seen[16];
 
   function automatic logic lock_waiting(int unsigned thread, longint unsigned now);
     return now >= lock_wait_from[thread] && now < lock_wait_until[thread];
@@ -187,10 +190,12 @@ module tb_bfa_barrier;
       lock_wait_from[t]  = 0;
       lock_wait_until[t] = 0;
     end
-    lock_acquire_before = 1'b0;
-    lock_thread_before  = '0;
-    lock_queues_before  = 1'b0;
-    expect_done         = 1'b0;
+    lock_acquire_before     = 1'b0;
+    lock_thread_before      = '0;
+    lock_queues_before      = 1'b0;
+    lock_wait_before        = '0;
+    lock_wait_thread_before = '0;
+    expect_done             = 1'b0;
   endtask
 
   // MONITOR
@@ -260,16 +265,21 @@ module tb_bfa_barrier;
         end
 
         // Acceptance
-        ready_expected = !(lock_acquire_before && lock_thread_before == cmd.thread);
-        accepted_now   = '0;
-        presented_now  = '0;
+        ready_expected = !(lock_acquire_before && lock_thread_before == cmd.thread)
+          && !(lock_wait_before[0] && lock_wait_thread_before[0] == cmd.thread)
+          && !(lock_wait_before[1] && lock_wait_thread_before[1] == cmd.thread);
+        accepted_now = '0;
+        presented_now = '0;
         if (cmd_valid && 32'(cmd.index) < NumBarriers) begin
           presented_now[BarrierIdWidth'(cmd.index)] = 1'b1;
         end
         if (cmd_valid) begin
-          check(cmd_ready == ready_expected, "hold behind an acquire in S1");
+          check(cmd_ready == ready_expected, "hold behind an acquire or WAIT in S1");
           if (!ready_expected) begin
             held_cycles++;
+            if (!(lock_acquire_before && lock_thread_before == cmd.thread)) begin
+              wait_held_cycles++;
+            end
           end
         end
         if (cmd_valid && ready_expected) begin
@@ -373,8 +383,8 @@ module tb_bfa_barrier;
           release_shown[release_write_index][1] = release_write_time;
         end
 
-        // A queued acquire makes its thread waiting from S1 + 1
-        if (lock_acquire_before && lock_queues_before && !lock_waiting(
+        // A queued acquire or a WAIT that queues makes its thread waiting from S1 + 1
+        if ((lock_acquire_before || lock_wait_before[0]) && lock_queues_before && !lock_waiting(
                 int'(lock_thread_before), now
             ) && !barrier_waiting[lock_thread_before]) begin
           lock_wait_from[lock_thread_before]  = now + 1;
@@ -382,6 +392,8 @@ module tb_bfa_barrier;
         end
         lock_acquire_before = lock_accept
           && (lock_accept_kind == SyncAcquire || lock_accept_kind == SyncAcquireShared);
+        lock_wait_before = {lock_wait_before[0], lock_accept && lock_accept_kind == SyncWait};
+        lock_wait_thread_before = {lock_wait_thread_before[0], lock_accept_thread};
         lock_thread_before = lock_accept_thread;
         lock_queues_before = lock_queues;
       end else begin
@@ -471,6 +483,7 @@ module tb_bfa_barrier;
     configure(0, 1'b1, 1'b0, 1);
     configure(1, 1'b1, 1'b0, 2);
     configure(2, 1'b1, 1'b1, 1, 64'd10);
+    configure(3, 1'b1, 1'b0, 1);
     idle(2);
 
     // Queued ACQUIRE in S1 while the same thread's ARRIVE is presented: the ARRIVE is held
@@ -515,6 +528,55 @@ module tb_bfa_barrier;
     arrive(10, 0, 1'b0);
     expect_result(start + 1, SyncErrNone, "ARRIVE after another thread's acquire");
     idle(30);
+
+    // WAIT that queues, then the same thread's ARRIVE one or two cycles later: the ARRIVE is
+    // held through both S1 cycles of the WAIT and then rejected as waiting
+    start        = timebase;
+    wakes_before = wakes_seen[12];
+    lock_command(12, SyncWait, 1'b1, 30);
+    arrive(12, 3, 1'b0);
+    expect_result(start + 3, SyncErrThreadWaiting, "WAIT then ARRIVE one cycle later");
+    idle(40);
+    start = timebase;
+    lock_command(13, SyncWait, 1'b1, 30);
+    idle(1);
+    arrive(13, 3, 1'b0);
+    expect_result(start + 3, SyncErrThreadWaiting, "WAIT then ARRIVE two cycles later");
+    idle(8);
+    check(wakes_seen[12] == wakes_before, "ARRIVE behind a WAIT woke its thread");
+    check(barrier_state[3].arrived == 0 && !barrier_state[3].release_pending,
+          "ARRIVE behind a WAIT changed the barrier");
+    idle(30);
+
+    // A refused WAIT holds the ARRIVE just the same, which is then accepted
+    start = timebase;
+    lock_command(14, SyncWait, 1'b0);
+    arrive(14, 3, model_sense[3]);
+    expect_result(start + 3, SyncErrNone, "refused WAIT then ARRIVE");
+    idle(6);
+
+    // No hold behind another thread's WAIT, a SIGNAL or a BROADCAST, or three cycles after a WAIT
+    start = timebase;
+    lock_command(15, SyncWait, 1'b1, 30);
+    arrive(16, 3, model_sense[3]);
+    expect_result(start + 1, SyncErrNone, "ARRIVE after another thread's WAIT");
+    idle(6);
+    start = timebase;
+    lock_command(17, SyncSignal, 1'b0);
+    arrive(17, 3, model_sense[3]);
+    expect_result(start + 1, SyncErrNone, "ARRIVE after a SIGNAL");
+    idle(6);
+    start = timebase;
+    lock_command(17, SyncBroadcast, 1'b0);
+    arrive(17, 3, model_sense[3]);
+    expect_result(start + 1, SyncErrNone, "ARRIVE after a BROADCAST");
+    idle(6);
+    start = timebase;
+    lock_command(18, SyncWait, 1'b0);
+    idle(2);
+    arrive(18, 3, model_sense[3]);
+    expect_result(start + 3, SyncErrNone, "ARRIVE three cycles after a WAIT");
+    idle(40);
 
     // An ARRIVE one cycle before its thread's queued acquire reaches S1 is accepted, and the
     // acquire then finds the thread waiting and does not queue
@@ -568,7 +630,10 @@ module tb_bfa_barrier;
       thread = $urandom_range(0, RandomThreads - 1);
       if (choice < 30) begin
         bfa_sync_kind_e kind;
-        kind = bfa_sync_kind_e'($urandom_range(0, 2));
+        kind = bfa_sync_kind_e'($urandom_range(0, 5));
+        if (kind == SyncArrive) begin
+          kind = SyncWait;
+        end
         lock_command(thread, kind, $urandom_range(0, 1) == 1, $urandom_range(1, 40));
       end else if (choice < 60) begin
         int unsigned barrier;
@@ -606,6 +671,7 @@ module tb_bfa_barrier;
     barrier_cfg         = '0;
     thread_waiting      = '0;
     held_cycles         = 0;
+    wait_held_cycles    = 0;
     closes_seen         = 0;
     for (int t = 0; t < NumThreads; t++) wakes_seen[t] = 0;
     for (int c = 0; c < 16; c++) code_seen[c] = 0;
@@ -616,10 +682,12 @@ module tb_bfa_barrier;
     directed();
     random_traffic();
 
-    $display("checks %0d, held cycles %0d, closes %0d, rejected waiting %0d sense %0d", checks,
-             held_cycles, closes_seen, code_seen[SyncErrThreadWaiting],
-             code_seen[SyncErrBarrierSense]);
-    check(held_cycles >= 20 && closes_seen >= 500, "random traffic too thin");
+    $display(
+        "checks %0d, held cycles %0d (after a WAIT %0d), closes %0d, rejected waiting %0d sense %0d",
+        checks, held_cycles, wait_held_cycles, closes_seen, code_seen[SyncErrThreadWaiting],
+        code_seen[SyncErrBarrierSense]);
+    check(held_cycles >= 20 && wait_held_cycles >= 20 && closes_seen >= 500,
+          "random traffic too thin");
     check(
         code_seen[SyncErrThreadWaiting] >= 50 && code_seen[SyncErrBarrierSense] >= 20
           && code_seen[SyncErrBarrierDisabled] >= 5 && code_seen[SyncErrBadIndex] >= 5,
