@@ -16,17 +16,30 @@
 #define BFA_NUM_BARRIERS       64u
 
 /* SYNC COMMAND OFFSET */
+/* The kind is the area (bit 14) and the command (bits 13:12) together. Offset bit 15 must be
+   zero, and kind 7 is refused. */
 #define BFA_SYNC_AREA_SHIFT    14u
-#define BFA_SYNC_AREA_MASK     0x3u
+#define BFA_SYNC_AREA_MASK     0x1u
+#define BFA_SYNC_COMMAND_SHIFT 12u
+#define BFA_SYNC_COMMAND_MASK  0x3u
 #define BFA_SYNC_KIND_SHIFT    12u
-#define BFA_SYNC_KIND_MASK     0x3u
+#define BFA_SYNC_KIND_MASK     0x7u
 #define BFA_SYNC_INDEX_SHIFT   4u
 #define BFA_SYNC_INDEX_MASK    0xFFu
 
+/* Area 0 */
 #define BFA_SYNC_ACQUIRE        0u
 #define BFA_SYNC_ACQUIRE_SHARED 1u
 #define BFA_SYNC_RELEASE        2u
 #define BFA_SYNC_ARRIVE         3u
+
+/* Area 1, for condition variables */
+#define BFA_SYNC_WAIT           4u
+#define BFA_SYNC_SIGNAL         5u
+#define BFA_SYNC_BROADCAST      6u
+
+#define BFA_SYNC_KIND(area, command) \
+  ((((uint32_t)(area) & BFA_SYNC_AREA_MASK) << 2) | ((uint32_t)(command) & BFA_SYNC_COMMAND_MASK))
 
 #define BFA_SYNC_OFFSET(kind, index) \
   ((((uint32_t)(kind) & BFA_SYNC_KIND_MASK) << BFA_SYNC_KIND_SHIFT) | \
@@ -79,6 +92,8 @@
 #define BFA_SYNC_ERR_BARRIER_DISABLED  6u
 #define BFA_SYNC_ERR_BAD_INDEX         7u
 #define BFA_SYNC_ERR_BAD_THREAD        8u
+#define BFA_SYNC_ERR_WRONG_MODE        9u
+#define BFA_SYNC_ERR_COUNT_OVERFLOW    10u
 
 /* REGISTER OFFSETS */
 #define BFA_REG_ID               0x0000u
@@ -91,6 +106,7 @@
 #define BFA_REG_PAGE_BASE        0x0100u
 #define BFA_REG_LOCK_MODE_BASE   0x0400u
 #define BFA_REG_STATUS_BASE      0x0800u
+#define BFA_REG_LOCK_COUNT_BASE  0x0C00u
 #define BFA_REG_BARRIER_BASE     0x1000u
 #define BFA_REG_BARRIER_STRIDE   32u
 
@@ -104,6 +120,7 @@
 #define BFA_REG_PAGE(word)        (BFA_REG_PAGE_BASE + 4u * (uint32_t)(word))
 #define BFA_REG_LOCK_MODE(lock)   (BFA_REG_LOCK_MODE_BASE + 4u * (uint32_t)(lock))
 #define BFA_REG_STATUS(thread)    (BFA_REG_STATUS_BASE + 4u * (uint32_t)(thread))
+#define BFA_REG_LOCK_COUNT(lock)  (BFA_REG_LOCK_COUNT_BASE + 4u * (uint32_t)(lock))
 #define BFA_REG_BARRIER(barrier, reg) \
   (BFA_REG_BARRIER_BASE + BFA_REG_BARRIER_STRIDE * (uint32_t)(barrier) + (uint32_t)(reg))
 
@@ -114,10 +131,32 @@
 #define BFA_PAGE_WORD(page)      ((page) / 32u)
 
 /* LOCK MODES */
-#define BFA_LOCK_MODE_MASK           0x3u
+/* LockMode keeps the mutex and the initial count as written in every mode. A semaphore uses
+   the initial count and a condition variable the mutex. */
+#define BFA_LOCK_MODE_SHIFT          0u
+#define BFA_LOCK_MODE_MASK           0x7u
 #define BFA_LOCK_MODE_FIFO           0u
 #define BFA_LOCK_MODE_PRIORITY       1u
 #define BFA_LOCK_MODE_READER_WRITER  2u
+#define BFA_LOCK_MODE_SEMAPHORE      3u
+#define BFA_LOCK_MODE_CONDITION      4u
+#define BFA_LOCK_MUTEX_SHIFT         8u
+#define BFA_LOCK_MUTEX_MASK          0xFFu
+#define BFA_LOCK_INITIAL_SHIFT       16u
+#define BFA_LOCK_INITIAL_MASK        0xFFFFu
+
+#define BFA_LOCK_CONFIG(mode, mutex, initial) \
+  ((((uint32_t)(mode) & BFA_LOCK_MODE_MASK) << BFA_LOCK_MODE_SHIFT) | \
+   (((uint32_t)(mutex) & BFA_LOCK_MUTEX_MASK) << BFA_LOCK_MUTEX_SHIFT) | \
+   (((uint32_t)(initial) & BFA_LOCK_INITIAL_MASK) << BFA_LOCK_INITIAL_SHIFT))
+
+#define BFA_LOCK_MODE(word)     (((word) >> BFA_LOCK_MODE_SHIFT) & BFA_LOCK_MODE_MASK)
+#define BFA_LOCK_MUTEX(word)    (((word) >> BFA_LOCK_MUTEX_SHIFT) & BFA_LOCK_MUTEX_MASK)
+#define BFA_LOCK_INITIAL(word)  (((word) >> BFA_LOCK_INITIAL_SHIFT) & BFA_LOCK_INITIAL_MASK)
+
+/* LockCount reads the count in semaphore mode and zero otherwise */
+#define BFA_LOCK_COUNT_MASK          0xFFFFu
+#define BFA_SEM_COUNT_MAX            65535u
 
 /* BARRIER CONFIG AND STATE */
 #define BFA_BARRIER_ENABLE_BIT       31u
