@@ -145,8 +145,9 @@ class bfa_spec_shapes;
       1: return make(1, sync_address(), pick('{1, 3}), 3'd4, BurstIncr, {AtopLoad, 1'($urandom), 3'($urandom)});
       2: return make(1, sync_address(), 1, 3'd4, BurstIncr, AtopCompare);
       3: begin
-        // Area bits not zero, a command in every other respect
-        txn = make(1, sync_address() + AddrWidth'(16'h4000 * $urandom_range(3, 1)), 0, 3'd4, BurstIncr);
+        // Offset bit 15 set or kind 7, a command in every other respect
+        txn = make(1, sync_address() + AddrWidth'(16'h4000 * $urandom_range(3, 1) + 16'h3000), 0, 3'd4,
+                   BurstIncr);
         txn.wstrb[0] = '1;
         return txn;
       end
@@ -844,7 +845,7 @@ class bfa_all_pressure extends bfa_spec_test;
               bench.apb.transfer(1, addr, $urandom, data, error, aborted, strobes);
             end
             3: bench.apb.write(16'(RegLockModeBase + 4 * lock),
-                               (lock < 200) ? {30'b0, sync.model.lock_mode[lock]} : 32'($urandom_range(3)), error);
+                               (lock < 200) ? {29'b0, sync.model.lock_mode[lock]} : pick_mode(), error);
             4: bench.apb.write(sync.barrier_reg(barrier, RegBarrierConfig),
                                (barrier < 40) ? sync_env::barrier_config(sync.model.bar_enable[barrier],
                                                                         sync.model.bar_timed[barrier],
@@ -871,6 +872,12 @@ class bfa_all_pressure extends bfa_spec_test;
       3: return 16'(RegStatusBase + 4 * $urandom_range(127));
       default: return sync.barrier_reg($urandom_range(63), RegBarrierState);
     endcase
+  endfunction
+
+  // FIFO, priority, reader-writer or a reserved mode
+  function bit [31:0] pick_mode();
+    int mode = $urandom_range(3);
+    return 32'(mode == 3 ? $urandom_range(7, 5) : mode);
   endfunction
 
   function int pick_count();

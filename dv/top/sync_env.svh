@@ -48,7 +48,8 @@ class sync_env extends bfa_axi_observer;
   function bit is_command(bfa_axi_txn txn);
     bit [AddrWidth-1:0] offset = txn.addr - cfg.sync_base;
     return txn.write && in_sync(txn.addr) && txn.len == 0 && txn.size == 4 && txn.addr[3:0] == 0 &&
-        txn.atop[5:4] == AtopNone && txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && offset[15:14] == 0;
+        txn.atop[5:4] == AtopNone && txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && offset[15] == 0 &&
+        offset[SyncKindLsb+:SyncKindWidth] != '1;
   endfunction
 
   function bit is_status_read(bfa_axi_txn txn);
@@ -65,7 +66,7 @@ class sync_env extends bfa_axi_observer;
     command.txn = txn;
     command.port = txn.port;
     command.thread = int'(txn.user);
-    command.kind = bfa_sync_kind_e'(offset[SyncKindLsb+:2]);
+    command.kind = bfa_sync_kind_e'(offset[SyncKindLsb+:SyncKindWidth]);
     command.index = int'(offset[SyncIndexLsb+:8]);
     command.deadline = txn.wdata[0][63:0];
     command.level = txn.wdata[0][SyncPriorityLsb+:2];

@@ -150,6 +150,8 @@ class sync_model;
 
   // LOCKS
   bfa_lock_mode_e lock_mode[NumLocks];
+  bit [31:0] lock_word[NumLocks];  // LockMode as read back
+  bit [SemCountWidth-1:0] lock_count[NumLocks];
   int holder[NumLocks];  // holder or writer, -1 when none
   bit [NumThreads-1:0] readers[NumLocks];
   int queue[NumLocks][$];
@@ -324,6 +326,8 @@ class sync_model;
   function void reset_state();
     foreach (lock_mode[lock]) begin
       lock_mode[lock] = LockFifo;
+      lock_word[lock] = '0;
+      lock_count[lock] = '0;
       holder[lock] = -1;
       readers[lock] = '0;
       queue[lock].delete();
@@ -1259,7 +1263,8 @@ class sync_model;
     endcase
   endfunction
 
-  // Decodes an APB offset. kind: 0 unmapped, 1 ID, 2 error, 3 page, 4 lock mode, 5 status, 6 barrier
+  // Decodes an APB offset. kind: 0 unmapped, 1 ID, 2 error, 3 page, 4 lock mode, 5 status, 6 barrier,
+  // 7 lock count
   function int decode(bit [15:0] addr, output int index, output int offset);
     index = 0;
     offset = 0;
@@ -1278,6 +1283,10 @@ class sync_model;
       index = (int'(addr) - int'(RegStatusBase)) / 4;
       return 5;
     end
+    if (addr >= RegLockCountBase && (int'(addr) - int'(RegLockCountBase)) < 4 * int'(cfg.num_locks)) begin
+      index = (int'(addr) - int'(RegLockCountBase)) / 4;
+      return 7;
+    end
     if (addr >= RegBarrierBase && (int'(addr) - int'(RegBarrierBase)) < int'(RegBarrierStride * cfg.num_barriers)) begin
       index = (int'(addr) - int'(RegBarrierBase)) / int'(RegBarrierStride);
       offset = (int'(addr) - int'(RegBarrierBase)) % int'(RegBarrierStride);
@@ -1288,7 +1297,7 @@ class sync_model;
   endfunction
 
   function bit read_only(int kind, bit [15:0] addr, int offset);
-    return kind == 1 || kind == 5 || (kind == 2 && (addr == RegErrAddrLow || addr == RegErrAddrHigh)) ||
+    return kind == 1 || kind == 5 || kind == 7 || (kind == 2 && (addr == RegErrAddrLow || addr == RegErrAddrHigh)) ||
         (kind == 6 && offset == int'(RegBarrierState));
   endfunction
 
@@ -1346,8 +1355,9 @@ class sync_model;
         snap_applied = errors_applied;
       end
       3: apb_read_value = page_reg[index];
-      4: apb_read_value = {30'b0, lock_mode[index]};
+      4: apb_read_value = lock_word[index];
       5: apb_read_value = status[index];
+      7: apb_read_value = lock_mode[index] == LockSemaphore ? 32'(lock_count[index]) : '0;
       default: begin
         apb_read_value = barrier_read(index, offset);
         if (offset == int'(RegBarrierState) && bar_accepted_at[index] != '1 && bar_accepted_at[index] + 1 == now)
@@ -1404,7 +1414,7 @@ class sync_model;
     end else if (req.pstrb != '1) begin
       apb_refusal = ConfigErrValue;
       apb_reason = "partial strobes";
-    end else if (kind == 4 && data[1:0] == 2'd3) begin
+    end else if (kind == 4 && data[2:0] > 3'd4) begin
       apb_refusal = ConfigErrValue;
       apb_reason = "reserved lock mode";
     end else if (kind == 6 && offset == int'(RegBarrierConfig) && data[31] &&
@@ -1430,7 +1440,11 @@ class sync_model;
         endcase
       end
       3: page_reg[index] = data;
-      4: lock_mode[index] = bfa_lock_mode_e'(data[1:0]);
+      4: begin
+        lock_mode[index] = bfa_lock_mode_e'(data[2:0]);
+        lock_word[index] = data & 32'hFFFF_FF07;
+        lock_count[index] = data[31:16];
+      end
       6: begin
         case (offset)
           int'(RegBarrierConfig): begin

@@ -36,7 +36,7 @@ class sync_thread;
                                    bit [1:0] level = 0, bit sense_value = 0);
     bfa_axi_txn txn = new();
     beat_data_t data = {$urandom, $urandom, $urandom, $urandom};
-    bit [15:0] offset = {2'b00, kind, 8'(index), 4'b0};
+    bit [15:0] offset = {1'b0, kind, 8'(index), 4'b0};
     txn.write = 1;
     txn.addr = env.cfg.sync_base + AddrWidth'(offset);
     txn.size = 3'd4;
