@@ -390,11 +390,36 @@ module bfa_regs
 
   assign lock_cfg_o = lock_cfg_q;
 
-  // The count is loaded at the edge at which the mode changes, so no command can see the new
-  // mode beside the old count
-  assign count_load_valid_o = commit && target_q == TargetLockMode;
-  assign count_load_lock_o = lock_index;
-  assign count_load_value_o = written_lock.initial_count;
+  // COUNT LOAD
+  // The count is loaded one edge after the mode, from registers, which keeps the late busy
+  // bits of the lock engine off the count's load enable. Nothing reads the count of that lock
+  // in between: it was not busy in the first access cycle, so no command on it is in S1 and
+  // no walk visits it in the second.
+  logic                     load_commit;
+  logic                     count_load_valid_q;
+  logic [  LockIdWidth-1:0] count_load_lock_q;
+  logic [SemCountWidth-1:0] count_load_value_q;
+
+  assign load_commit = commit && target_q == TargetLockMode;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_load_valid_q <= 1'b0;
+      count_load_lock_q  <= '0;
+      count_load_value_q <= '0;
+    end else begin
+      count_load_valid_q <= load_commit;
+      if (load_commit) begin
+        count_load_lock_q  <= lock_index;
+        count_load_value_q <= written_lock.initial_count;
+      end
+    end
+  end
+
+  assign count_load_valid_o = count_load_valid_q;
+  assign count_load_lock_o = count_load_lock_q;
+  assign count_load_value_o = count_load_value_q;
+
   assign page_write_through_o = page_q[NumPages-1:0];
   assign barrier_cfg_o = barrier_cfg_q;
 
@@ -578,25 +603,28 @@ module bfa_regs
     // A count load never reaches the mutex of a busy condition variable
     a_load_not_under_condition :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_load_valid_o && lock_cfg_q[lock].mode == LockCondition
-        && lock_cfg_q[lock].mutex == count_load_lock_o |-> !lock_busy_i[lock]);
+      load_commit && lock_cfg_q[lock].mode == LockCondition
+        && lock_cfg_q[lock].mutex == lock_index |-> !lock_busy_i[lock]);
   end
 
   a_load_not_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count_load_valid_o |-> !lock_busy_i[count_load_lock_o]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_commit |-> !lock_busy_i[lock_index]);
 
   a_load_at_initial_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count_load_valid_o && lock_cfg_q[count_load_lock_o].mode == LockSemaphore
-      |-> lock_count_i[count_load_lock_o] == lock_cfg_q[count_load_lock_o].initial_count);
+    load_commit && selected_lock.mode == LockSemaphore
+      |-> selected_count == selected_lock.initial_count);
 
-  a_load_with_mode :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_load_valid_o |=> lock_cfg_q[$past(
-      count_load_lock_o
-  )].initial_count == $past(
-      count_load_value_o
+  a_load_after_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_commit |=> count_load_valid_o && lock_cfg_q[count_load_lock_o].initial_count
+      == count_load_value_o && count_load_lock_o == $past(
+      lock_index
   ));
+
+  a_load_is_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_load_valid_o |=> !count_load_valid_o);
 
   for (genvar barrier = 0; barrier < NumBarriers; barrier++) begin : g_barrier_check
     a_no_config_change_when_busy :

@@ -191,11 +191,11 @@ module bfa_thread_status
     ((grant_wake_i & timeout_wake_i) | (grant_wake_i & barrier_wake_i)
       | (timeout_wake_i & barrier_wake_i)) == '0);
 
-  // The sync lane hands on one command per cycle and both units write two cycles after
-  // acceptance, so their immediate writes never meet.
+  // Both units can write in one cycle, because a moved node's S1 follows a cycle in which the
+  // barrier unit can accept an ARRIVE. Two writes to one thread would leave its word undefined.
   a_one_immediate_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(lock_write_valid_i && barrier_write_valid_i));
+    !(lock_write_valid_i && barrier_write_valid_i && lock_write_thread_i == barrier_write_thread_i));
 
   a_lock_write_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -369,7 +369,7 @@ module tb_bfa_axi_port
         t.bresp = RespOkay;
       end
     end else if (in_sync) begin
-      if (t.len == 0 && t.size == 4 && t.addr[3:0] == 0 && t.addr[15:14] == 0 &&
+      if (t.len == 0 && t.size == 4 && t.addr[3:0] == 0 && t.addr[15] == 0 && t.addr[14:12] != 3'd7 &&
           t.wstrb[0] == 16'hFFFF) begin
         t.sync = 1'b1;
         t.sync_error = chance(20);
@@ -656,7 +656,7 @@ module tb_bfa_axi_port
     /* verilator no_inline_task */
     logic [43:0] addr;
     txn_c t;
-    addr = SyncBase + 44'({2'b00, 2'(pick(0, 3)), 8'(pick(0, 255)), 4'h0});
+    addr = SyncBase + 44'({1'b0, 3'(pick(0, 6)), 8'(pick(0, 255)), 4'h0});
     t = new_txn(1'b1, id, addr, 8'd0, 3'd4, BurstIncr);
     t.wstrb[0] = 16'hFFFF;
     t.wdata[0][66:64] = 3'($urandom);
@@ -665,7 +665,7 @@ module tb_bfa_axi_port
           0, 4
       ))
         0: t.wstrb[0] = 16'h7FFF;
-        1: t.addr[15:14] = 2'(pick(1, 3));
+        1: t.addr[15:12] = 4'(pick(7, 15));
         2: t.addr[3:0] = 4'(pick(1, 15));
         3: begin
           t.size = 3'd3;
@@ -1033,7 +1033,7 @@ module tb_bfa_axi_port
         txn_c t;
         pending_done_c p;
         t = sync_expected.pop_front();
-        check(sync_cmd.kind == bfa_sync_kind_e'(t.addr[13:12]), "sync command kind");
+        check(sync_cmd.kind == bfa_sync_kind_e'(t.addr[14:12]), "sync command kind");
         check(sync_cmd.index == t.addr[11:4], "sync command index");
         check(sync_cmd.thread == t.user, "sync command thread");
         check(sync_cmd.deadline == t.wdata[0][63:0], "sync command deadline");
