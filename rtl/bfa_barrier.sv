@@ -26,6 +26,7 @@ module bfa_barrier
     input  logic                                                     lock_accept_i,
     input  logic           [  ThreadIdWidth-1:0]                     lock_accept_thread_i,
     input  bfa_sync_kind_e                                           lock_accept_kind_i,
+    input  logic                                                     requeue_take_i,
     output logic           [Cfg.num_threads-1:0]                     wake_o,
     output logic           [Cfg.num_threads-1:0][BarrierIdWidth-1:0] wake_barrier_o,
 
@@ -167,7 +168,9 @@ module bfa_barrier
   assign wait_hold = (lock_wait_q[0] && lock_wait_thread_q[0] == thread)
       || (lock_wait_q[1] && lock_wait_thread_q[1] == thread);
 
-  assign cmd_ready_o = !(lock_acquire_q && lock_acquire_thread_q == thread) && !wait_hold;
+  // The lock engine's S0 takes a moved node, and the sync lane hands on nothing in that cycle
+  assign cmd_ready_o = !(lock_acquire_q && lock_acquire_thread_q == thread) && !wait_hold
+      && !requeue_take_i;
   assign accept = cmd_valid_i && cmd_ready_o;
   assign accepted = accept && !rejected;
 
@@ -429,6 +432,9 @@ module bfa_barrier
   a_hold_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && !cmd_ready_o |=> !lock_acquire_q);
+
+  a_no_arrive_at_requeue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) requeue_take_i |-> !accept);
 
   // A WAIT of the same thread holds an ARRIVE in each of the two cycles after it
   a_wait_holds_first :

@@ -263,6 +263,7 @@ module bfa_top
   logic          [     NumLocks-1:0]                    lock_busy;
   logic          [     NumLocks-1:0][SemCountWidth-1:0] lock_count;
   logic                                                 count_load_valid;
+  logic                                                 requeue_take;
   logic          [  LockIdWidth-1:0]                    count_load_lock;
   logic          [SemCountWidth-1:0]                    count_load_value;
 
@@ -301,6 +302,7 @@ module bfa_top
       .count_load_lock_i    (count_load_lock),
       .count_load_value_i   (count_load_value),
       .lock_count_o         (lock_count),
+      .requeue_take_o       (requeue_take),
       .error_valid_o        (error_valid[ErrSourceLock]),
       .error_o              (error_event[ErrSourceLock])
   );
@@ -339,6 +341,7 @@ module bfa_top
       .lock_accept_i        (lane_valid && !lane_to_barrier && lock_cmd_ready),
       .lock_accept_thread_i (lane_cmd.thread),
       .lock_accept_kind_i   (lane_cmd.kind),
+      .requeue_take_i       (requeue_take),
       .wake_o               (barrier_wake),
       .wake_barrier_o       (wake_barrier),
       .barrier_cfg_i        (barrier_cfg),

@@ -23,6 +23,7 @@ module bfa_layout_barrier
     input  logic                                                     lock_accept_i,
     input  logic           [  ThreadIdWidth-1:0]                     lock_accept_thread_i,
     input  bfa_sync_kind_e                                           lock_accept_kind_i,
+    input  logic                                                     requeue_take_i,
     output logic           [Cfg.num_threads-1:0]                     wake_o,
     output logic           [Cfg.num_threads-1:0][BarrierIdWidth-1:0] wake_barrier_o,
 
@@ -56,6 +57,7 @@ module bfa_layout_barrier
       .lock_accept_i        (lock_accept_i),
       .lock_accept_thread_i (lock_accept_thread_i),
       .lock_accept_kind_i   (lock_accept_kind_i),
+      .requeue_take_i       (requeue_take_i),
       .wake_o               (wake_o),
       .wake_barrier_o       (wake_barrier_o),
       .barrier_cfg_i        (barrier_cfg_i),

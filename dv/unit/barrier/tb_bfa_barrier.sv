@@ -48,6 +48,7 @@ module tb_bfa_barrier;
   logic                                                        lock_accept;
   logic               [ ThreadIdWidth-1:0]                     lock_accept_thread;
   bfa_sync_kind_e                                              lock_accept_kind;
+  logic                                                        requeue_take;
   logic               [    NumThreads-1:0]                     wake;
   logic               [    NumThreads-1:0][BarrierIdWidth-1:0] wake_barrier;
   bfa_barrier_cfg_t   [   NumBarriers-1:0]                     barrier_cfg;
@@ -79,6 +80,7 @@ module tb_bfa_barrier;
       .lock_accept_i        (lock_accept),
       .lock_accept_thread_i (lock_accept_thread),
       .lock_accept_kind_i   (lock_accept_kind),
+      .requeue_take_i       (requeue_take),
       .wake_o               (wake),
       .wake_barrier_o       (wake_barrier),
       .barrier_cfg_i        (barrier_cfg),
@@ -152,6 +154,8 @@ module tb_bfa_barrier;
   bfa_sync_error_e last_code;
   int unsigned held_cycles;
   int unsigned wait_held_cycles;
+  int unsigned requeue_held_cycles;
+  int unsigned requeue_left;  // moved nodes still to be taken
   int unsigned wakes_seen[NumThreads];
   int unsigned closes_seen;
   int unsigned code_seen[16];
@@ -267,17 +271,20 @@ module tb_bfa_barrier;
         // Acceptance
         ready_expected = !(lock_acquire_before && lock_thread_before == cmd.thread)
           && !(lock_wait_before[0] && lock_wait_thread_before[0] == cmd.thread)
-          && !(lock_wait_before[1] && lock_wait_thread_before[1] == cmd.thread);
+          && !(lock_wait_before[1] && lock_wait_thread_before[1] == cmd.thread) && !requeue_take;
         accepted_now = '0;
         presented_now = '0;
         if (cmd_valid && 32'(cmd.index) < NumBarriers) begin
           presented_now[BarrierIdWidth'(cmd.index)] = 1'b1;
         end
         if (cmd_valid) begin
-          check(cmd_ready == ready_expected, "hold behind an acquire or WAIT in S1");
+          check(cmd_ready == ready_expected,
+                "hold behind an acquire or WAIT in S1, or at a requeue");
           if (!ready_expected) begin
             held_cycles++;
-            if (!(lock_acquire_before && lock_thread_before == cmd.thread)) begin
+            if (requeue_take) begin
+              requeue_held_cycles++;
+            end else if (!(lock_acquire_before && lock_thread_before == cmd.thread)) begin
               wait_held_cycles++;
             end
           end
@@ -402,6 +409,15 @@ module tb_bfa_barrier;
     end
 
   // DRIVERS
+  // The lock engine's S0 takes one moved node per cycle while a move has nodes left. The lock
+  // engine accepts no command in those cycles.
+  always @(posedge clk) begin
+    requeue_take <= rst_n && requeue_left != 0;
+    if (rst_n && requeue_left != 0) begin
+      requeue_left <= requeue_left - 1;
+    end
+  end
+
   task automatic next_cycle();
     @(posedge clk);
     #1;
@@ -578,6 +594,14 @@ module tb_bfa_barrier;
     expect_result(start + 3, SyncErrNone, "ARRIVE three cycles after a WAIT");
     idle(40);
 
+    // An ARRIVE waits while the lock engine takes moved nodes, and is accepted right after
+    start        = timebase;
+    requeue_left = 3;
+    next_cycle();
+    arrive(19, 3, model_sense[3]);
+    expect_result(start + 4, SyncErrNone, "ARRIVE during three requeues");
+    idle(6);
+
     // An ARRIVE one cycle before its thread's queued acquire reaches S1 is accepted, and the
     // acquire then finds the thread waiting and does not queue
     start = timebase;
@@ -628,7 +652,9 @@ module tb_bfa_barrier;
       int unsigned thread;
       choice = $urandom_range(0, 99);
       thread = $urandom_range(0, RandomThreads - 1);
-      if (choice < 30) begin
+      if (choice < 30 && (requeue_take || requeue_left != 0)) begin
+        next_cycle();
+      end else if (choice < 30) begin
         bfa_sync_kind_e kind;
         kind = bfa_sync_kind_e'($urandom_range(0, 5));
         if (kind == SyncArrive) begin
@@ -647,6 +673,9 @@ module tb_bfa_barrier;
           sense = !sense;
         end
         arrive(thread, barrier, sense);
+      end else if (choice < 63 && requeue_left == 0) begin
+        requeue_left = $urandom_range(1, 6);
+        next_cycle();
       end else begin
         next_cycle();
       end
@@ -672,6 +701,9 @@ module tb_bfa_barrier;
     thread_waiting      = '0;
     held_cycles         = 0;
     wait_held_cycles    = 0;
+    requeue_held_cycles = 0;
+    requeue_left        = 0;
+    requeue_take        = 1'b0;
     closes_seen         = 0;
     for (int t = 0; t < NumThreads; t++) wakes_seen[t] = 0;
     for (int c = 0; c < 16; c++) code_seen[c] = 0;
@@ -682,12 +714,14 @@ module tb_bfa_barrier;
     directed();
     random_traffic();
 
-    $display(
-        "checks %0d, held cycles %0d (after a WAIT %0d), closes %0d, rejected waiting %0d sense %0d",
-        checks, held_cycles, wait_held_cycles, closes_seen, code_seen[SyncErrThreadWaiting],
-        code_seen[SyncErrBarrierSense]);
-    check(held_cycles >= 20 && wait_held_cycles >= 20 && closes_seen >= 500,
-          "random traffic too thin");
+    $display("checks %0d, held cycles %0d (after a WAIT %0d, at a requeue %0d), closes %0d",
+             checks, held_cycles, wait_held_cycles, requeue_held_cycles, closes_seen);
+    $display("rejected waiting %0d, sense %0d", code_seen[SyncErrThreadWaiting],
+             code_seen[SyncErrBarrierSense]);
+    check(
+        held_cycles >= 20 && wait_held_cycles >= 20 && requeue_held_cycles >= 20
+          && closes_seen >= 500,
+        "random traffic too thin");
     check(
         code_seen[SyncErrThreadWaiting] >= 50 && code_seen[SyncErrBarrierSense] >= 20
           && code_seen[SyncErrBarrierDisabled] >= 5 && code_seen[SyncErrBadIndex] >= 5,
