@@ -191,11 +191,12 @@ module bfa_thread_status
     ((grant_wake_i & timeout_wake_i) | (grant_wake_i & barrier_wake_i)
       | (timeout_wake_i & barrier_wake_i)) == '0);
 
-  // Both units can write in one cycle, because a moved node's S1 follows a cycle in which the
-  // barrier unit can accept an ARRIVE. Two writes to one thread would leave its word undefined.
+  // The sync lane hands on one command per cycle, and none in a cycle in which the lock engine
+  // takes a moved node. Both units write a command's status one cycle after acceptance and a
+  // moved node's one cycle after it is taken, so their immediate writes never meet.
   a_one_immediate_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(lock_write_valid_i && barrier_write_valid_i && lock_write_thread_i == barrier_write_thread_i));
+    !(lock_write_valid_i && barrier_write_valid_i));
 
   a_lock_write_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
