@@ -259,28 +259,23 @@ module bfa_top
   );
 
   // LOCK ENGINE
-  bfa_lock_mode_e [NumLocks-1:0]                    lock_mode;
-  bfa_lock_cfg_t  [NumLocks-1:0]                    lock_cfg;
-  logic           [NumLocks-1:0]                    lock_busy;
-  logic           [NumLocks-1:0][SemCountWidth-1:0] unused_lock_count;
-  logic                                             unused_requeue_take;
+  bfa_lock_cfg_t [     NumLocks-1:0]                    lock_cfg;
+  logic          [     NumLocks-1:0]                    lock_busy;
+  logic          [     NumLocks-1:0][SemCountWidth-1:0] lock_count;
+  logic                                                 count_load_valid;
+  logic                                                 requeue_take;
+  logic          [  LockIdWidth-1:0]                    count_load_lock;
+  logic          [SemCountWidth-1:0]                    count_load_value;
 
-  always_comb begin
-    for (int unsigned index = 0; index < NumLocks; index++) begin
-      lock_cfg[index] = '0;
-      lock_cfg[index].mode = lock_mode[index];
-    end
-  end
+  logic                                                 lock_status_valid;
+  logic          [ThreadIdWidth-1:0]                    lock_status_thread;
+  bfa_status_t                                          lock_status;
 
-  logic                                             lock_status_valid;
-  logic        [ThreadIdWidth-1:0]                  lock_status_thread;
-  bfa_status_t                                      lock_status;
-
-  logic        [   NumThreads-1:0]                  thread_waiting;
-  logic        [   NumThreads-1:0]                  grant_wake;
-  logic        [   NumThreads-1:0]                  timeout_wake;
-  logic        [   NumThreads-1:0][LockIdWidth-1:0] wake_lock;
-  logic        [   NumThreads-1:0]                  wake_shared;
+  logic          [   NumThreads-1:0]                    thread_waiting;
+  logic          [   NumThreads-1:0]                    grant_wake;
+  logic          [   NumThreads-1:0]                    timeout_wake;
+  logic          [   NumThreads-1:0][  LockIdWidth-1:0] wake_lock;
+  logic          [   NumThreads-1:0]                    wake_shared;
 
   bfa_lock_engine #(
       .Cfg(Cfg)
@@ -303,11 +298,11 @@ module bfa_top
       .wake_shared_o        (wake_shared),
       .lock_cfg_i           (lock_cfg),
       .lock_busy_o          (lock_busy),
-      .count_load_valid_i   (1'b0),
-      .count_load_lock_i    ('0),
-      .count_load_value_i   ('0),
-      .lock_count_o         (unused_lock_count),
-      .requeue_take_o       (unused_requeue_take),
+      .count_load_valid_i   (count_load_valid),
+      .count_load_lock_i    (count_load_lock),
+      .count_load_value_i   (count_load_value),
+      .lock_count_o         (lock_count),
+      .requeue_take_o       (requeue_take),
       .error_valid_o        (error_valid[ErrSourceLock]),
       .error_o              (error_event[ErrSourceLock])
   );
@@ -346,6 +341,7 @@ module bfa_top
       .lock_accept_i        (lane_valid && !lane_to_barrier && lock_cmd_ready),
       .lock_accept_thread_i (lane_cmd.thread),
       .lock_accept_kind_i   (lane_cmd.kind),
+      .requeue_take_i       (requeue_take),
       .wake_o               (barrier_wake),
       .wake_barrier_o       (wake_barrier),
       .barrier_cfg_i        (barrier_cfg),
@@ -394,8 +390,12 @@ module bfa_top
       .rst_ni               (rst_ni),
       .apb_req_i            (apb_req_i),
       .apb_rsp_o            (apb_rsp_o),
-      .lock_mode_o          (lock_mode),
+      .lock_cfg_o           (lock_cfg),
       .lock_busy_i          (lock_busy),
+      .lock_count_i         (lock_count),
+      .count_load_valid_o   (count_load_valid),
+      .count_load_lock_o    (count_load_lock),
+      .count_load_value_o   (count_load_value),
       .page_write_through_o (page_write_through),
       .barrier_cfg_o        (barrier_cfg),
       .barrier_busy_i       (barrier_busy),
