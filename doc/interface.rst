@@ -1238,8 +1238,9 @@ Unlinker
 
 Expired nodes stay linked until a run grant or the unlinker removes them. The unlinker removes at
 most one node per cycle. In cycle u a node is a candidate when it is linked and expired in u, its
-lock is not the lock of the command in S1 in u (for a moved node in S1, its mutex), and its lock
-has no hand-off or move in progress in u. The unlinker removes the candidate whose thread has an
+lock is not the lock that S1 works on in u, and its lock has no hand-off or move in progress in
+u. S1 works on the lock of its command, on the mutex for a moved node and in the first S1 cycle
+of a WAIT, and on the condition variable in the second S1 cycle of a WAIT. The unlinker removes the candidate whose thread has an
 ACQUIRE, ACQUIRE_SHARED or WAIT held at S0 by the own-node rule in u (see below) when there is
 one, and otherwise the lowest-numbered candidate. The removal is seen from u + 1. It
 sends no wake.
@@ -1373,7 +1374,9 @@ A condition variable names a mutex, a lock in exclusive FIFO or exclusive priori
 LockMode register. WAIT, SIGNAL and BROADCAST are the only commands it takes. Its queue is FIFO
 and holds the nodes of waiting threads, each with its WAIT's deadline and priority.
 
-A WAIT accepted in cycle t uses S1 in t + 1 and t + 2, and no command is accepted in t + 1.
+A WAIT accepted in cycle t uses S1 in t + 1 and t + 2, and no command is accepted in t + 1. In
+both cycles, whatever the outcome, S1 names the condition variable for the busy rule of
+`Registers`_.
 
 - First S1 cycle (t + 1). The checks run against the condition variable and its mutex, in the
   order of the error table, and the NotHolder check asks whether the thread holds the mutex. When
