@@ -26,7 +26,7 @@ class lock_model;
   int holder[NumLocks];
   bit readers[NumLocks][NumThreads];
   int queue[NumLocks][$];
-  int units[NumLocks];
+  int unit_count[NumLocks];
 
   // NODES
   bit linked[NumThreads];
@@ -103,9 +103,9 @@ class lock_model;
 
   function void clear();
     for (int lock = 0; lock < NumLocks; lock++) begin
-      held[lock]   = 1'b0;
+      held[lock] = 1'b0;
       holder[lock] = 0;
-      units[lock]  = 0;
+      unit_count[lock] = 0;
       queue[lock].delete();
       for (int n = 0; n < NumThreads; n++) readers[lock][n] = 1'b0;
     end
@@ -277,7 +277,7 @@ class lock_model;
     status_thread = 0;
     unlinked = -1;
     moved_now = -1;
-    for (int lock = 0; lock < NumLocks; lock++) count_out[lock] = units[lock];
+    for (int lock = 0; lock < NumLocks; lock++) count_out[lock] = unit_count[lock];
 
     // Expiry: a node is expired from the cycle in which the timebase equals its deadline, also
     // while a move carries it to the mutex
@@ -314,15 +314,17 @@ class lock_model;
         cfg[int'(cmd.index)].mode == LockSemaphore && (visited(int'(cmd.index)) ||
         (s1_valid && s1_cmd.kind == SyncRelease && s1_cmd.index == cmd.index));
     hold_all = requeue_valid || (s1_valid && s1_cmd.kind == SyncWait);
-    ready = !hold_all && !(cmd_valid && (((acquire_in || wait_in) && stale) ||
-                                         (is_walk_start(cmd.kind) && committed >= NumWalkers - 1) ||
-                                         (wait_in && !wait_ready) ||
-                                         ((wait_in || is_signal(cmd.kind)) && moving()) ||
-                                         post_blocked));
+    ready = !hold_all &&
+        !(cmd_valid &&
+          (((acquire_in || wait_in) && stale) ||
+           (is_walk_start(cmd.kind) && committed >= NumWalkers - 1) || (wait_in && !wait_ready) ||
+           ((wait_in || is_signal(cmd.kind)) && moving()) || post_blocked));
     if (cmd_valid && !ready) begin
-      if (hold_all) bump(requeue_valid ? "command held for a requeue" : "command held behind a WAIT");
+      if (hold_all)
+        bump(requeue_valid ? "command held for a requeue" : "command held behind a WAIT");
       else if (acquire_in) bump("acquire held in S0");
-      else if (cmd.kind == SyncRelease) bump(post_blocked ? "post held in S0" : "release held in S0");
+      else if (cmd.kind == SyncRelease)
+        bump(post_blocked ? "post held in S0" : "release held in S0");
       else if (wait_in) bump(wait_ready ? "WAIT held in S0" : "WAIT held in its first cycle");
       else bump("signal held in S0");
     end
@@ -330,8 +332,9 @@ class lock_model;
     // Unlinker choice
     unlink = -1;
     if (committed < NumWalkers) begin
-      if (cmd_valid && (acquire_in || wait_in) && stale && unlinkable(int'(cmd.thread), target))
-      begin
+      if (cmd_valid && (acquire_in || wait_in) && stale && unlinkable(
+              int'(cmd.thread), target
+          )) begin
         unlink = int'(cmd.thread);
         bump("unlink for a held acquire");
       end else begin
@@ -364,10 +367,10 @@ class lock_model;
     end
 
     // S1
-    walk_lock = -1;
+    walk_lock  = -1;
     start_move = 1'b0;
-    step_next = 1'b0;
-    inserted = -1;
+    step_next  = 1'b0;
+    inserted   = -1;
     if (s1_requeue) begin
       requeue(cfg, result, inserted);
     end else if (s1_step) begin
@@ -460,8 +463,8 @@ class lock_model;
     requeue_valid = moved_now >= 0;
     if (moved_now >= 0) begin
       requeue_source = moved_source;
-      requeue_node = moved_now;
-      requeue_start = moved_start;
+      requeue_node   = moved_now;
+      requeue_start  = moved_start;
       requeue_visits = moved_visits;
     end
 
@@ -517,7 +520,7 @@ class lock_model;
       end else begin
         bump("expired node skipped by a move");
       end
-      outcome = ends ? VisitEnd : VisitContinue;
+      outcome   = ends ? VisitEnd : VisitContinue;
       next_node = ends ? -1 : after;
       return;
     end
@@ -563,7 +566,7 @@ class lock_model;
         outcome = VisitEnd;
         bump("walk found no live node");
         if (visitor[v].counting) begin
-          units[lock]++;
+          unit_count[lock]++;
           bump("unit posted by a walk");
         end
       end else begin
@@ -579,11 +582,10 @@ class lock_model;
   endfunction
 
   // S1
-  function void execute(bit [NumThreads-1:0] waiting, bfa_lock_cfg_t [NumLocks-1:0] cfg,
-                        longint unsigned now, bit linked_start[NumThreads],
-                        bit expired_start[NumThreads], visit_e result[NumVisitors],
-                        output int walk_lock, output bit start_move, output bit step_next,
-                        output int inserted);
+  function void execute(
+      bit [NumThreads-1:0] waiting, bfa_lock_cfg_t [NumLocks-1:0] cfg, longint unsigned now,
+      bit linked_start[NumThreads], bit expired_start[NumThreads], visit_e result[NumVisitors],
+      output int walk_lock, output bit start_move, output bit step_next, output int inserted);
     bfa_sync_cmd_t command = s1_cmd;
     int thread = int'(command.thread);
     int lock = int'(command.index);
@@ -630,7 +632,7 @@ class lock_model;
                   !readers[lock][thread]) || (waits && !(held[mutex] && holder[mutex] == thread)))
     begin
       code = SyncErrNotHolder;
-    end else if (releasing && counting && units[lock] == 65535) begin
+    end else if (releasing && counting && unit_count[lock] == 65535) begin
       code = SyncErrCountOverflow;
     end else begin
       code = SyncErrNone;
@@ -660,7 +662,7 @@ class lock_model;
     if (acquire) begin
       bit granted_now;
       if (counting) begin
-        granted_now = units[lock] > 0;
+        granted_now = unit_count[lock] > 0;
       end else if (shared) begin
         granted_now = !held[lock] && (any_readers(lock) ? !live_queued(lock) : !walking);
       end else begin
@@ -669,7 +671,7 @@ class lock_model;
       if (granted_now) begin
         status.state = StatusGranted;
         if (counting) begin
-          units[lock]--;
+          unit_count[lock]--;
           bump(visited(lock) ? "unit taken during a walk" : "unit taken");
         end else if (shared) begin
           readers[lock][thread] = 1'b1;
@@ -693,7 +695,7 @@ class lock_model;
           walk_lock = lock;
           bump("hand-off started by a post");
         end else begin
-          units[lock]++;
+          unit_count[lock]++;
           bump("unit posted at once");
         end
       end else if (held[lock] && holder[lock] == thread) begin
@@ -712,7 +714,7 @@ class lock_model;
         bump("WAIT refused at its deadline");
       end else begin
         status.state = StatusWaiting;
-        held[mutex] = 1'b0;
+        held[mutex]  = 1'b0;
         if (queue[mutex].size() != 0 && !walking) begin
           walk_lock = mutex;
           bump("hand-off started by a WAIT");
@@ -736,7 +738,7 @@ class lock_model;
     int thread = int'(s1_cmd.thread);
     int lock = int'(s1_cmd.index);
     deadline[thread] = s1_cmd.deadline;
-    expired[thread] = 1'b0;
+    expired[thread]  = 1'b0;
     if (s1_cmd.deadline != NoDeadline && s1_cmd.deadline <= now) begin
       if (s1_cmd.deadline != now) $error("model: WAIT queued past its deadline");
       expired[thread] = 1'b1;
@@ -778,7 +780,7 @@ class lock_model;
     bfa_sync_cmd_t command = s1_cmd;
     int thread = int'(command.thread);
     deadline[thread] = command.deadline;
-    expired[thread] = 1'b0;
+    expired[thread]  = 1'b0;
     if (command.deadline != NoDeadline && command.deadline - now <= 4) begin
       bump($sformatf("queued with deadline %0d cycles ahead", command.deadline - now));
     end

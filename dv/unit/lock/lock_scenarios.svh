@@ -641,6 +641,39 @@ task automatic broadcast_moves();
   end
 endtask
 
+// SIGNAL AGAINST A RELEASE OF THE MUTEX
+// The mutex is released from a few cycles before the SIGNAL to a few after it, so the requeue
+// finds it free, held, released in S1 or handed on by a walk. In the second variant the release
+// walks past an expired node that reaches its deadline in the release's S1 cycle.
+task automatic signal_races();
+  int id;
+  int plan;
+  set_mode(92, LockFifo);
+  set_mode(93, LockCondition, 92);
+  for (int variant = 0; variant < 2; variant++) begin
+    for (int offset = -3; offset <= 6; offset++) begin
+      acquire_now(92, 1);
+      id = send(SyncWait, 93, 1);
+      expect_state(id, StatusWaiting, "WAIT before the race");
+      acquire_now(92, 2);
+      plan = cycle + 16;
+      if (variant == 1) void'(send(SyncAcquire, 92, 3, time_of(plan + offset + 1)));
+      if (offset < 0) begin
+        until_cycle(plan + offset - 1);
+        void'(send(SyncRelease, 92, 2));
+        until_cycle(plan - 1);
+        void'(send(SyncSignal, 93, 4));
+      end else begin
+        until_cycle(plan - 1);
+        void'(send(SyncSignal, 93, 4));
+        until_cycle(plan + offset - 1);
+        void'(send(SyncRelease, 92, 2));
+      end
+      release_everything();
+    end
+  end
+endtask
+
 // WAIT DEADLINES 0 TO 4 CYCLES AFTER ITS FIRST S1 CYCLE, ON A CONTENDED MUTEX
 // A WAIT sent at the falling edge of cycle c is presented in c + 1, held there while the mutex
 // number is read, accepted in c + 2 and in S1 from c + 3.

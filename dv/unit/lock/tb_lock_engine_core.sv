@@ -26,30 +26,30 @@ module tb_lock_engine_core
   `include "lock_model.svh"
 
   // DEVICE UNDER TEST
-  logic                                                rst_n;
-  logic           [    TimeWidth-1:0]                  timebase;
-  logic                                                cmd_valid;
-  logic                                                cmd_ready;
-  bfa_sync_cmd_t                                       cmd;
-  logic                                                done_valid;
-  bfa_sync_done_t                                      done;
-  logic                                                status_valid;
-  logic           [ThreadIdWidth-1:0]                  status_thread;
-  bfa_status_t                                         status;
-  logic           [   NumThreads-1:0]                  thread_waiting;
-  logic           [   NumThreads-1:0]                  grant_wake;
-  logic           [   NumThreads-1:0]                  timeout_wake;
-  logic           [   NumThreads-1:0][LockIdWidth-1:0] wake_lock;
-  logic           [   NumThreads-1:0]                  wake_shared;
-  bfa_lock_mode_e [     NumLocks-1:0]                  lock_mode;
+  logic                                                  rst_n;
+  logic           [    TimeWidth-1:0]                    timebase;
+  logic                                                  cmd_valid;
+  logic                                                  cmd_ready;
+  bfa_sync_cmd_t                                         cmd;
+  logic                                                  done_valid;
+  bfa_sync_done_t                                        done;
+  logic                                                  status_valid;
+  logic           [ThreadIdWidth-1:0]                    status_thread;
+  bfa_status_t                                           status;
+  logic           [   NumThreads-1:0]                    thread_waiting;
+  logic           [   NumThreads-1:0]                    grant_wake;
+  logic           [   NumThreads-1:0]                    timeout_wake;
+  logic           [   NumThreads-1:0][  LockIdWidth-1:0] wake_lock;
+  logic           [   NumThreads-1:0]                    wake_shared;
+  bfa_lock_mode_e [     NumLocks-1:0]                    lock_mode;
   logic           [     NumLocks-1:0][  LockIdWidth-1:0] lock_mutex;
-  bfa_lock_cfg_t  [     NumLocks-1:0]                  lock_cfg;
-  logic           [     NumLocks-1:0]                  lock_busy;
-  logic                                                count_load_valid;
-  logic           [  LockIdWidth-1:0]                  count_load_lock;
-  logic           [SemCountWidth-1:0]                  count_load_value;
+  bfa_lock_cfg_t  [     NumLocks-1:0]                    lock_cfg;
+  logic           [     NumLocks-1:0]                    lock_busy;
+  logic                                                  count_load_valid;
+  logic           [  LockIdWidth-1:0]                    count_load_lock;
+  logic           [SemCountWidth-1:0]                    count_load_value;
   logic           [     NumLocks-1:0][SemCountWidth-1:0] counts;
-  logic                                                requeue_take;
+  logic                                                  requeue_take;
 
   always_comb begin
     for (int lock = 0; lock < NumLocks; lock++) begin
@@ -58,8 +58,8 @@ module tb_lock_engine_core
       lock_cfg[lock].mutex = lock_mutex[lock];
     end
   end
-  logic                                                error_valid;
-  bfa_err_event_t                                      error;
+  logic           error_valid;
+  bfa_err_event_t error;
 
   bfa_lock_engine #(
       .Cfg(Cfg)
@@ -260,7 +260,8 @@ module tb_lock_engine_core
     end
     for (int lock = 0; lock < NumLocks; lock++) begin
       if (counts[lock] !== SemCountWidth'(model.count_out[lock])) begin
-        fail($sformatf("lock %0d count %0d, expected %0d", lock, counts[lock], model.count_out[lock]));
+        fail($sformatf("lock %0d count %0d, expected %0d", lock, counts[lock], model.count_out[lock]
+             ));
       end
     end
 
@@ -336,14 +337,14 @@ module tb_lock_engine_core
   endfunction
 
   // A mode write also loads the count, as the register block does
-  task automatic set_mode(int lock, bfa_lock_mode_e mode, int mutex = 0, int units = 0);
+  task automatic set_mode(int lock, bfa_lock_mode_e mode, int mutex = 0, int start_count = 0);
     while (lock_busy[lock]) tick();
     lock_mode[lock] = mode;
     lock_mutex[lock] = LockIdWidth'(mutex);
     count_load_valid = 1'b1;
     count_load_lock = LockIdWidth'(lock);
-    count_load_value = SemCountWidth'(units);
-    model.units[lock] = units;
+    count_load_value = SemCountWidth'(start_count);
+    model.unit_count[lock] = start_count;
     tick();
   endtask
 
@@ -423,7 +424,7 @@ module tb_lock_engine_core
         poster = free_thread(NumThreads);
         if (model.queue[lock].size() != 0 && poster >= 0) begin
           if (lock_mode[lock] == LockCondition) void'(send(SyncBroadcast, lock, poster));
-          if (lock_mode[lock] == LockSemaphore && model.units[lock] < 65535) begin
+          if (lock_mode[lock] == LockSemaphore && model.unit_count[lock] < 65535) begin
             void'(send(SyncRelease, lock, poster));
           end
         end
@@ -488,6 +489,8 @@ module tb_lock_engine_core
       wait_and_signal();
       note("BROADCAST");
       broadcast_moves();
+      note("SIGNAL against a release of the mutex");
+      signal_races();
       note("WAIT deadlines");
       wait_deadlines();
       note("checks of the new commands");
