@@ -181,9 +181,11 @@ module bfa_lock_formal
 
   assign wakes = grant_wake | timeout_wake;
 
+  // A requeue writes WAITING without done for a thread that already waits, so only the status of
+  // a command starts a wait here
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      queued[thread] = status_valid && status_thread == ThreadIdWidth'(thread) &&
+      queued[thread] = done_valid && status_valid && status_thread == ThreadIdWidth'(thread) &&
           status.state == StatusWaiting;
       granted_now[thread] = status_valid && status_thread == ThreadIdWidth'(thread) &&
           status.state == StatusGranted;
