@@ -119,8 +119,8 @@ module bfa_lock_engine
   /* verilator lint_on UNUSEDSIGNAL */
 
   // REQUEUE SLOT
-  // A node that a move cuts from a condition variable waits here for one cycle, and S0 takes it
-  // in the next, ahead of the sync lane.
+  // A node that a move cuts from a condition variable is registered here, and S0 takes it in the
+  // next cycle, ahead of the sync lane.
   logic requeue_valid_q;
   logic [ThreadIdWidth-1:0] requeue_node_q;
   logic [LockIdWidth-1:0] requeue_mutex_q;

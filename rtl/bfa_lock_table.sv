@@ -21,7 +21,7 @@ module bfa_lock_table
     output logic                                 read_reader_o,        // the thread reads it
     output logic                                 read_other_readers_o,
 
-    // Second read, of a lock number held in a flop (a WAIT's mutex or a requeue's mutex)
+    // Second read, of a lock number that comes from flops (a WAIT's mutex or a requeue's)
     input  logic           [LockIdWidth-1:0] second_lock_i,
     output bfa_lock_mode_e                   second_mode_o,
     output logic                             second_held_o,
@@ -219,7 +219,7 @@ module bfa_lock_table
   end
 
   // SECOND READ
-  // The lock number comes from a flop, so this read runs beside the first one.
+  // The lock number comes from flops, so this read runs beside the first one.
   logic                     second_base_held;
   logic [ThreadIdWidth-1:0] second_base_holder;
   logic                     second_writer;
