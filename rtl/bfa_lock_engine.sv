@@ -175,9 +175,12 @@ module bfa_lock_engine
   assign requeue_take_o = requeue_valid_q;
 
   // S1 STATE
-  // S1 takes a command from the lane, the second cycle of a WAIT (a step) or a requeue. A WAIT's
-  // first cycle and a requeue work on a lock read through the second port (alt).
+  // S1 takes a command from the lane, the second cycle of a WAIT or a requeue. The second cycle
+  // of a WAIT works on its condition variable whatever the first decided, and queues the node
+  // (a step) only if the WAIT went through. A WAIT's first cycle and a requeue work on a lock
+  // read through the second port (alt).
   logic s1_valid_q;
+  logic s1_second_q;
   logic s1_step_q;
   logic s1_requeue_q;
   logic s1_alt_q;
@@ -220,7 +223,7 @@ module bfa_lock_engine
   assign release_command = s1_cmd_q.kind == SyncRelease;
   assign wait_command = s1_cmd_q.kind == SyncWait;
   assign signal_command = is_signal(s1_cmd_q.kind);
-  assign s1_active = s1_valid_q || s1_step_q || s1_requeue_q;
+  assign s1_active = s1_valid_q || s1_second_q || s1_requeue_q;
   assign bad_thread = 32'(thread) >= NumNodes;
   assign bad_index = 32'(s1_cmd_q.index) >= NumLocks;
   assign wait_first = s1_valid_q && wait_command;
@@ -397,6 +400,7 @@ module bfa_lock_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q      <= 1'b0;
+      s1_second_q     <= 1'b0;
       s1_step_q       <= 1'b0;
       s1_requeue_q    <= 1'b0;
       s1_alt_q        <= 1'b0;
@@ -415,6 +419,7 @@ module bfa_lock_engine
       s1_alt_holder_q <= 1'b0;
     end else begin
       s1_valid_q      <= accept;
+      s1_second_q     <= wait_first;
       s1_step_q       <= step_next;
       s1_requeue_q    <= take_requeue;
       s1_alt_q        <= take_requeue || (accept && wait_ready_q);
@@ -466,7 +471,7 @@ module bfa_lock_engine
 
   always_comb begin
     for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (s1_alt_q || s1_step_q) visited[v] = walks[v].valid && walks[v].lock == lock;
+      if (s1_alt_q || s1_second_q) visited[v] = walks[v].valid && walks[v].lock == lock;
       else visited[v] = s1_visited_q[v];
     end
 
@@ -905,13 +910,14 @@ module bfa_lock_engine
   end
 
   // BUSY LOCKS
-  // Besides the lock that S1 works on, a WAIT's condition variable and both locks of a moved
-  // node at S0 or S1 count as named.
+  // A WAIT names its condition variable in both S1 cycles, and not the mutex that its first
+  // cycle works on (a busy condition variable makes its mutex busy in the register block). A
+  // moved node at S0 or S1 names both its locks.
   always_comb begin
     for (int unsigned index = 0; index < NumLocks; index++) begin
       lock_busy_o[index] = held[index] || readers_held[index] || queued[index] ||
           (cmd_valid_i && cmd_i.index == LockIdWidth'(index)) ||
-          (s1_active && lock == LockIdWidth'(index)) ||
+          (s1_active && !wait_first && lock == LockIdWidth'(index)) ||
           (s1_valid_q && s1_cmd_q.index == LockIdWidth'(index)) ||
           (s1_requeue_q && s1_source_q == LockIdWidth'(index)) ||
           (requeue_valid_q && (requeue_mutex_q == LockIdWidth'(index) ||
@@ -1007,7 +1013,7 @@ module bfa_lock_engine
 
   a_units_no_live_node :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(s1_valid_q && !bad_index && counting && units_left) || !pool_live);
+    !(s1_valid_q && !s1_alt_q && !bad_index && counting && units_left) || !pool_live);
 
   a_post_meets_no_walk :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !post || (!walking_now && !posted_now));
@@ -1027,10 +1033,10 @@ module bfa_lock_engine
 
   a_requeue_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(take_requeue && (accept || wait_first)) && !(s1_requeue_q && (s1_valid_q || s1_step_q)));
+    !(take_requeue && (accept || wait_first)) && !(s1_requeue_q && (s1_valid_q || s1_second_q)));
 
   a_step_follows_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_step_q |-> $past(wait_first));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_step_q |-> s1_second_q);
 
   a_one_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_handoff && start_move));

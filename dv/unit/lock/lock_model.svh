@@ -48,7 +48,8 @@ class lock_model;
   int grant_visits_next[NumThreads];
   bit timeout_next[NumThreads];
   int run_counter;
-  bit s1_step;  // second S1 cycle of a WAIT
+  bit s1_second;  // second S1 cycle of a WAIT, whatever the first decided
+  bit s1_step;  // second S1 cycle of a WAIT that queues its node
   bit s1_requeue;
   int s1_node;  // node of the requeue in S1
   int s1_start;  // grant timing of the requeue in S1, as for a visit
@@ -128,6 +129,7 @@ class lock_model;
     s1_accepted = 0;
     for (int v = 0; v < NumVisitors; v++) visitor[v] = '{default: 0};
     run_counter = 0;
+    s1_second = 1'b0;
     s1_step = 1'b0;
     s1_requeue = 1'b0;
     s1_node = 0;
@@ -200,7 +202,7 @@ class lock_model;
   // The lock whose descriptor S1 works on, -1 when S1 is empty
   function int s1_target(bfa_lock_cfg_t [NumLocks-1:0] cfg);
     if (s1_requeue) return node_lock[s1_node];
-    if (s1_step) return int'(s1_cmd.index);
+    if (s1_second) return int'(s1_cmd.index);
     if (!s1_valid) return -1;
     if (s1_cmd.kind == SyncWait) begin
       return int'(s1_cmd.index) < NumLocks ? int'(cfg[int'(s1_cmd.index)].mutex) : 0;
@@ -299,7 +301,8 @@ class lock_model;
     target = s1_target(cfg);
     for (int lock = 0; lock < NumLocks; lock++) begin
       busy[lock] = held[lock] || any_readers(lock) || queue[lock].size() != 0 || visited(lock) ||
-          (cmd_valid && int'(cmd.index) == lock) || target == lock ||
+          (cmd_valid && int'(cmd.index) == lock) ||
+          (target == lock && !(s1_valid && s1_cmd.kind == SyncWait)) ||
           (s1_valid && int'(s1_cmd.index) == lock) || (s1_requeue && s1_source == lock) ||
           (requeue_valid && (node_lock[requeue_node] == lock || requeue_source == lock));
     end
@@ -470,6 +473,7 @@ class lock_model;
 
     // S0 to S1
     wait_ready = cmd_valid && wait_in && !ready;
+    s1_second = s1_valid && s1_cmd.kind == SyncWait;
     s1_step = step_next;
     s1_valid = cmd_valid && ready;
     if (s1_valid) begin
