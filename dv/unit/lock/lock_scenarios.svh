@@ -698,6 +698,61 @@ task automatic wait_deadlines();
   end
 endtask
 
+// MOVES WITH THE WALKERS FULL
+// Three releases in a row walk six expired nodes each, so a SIGNAL or BROADCAST behind them is
+// held by the walker guarantee until the first walk has made its last visit (plan + 8). The move
+// then starts beside the other two walks, and its first visit skips an expired head and hands
+// the move on to a walker. Each lock's expired nodes reach their deadline in its release's S1
+// cycle, so the unlinker never takes them first, and the head on the condition variable waits
+// behind the lower-numbered nodes that the unlinker takes once the walks end.
+task automatic moves_with_walkers_full();
+  int releases[3];
+  int move;
+  int plan;
+  bfa_sync_kind_e kind;
+  for (int lock = 100; lock <= 102; lock++) set_mode(lock, LockFifo);
+  set_mode(103, LockFifo);
+  set_mode(104, LockCondition, 103);
+  for (int variant = 0; variant < 2; variant++) begin
+    kind = variant == 0 ? SyncBroadcast : SyncSignal;
+    plan = cycle + 60;
+
+    // Condition variable: an expired head, then live waiters
+    for (int thread = 90; thread < 94; thread++) begin
+      acquire_now(103, thread);
+      void'(send(SyncWait, 104, thread, thread == 90 ? time_of(plan + 9) : NoDeadline));
+    end
+    for (int walk = 0; walk < 3; walk++) begin
+      acquire_now(100 + walk, 60 + 8 * walk);
+      for (int node = 1; node <= 6; node++) begin
+        void'(send(SyncAcquire, 100 + walk, 60 + 8 * walk + node, time_of(plan + walk + 1)));
+      end
+      void'(send(SyncAcquire, 100 + walk, 60 + 8 * walk + 7));
+    end
+    until_cycle(plan - 1);
+    for (int walk = 0; walk < 3; walk++) begin
+      releases[walk] = send(SyncRelease, 100 + walk, 60 + 8 * walk);
+    end
+    move = send(kind, 104, 95);
+    for (int walk = 0; walk < 3; walk++) begin
+      expect_handoff(60 + 8 * walk + 7, releases[walk], 6, "release beside a held move");
+      checks++;
+      if (accepted_at[releases[walk]] != plan + walk) fail("release not accepted in its cycle");
+    end
+    expect_state(move, StatusIdle, kind.name());
+    checks++;
+    if (accepted_at[move] != plan + 9) begin
+      fail($sformatf(
+           "%s accepted at %0d, expected %0d after the first walk's last visit",
+           kind.name(),
+           accepted_at[move],
+           plan + 9
+           ));
+    end
+    release_everything();
+  end
+endtask
+
 // MODE AND HOLDER CHECKS OF THE NEW COMMANDS
 task automatic wait_errors();
   int id;

@@ -493,6 +493,8 @@ module tb_lock_engine_core
       signal_races();
       note("WAIT deadlines");
       wait_deadlines();
+      note("moves with the walkers full");
+      moves_with_walkers_full();
       note("checks of the new commands");
       wait_errors();
       note("reset while queued");
