@@ -32,6 +32,8 @@ rtl/bfa_deadline_sched.sv
 rtl/bfa_lock_walker.sv
 rtl/bfa_lock_visitors.sv
 rtl/bfa_lock_table.sv
+rtl/bfa_lock_node_flags.sv
+rtl/bfa_lock_intake.sv
 rtl/bfa_lock_engine.sv
 rtl/bfa_barrier.sv
 rtl/bfa_thread_status.sv

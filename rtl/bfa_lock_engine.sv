@@ -69,11 +69,6 @@ module bfa_lock_engine
     return kind == SyncSignal || kind == SyncBroadcast;
   endfunction
 
-  // Commands that may start a walk in S1
-  function automatic logic is_walk_start(input bfa_sync_kind_e kind);
-    return kind == SyncRelease || kind == SyncWait || is_signal(kind);
-  endfunction
-
   // NODE STATE
   bfa_waiter_node_t [NumNodes-1:0] nodes;
   logic             [NumLocks-1:0] queued;
@@ -117,62 +112,6 @@ module bfa_lock_engine
   /* verilator lint_off UNUSEDSIGNAL */
   bfa_waiter_node_t gone;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // REQUEUE SLOT
-  // A node that a move cuts from a condition variable is registered here, and S0 takes it in the
-  // next cycle, ahead of the sync lane.
-  logic requeue_valid_q;
-  logic [ThreadIdWidth-1:0] requeue_node_q;
-  logic [LockIdWidth-1:0] requeue_mutex_q;
-  logic [LevelWidth-1:0] requeue_level_q;
-  logic [LockIdWidth-1:0] requeue_source_q;  // the condition variable it left
-  logic [LockIdWidth-1:0] s1_source_q;
-  logic moved_any;
-  logic [ThreadIdWidth-1:0] moved_node;
-  logic [LockIdWidth-1:0] moved_mutex;
-  logic [LevelWidth-1:0] moved_level;
-  logic [LockIdWidth-1:0] moved_source;
-  node_set_t moved_nodes;
-
-  always_comb begin
-    moved_any = |moved;
-    moved_node = '0;
-    moved_mutex = '0;
-    moved_level = '0;
-    moved_source = '0;
-    moved_nodes = '0;
-    for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (moved[v]) begin
-        moved_node |= walks[v].node;
-        moved_mutex |= walks[v].mutex;
-        moved_level |= walks[v].state.level;
-        moved_source |= walks[v].lock;
-        moved_nodes |= cut_nodes[v];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      requeue_valid_q <= 1'b0;
-      requeue_node_q <= '0;
-      requeue_mutex_q <= '0;
-      requeue_level_q <= '0;
-      requeue_source_q <= '0;
-      s1_source_q <= '0;
-    end else begin
-      requeue_valid_q <= moved_any;
-      if (moved_any) begin
-        requeue_node_q   <= moved_node;
-        requeue_mutex_q  <= moved_mutex;
-        requeue_level_q  <= moved_level;
-        requeue_source_q <= moved_source;
-      end
-      if (requeue_valid_q) s1_source_q <= requeue_source_q;
-    end
-  end
-
-  assign requeue_take_o = requeue_valid_q;
 
   // S1 STATE
   // S1 takes a command from the lane, the second cycle of a WAIT or a requeue. The second cycle
@@ -232,99 +171,63 @@ module bfa_lock_engine
   logic unused_fields;
   assign unused_fields = ^{cmd_i.sense, cmd_i.stamp, s1_cmd_q.sense, s1_cmd_q.stamp};
 
-  // WALKER BUDGET
-  // Committed walkers: busy ones, plus one each for the walk in S2 and a command in S1 that may
-  // start one. Such a command waits in S0 unless two would be left, one for itself and one for
-  // the unlinker, so the walks of S1 and S2 always find a walker.
-  logic [CountWidth-1:0] committed;
-
-  always_comb begin
-    committed = '0;
-    for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (walks[v].valid) committed++;
-    end
-    if (s1_valid_q && is_walk_start(s1_cmd_q.kind)) committed++;
-  end
-
   // S0
-  // A WAIT is held in the first cycle it is presented, and its mutex is read in the next from
-  // the lock number kept in index_q, so the read adds nothing to the paths from cmd_i. Commands
-  // held at S0 are stable, which keeps index_q valid until acceptance.
-  node_set_t                        arriving;
-  logic                             own_stale;  // the thread's node is linked and expired
-  logic                             wait_ready_q;  // the presented WAIT was presented before
-  logic           [LockIdWidth-1:0] index_q;  // lock presented in the last cycle
-  logic           [LockIdWidth-1:0] presented_mutex;  // mutex of index_q
-  bfa_lock_mode_e                   read_mode;
-  logic                             move_busy;
-  logic                             post_walked;  // a walk or S1's RELEASE is on the lock
-  logic                             hold_all;
-  logic                             hold_own;
-  logic                             hold_walker;
-  logic                             hold_first;
-  logic                             hold_move;
-  logic                             hold_post;
-  logic                             accept;
-  logic                             take_requeue;
-  logic                             advance;
-  logic                             second_select;
-  logic           [LockIdWidth-1:0] second_lock;
+  logic                               accept;
+  node_set_t                          arriving;
+  bfa_lock_mode_e                     read_mode;
+  logic                               requeue_valid;
+  logic           [ThreadIdWidth-1:0] requeue_node;
+  logic           [  LockIdWidth-1:0] requeue_mutex;
+  logic           [   LevelWidth-1:0] requeue_level;
+  logic           [  LockIdWidth-1:0] requeue_source;
+  logic           [  LockIdWidth-1:0] s1_source;
+  node_set_t                          moved_nodes;
+  logic           [  LockIdWidth-1:0] moved_mutex;
+  logic           [   CountWidth-1:0] committed;
+  logic                               wait_ready;
+  logic           [  LockIdWidth-1:0] presented_mutex;
+  logic                               advance;
+  logic                               second_select;
+  logic           [  LockIdWidth-1:0] second_lock;
 
-  always_comb begin
-    arriving = decode(cmd_i.thread);
-    own_stale = |(arriving & linked & expired);
+  bfa_lock_intake #(
+      .Cfg        (Cfg),
+      .NumVisitors(NumVisitors),
+      .CountWidth (CountWidth)
+  ) u_intake (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_i            (cmd_i),
+      .accept_o         (accept),
+      .arriving_o       (arriving),
+      .read_mode_i      (read_mode),
+      .lock_cfg_i       (lock_cfg_i),
+      .linked_i         (linked),
+      .expired_i        (expired),
+      .s1_valid_i       (s1_valid_q),
+      .s1_cmd_i         (s1_cmd_q),
+      .walks_i          (walks),
+      .moved_i          (moved),
+      .cut_nodes_i      (cut_nodes),
+      .requeue_valid_o  (requeue_valid),
+      .requeue_node_o   (requeue_node),
+      .requeue_mutex_o  (requeue_mutex),
+      .requeue_level_o  (requeue_level),
+      .requeue_source_o (requeue_source),
+      .s1_source_o      (s1_source),
+      .moved_nodes_o    (moved_nodes),
+      .moved_mutex_o    (moved_mutex),
+      .committed_o      (committed),
+      .wait_ready_o     (wait_ready),
+      .presented_mutex_o(presented_mutex),
+      .advance_o        (advance),
+      .second_select_o  (second_select),
+      .second_lock_o    (second_lock)
+  );
 
-    move_busy = s1_valid_q && signal_command;
-    post_walked = s1_valid_q && release_command && s1_cmd_q.index == cmd_i.index;
-    for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (walks[v].valid && walks[v].move) move_busy = 1'b1;
-      if (walks[v].valid && walks[v].lock == cmd_i.index) post_walked = 1'b1;
-    end
-
-    presented_mutex = '0;
-    for (int unsigned index = 0; index < NumLocks; index++) begin
-      if (index_q == LockIdWidth'(index)) presented_mutex = lock_cfg_i[index].mutex;
-    end
-  end
-
-  assign hold_all = requeue_valid_q || wait_first;
-  // An acquire or WAIT waits while its thread's own timed-out node is still queued, and the
-  // unlinker takes that node first.
-  assign hold_own = (is_acquire(cmd_i.kind) || cmd_i.kind == SyncWait) && own_stale;
-  assign hold_walker = is_walk_start(cmd_i.kind) && committed >= CountWidth'(NumWalkers - 1);
-  assign hold_first = cmd_i.kind == SyncWait && !wait_ready_q;
-  assign hold_move = (cmd_i.kind == SyncWait || is_signal(cmd_i.kind)) && move_busy;
-  // A post waits while a walk on its semaphore could still add the unit
-  assign hold_post = cmd_i.kind == SyncRelease && read_mode == LockSemaphore && post_walked;
-  assign cmd_ready_o = rst_ni && !hold_all &&
-      !(cmd_valid_i && (hold_own || hold_walker || hold_first || hold_move || hold_post));
-  assign accept = cmd_valid_i && cmd_ready_o;
-
-  // What enters S1 next, besides a command. A requeue and a WAIT's step never meet, because a
-  // move holds WAITs at S0.
-  assign take_requeue = requeue_valid_q;
-  assign advance = accept || take_requeue || wait_first;
-  assign second_select = take_requeue || wait_first || wait_ready_q;
-
-  always_comb begin
-    if (take_requeue) begin
-      second_lock = requeue_mutex_q;
-    end else if (wait_first) begin
-      second_lock = s1_cmd_q.index;
-    end else begin
-      second_lock = presented_mutex;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_ready_q <= 1'b0;
-      index_q      <= '0;
-    end else begin
-      wait_ready_q <= cmd_valid_i && cmd_i.kind == SyncWait && !accept;
-      index_q      <= cmd_i.index;
-    end
-  end
+  assign requeue_take_o = requeue_valid;
 
   // S0 DESCRIPTOR READ
   logic                                                read_held;
@@ -421,14 +324,14 @@ module bfa_lock_engine
       s1_valid_q      <= accept;
       s1_second_q     <= wait_first;
       s1_step_q       <= step_next;
-      s1_requeue_q    <= take_requeue;
-      s1_alt_q        <= take_requeue || (accept && wait_ready_q);
+      s1_requeue_q    <= requeue_valid;
+      s1_alt_q        <= requeue_valid || (accept && wait_ready);
       s1_alt_mode_q   <= second_mode;
       s1_alt_held_q   <= second_held;
       s1_alt_holder_q <= second_holder;
       if (accept) begin
         s1_cmd_q     <= cmd_i;
-        s1_lock_q    <= wait_ready_q ? presented_mutex : cmd_i.index;
+        s1_lock_q    <= wait_ready ? presented_mutex : cmd_i.index;
         s1_thread_q  <= arriving;
         s1_mode_q    <= read_mode;
         s1_held_q    <= read_held;
@@ -437,14 +340,14 @@ module bfa_lock_engine
         s1_reader_q  <= read_reader;
         s1_others_q  <= read_others;
         s1_visited_q <= visiting;
-      end else if (take_requeue) begin
+      end else if (requeue_valid) begin
         s1_cmd_q        <= '0;
         s1_cmd_q.kind   <= SyncAcquire;
-        s1_cmd_q.index  <= requeue_mutex_q;
-        s1_cmd_q.thread <= requeue_node_q;
-        s1_cmd_q.level  <= requeue_level_q;
-        s1_lock_q       <= requeue_mutex_q;
-        s1_thread_q     <= decode(requeue_node_q);
+        s1_cmd_q.index  <= requeue_mutex;
+        s1_cmd_q.thread <= requeue_node;
+        s1_cmd_q.level  <= requeue_level;
+        s1_lock_q       <= requeue_mutex;
+        s1_thread_q     <= decode(requeue_node);
       end else if (wait_first) begin
         s1_lock_q <= s1_cmd_q.index;
       end
@@ -710,8 +613,8 @@ module bfa_lock_engine
   // hand-off that needs one.
   assign pause_unlink = committed >= CountWidth'(NumWalkers);
   assign transit = decode(
-      requeue_node_q
-  ) & {NumNodes{requeue_valid_q}} | s1_thread_q & {NumNodes{s1_requeue_q}};
+      requeue_node
+  ) & {NumNodes{requeue_valid}} | s1_thread_q & {NumNodes{s1_requeue_q}};
   assign requeue_granted = s1_thread_q & {NumNodes{requeue_grant}};
 
   bfa_deadline_sched #(
@@ -750,64 +653,53 @@ module bfa_lock_engine
   // A requeued node carries its own expiry into the walker that meets it
   assign fresh_expired = s1_requeue_q ? |(s1_thread_q & (expired | expiring)) : fresh_close;
 
-  // LOCKS HELD BY READERS, PER NODE
-  // Each node keeps whether readers hold its lock, so the unlinker needs no 256-way read. A
-  // mutex or condition variable never has readers, so a step or requeue writes zero.
+  // NODE FLAGS AND WALK STARTS
   node_set_t node_readers_q;
-  node_set_t node_readers_d;
   logic      readers_after;
-
-  always_comb begin
-    readers_after = readers_now;
-    if (grant_now && shared) readers_after = 1'b1;
-    if (release_reader) readers_after = others_read;
-
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      node_readers_d[n] = node_readers_q[n];
-      for (int unsigned v = 0; v < NumVisitors; v++) begin
-        if (reader_grant[v] && walks[v].lock == nodes[n].lock) node_readers_d[n] = 1'b1;
-      end
-      if (s1_valid_q && !s1_alt_q && (s1_match[n] || (s1_thread_q[n] && insert_valid))) begin
-        node_readers_d[n] = readers_after;
-      end
-      if ((s1_step_q || s1_requeue_q) && s1_thread_q[n] && insert_valid) begin
-        node_readers_d[n] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      node_readers_q <= '0;
-    end else begin
-      node_readers_q <= node_readers_d;
-    end
-  end
-
-  // WALK STARTS
-  // Removing the first node of a lock that readers hold, with a reader behind it, starts a
-  // hand-off whose first visit is in the next cycle.
-  node_set_t starts_walk;
   bfa_walk_t unlink_walk;
   bfa_walk_t release_walk;
   bfa_walk_t move_walk;
 
   always_comb begin
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      starts_walk[n] = !nodes[n].prev_valid && nodes[n].next_valid && nodes[n].next_reader &&
-          node_readers_q[n];
-    end
-    unlink_start = unlink_valid &&
-        (unlink_first ? |(arriving & starts_walk) : |(unlink_lowest & starts_walk));
+    readers_after = readers_now;
+    if (grant_now && shared) readers_after = 1'b1;
+    if (release_reader) readers_after = others_read;
+  end
 
-    unlink_walk = '0;
-    unlink_walk.valid = 1'b1;
-    unlink_walk.lock = gone.lock;
-    unlink_walk.node = gone.next;
-    unlink_walk.state = successor;
-    unlink_walk.expired = |(successor_hit & (expired | expiring));
-    unlink_walk.readers = 1'b1;
+  bfa_lock_node_flags #(
+      .Cfg        (Cfg),
+      .NumVisitors(NumVisitors)
+  ) u_node_flags (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .nodes_i           (nodes),
+      .expired_i         (expired),
+      .expiring_i        (expiring),
+      .walks_i           (walks),
+      .reader_grant_i    (reader_grant),
+      .continues_i       (continues),
+      .s1_match_i        (s1_match),
+      .s1_thread_i       (s1_thread_q),
+      .s1_visited_i      (visited),
+      .s1_refresh_i      (s1_valid_q && !s1_alt_q),
+      .s1_readers_i      (readers_after),
+      .s1_clear_i        (s1_step_q || s1_requeue_q),
+      .insert_valid_i    (insert_valid),
+      .s1_walk_start_i   (start_handoff || start_move),
+      .unlink_valid_i    (unlink_valid),
+      .unlink_first_i    (unlink_first),
+      .unlink_first_hit_i(arriving),
+      .unlink_lowest_i   (unlink_lowest),
+      .gone_i            (gone),
+      .successor_hit_i   (successor_hit),
+      .successor_i       (successor),
+      .unlink_start_o    (unlink_start),
+      .unlink_walk_o     (unlink_walk),
+      .node_readers_o    (node_readers_q),
+      .node_walked_o     (node_walked_q)
+  );
 
+  always_comb begin
     release_walk = '0;
     release_walk.valid = 1'b1;
     release_walk.lock = lock;
@@ -862,33 +754,6 @@ module bfa_lock_engine
       .visiting_o       (visiting)
   );
 
-  // WALKED LOCKS, PER NODE
-  // Which nodes' locks the visitors will walk in the next cycle, so the unlinker compares no
-  // locks of its own. A node queued now is on the lock of S1.
-  node_set_t node_walked_d;
-
-  always_comb begin
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      if (insert_valid && s1_thread_q[n]) begin
-        node_walked_d[n] = |(visited & continues);
-      end else begin
-        node_walked_d[n] = ((start_handoff || start_move) && s1_match[n]) ||
-            (unlink_start && gone.lock == nodes[n].lock);
-        for (int unsigned v = 0; v < NumVisitors; v++) begin
-          if (continues[v] && walks[v].lock == nodes[n].lock) node_walked_d[n] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      node_walked_q <= '0;
-    end else begin
-      node_walked_q <= node_walked_d;
-    end
-  end
-
   // WAKES
   logic [NumNodes-1:0] grant_wake_q;
 
@@ -919,9 +784,9 @@ module bfa_lock_engine
           (cmd_valid_i && cmd_i.index == LockIdWidth'(index)) ||
           (s1_active && !wait_first && lock == LockIdWidth'(index)) ||
           (s1_valid_q && s1_cmd_q.index == LockIdWidth'(index)) ||
-          (s1_requeue_q && s1_source_q == LockIdWidth'(index)) ||
-          (requeue_valid_q && (requeue_mutex_q == LockIdWidth'(index) ||
-                               requeue_source_q == LockIdWidth'(index))) ||
+          (s1_requeue_q && s1_source == LockIdWidth'(index)) ||
+          (requeue_valid && (requeue_mutex == LockIdWidth'(index) ||
+                               requeue_source == LockIdWidth'(index))) ||
           walked_locks[index];
     end
   end
@@ -990,9 +855,6 @@ module bfa_lock_engine
   a_node_readers_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &node_readers_sound);
 
-  a_walkers_in_budget :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) committed <= CountWidth'(NumWalkers));
-
   // The pool's counts leave out writer grants, which never meet S1 where these counts matter
   a_start_meets_no_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1028,12 +890,9 @@ module bfa_lock_engine
   a_move_on_condition :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &move_on_condition);
 
-  a_one_requeue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(moved));
-
   a_requeue_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(take_requeue && (accept || wait_first)) && !(s1_requeue_q && (s1_valid_q || s1_second_q)));
+    !(s1_requeue_q && (s1_valid_q || s1_second_q)));
 
   a_step_follows_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_step_q |-> s1_second_q);
@@ -1058,15 +917,6 @@ module bfa_lock_engine
   a_leaving_node_wakes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (owed_q & ~linked & ~transit & ~wakes) == '0);
-
-  a_no_arrive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !cmd_valid_i || cmd_i.kind != SyncArrive);
-
-  a_command_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
-      cmd_i
-  ));
 
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -6,6 +6,8 @@ rtl/bfa_deadline_sched.sv
 rtl/bfa_lock_walker.sv
 rtl/bfa_lock_visitors.sv
 rtl/bfa_lock_table.sv
+rtl/bfa_lock_node_flags.sv
+rtl/bfa_lock_intake.sv
 rtl/bfa_lock_engine.sv
 dv/unit/lock/tb_lock_engine_core.sv
 dv/unit/lock/tb_bfa_lock_engine.sv

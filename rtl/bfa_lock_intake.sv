@@ -1,0 +1,261 @@
+// Lock engine S0: the holds before acceptance, the requeue slot and what enters S1 next.
+module bfa_lock_intake
+  import bfa_pkg::*;
+  import bfa_lock_pkg::*;
+#(
+    parameter bfa_cfg_t    Cfg         = BfaDefaultCfg,
+    parameter int unsigned NumVisitors = Cfg.num_walkers + 1,
+    parameter int unsigned CountWidth  = $clog2(NumVisitors + 2)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                                 cmd_valid_i,
+    output logic                                 cmd_ready_o,
+    input  bfa_sync_cmd_t                        cmd_i,
+    output logic                                 accept_o,
+    output logic           [Cfg.num_threads-1:0] arriving_o,   // thread of cmd_i, one-hot
+    input  bfa_lock_mode_e                       read_mode_i,  // mode of cmd_i's lock
+    input  bfa_lock_cfg_t  [  Cfg.num_locks-1:0] lock_cfg_i,
+
+    input logic [Cfg.num_threads-1:0] linked_i,
+    input logic [Cfg.num_threads-1:0] expired_i,
+
+    // Command in S1, and the visits of this cycle
+    input logic                                                 s1_valid_i,
+    input bfa_sync_cmd_t                                        s1_cmd_i,
+    input bfa_walk_t     [NumVisitors-1:0]                      walks_i,
+    input logic          [NumVisitors-1:0]                      moved_i,
+    input logic          [NumVisitors-1:0][Cfg.num_threads-1:0] cut_nodes_i,
+
+    // Requeue slot, taken by S0 whenever it is valid
+    output logic                       requeue_valid_o,
+    output logic [  ThreadIdWidth-1:0] requeue_node_o,
+    output logic [    LockIdWidth-1:0] requeue_mutex_o,
+    output logic [     LevelWidth-1:0] requeue_level_o,
+    output logic [    LockIdWidth-1:0] requeue_source_o,  // the condition variable it left
+    output logic [    LockIdWidth-1:0] s1_source_o,       // same, for the requeue in S1
+    output logic [Cfg.num_threads-1:0] moved_nodes_o,
+    output logic [    LockIdWidth-1:0] moved_mutex_o,
+
+    // Walker budget
+    output logic [CountWidth-1:0] committed_o,
+
+    // What S1 works on next
+    output logic                   wait_ready_o,       // an accepted WAIT reads its mutex now
+    output logic [LockIdWidth-1:0] presented_mutex_o,  // mutex of the lock presented last cycle
+    output logic                   advance_o,
+    output logic                   second_select_o,
+    output logic [LockIdWidth-1:0] second_lock_o
+);
+
+  localparam int unsigned NumNodes = Cfg.num_threads;
+  localparam int unsigned NumLocks = Cfg.num_locks;
+  localparam int unsigned NumWalkers = NumVisitors - 1;
+
+  typedef logic [NumNodes-1:0] node_set_t;
+
+  function automatic node_set_t decode(input logic [ThreadIdWidth-1:0] index);
+    node_set_t set;
+    for (int unsigned n = 0; n < NumNodes; n++) set[n] = index == ThreadIdWidth'(n);
+    return set;
+  endfunction
+
+  function automatic logic is_acquire(input bfa_sync_kind_e kind);
+    return kind == SyncAcquire || kind == SyncAcquireShared;
+  endfunction
+
+  function automatic logic is_signal(input bfa_sync_kind_e kind);
+    return kind == SyncSignal || kind == SyncBroadcast;
+  endfunction
+
+  // Commands that may start a walk in S1
+  function automatic logic is_walk_start(input bfa_sync_kind_e kind);
+    return kind == SyncRelease || kind == SyncWait || is_signal(kind);
+  endfunction
+
+  // Fields of the shared command that S0 has no use for
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_fields = ^{cmd_i.deadline, cmd_i.level, cmd_i.sense, cmd_i.tag, cmd_i.stamp,
+                           s1_cmd_i.thread, s1_cmd_i.deadline, s1_cmd_i.level, s1_cmd_i.sense,
+                           s1_cmd_i.tag, s1_cmd_i.stamp};
+
+  logic wait_first;  // S1 holds the first cycle of a WAIT
+  logic s1_release;
+  logic s1_signal;
+
+  assign wait_first = s1_valid_i && s1_cmd_i.kind == SyncWait;
+  assign s1_release = s1_valid_i && s1_cmd_i.kind == SyncRelease;
+  assign s1_signal  = s1_valid_i && is_signal(s1_cmd_i.kind);
+
+  // REQUEUE SLOT
+  // A node that a move cuts from a condition variable is registered here, and S0 takes it in the
+  // next cycle, ahead of the sync lane.
+  logic                     requeue_valid_q;
+  logic [ThreadIdWidth-1:0] requeue_node_q;
+  logic [  LockIdWidth-1:0] requeue_mutex_q;
+  logic [   LevelWidth-1:0] requeue_level_q;
+  logic [  LockIdWidth-1:0] requeue_source_q;
+  logic [  LockIdWidth-1:0] s1_source_q;
+  logic                     moved_any;
+  logic [ThreadIdWidth-1:0] moved_node;
+  logic [   LevelWidth-1:0] moved_level;
+  logic [  LockIdWidth-1:0] moved_source;
+
+  always_comb begin
+    moved_any = |moved_i;
+    moved_node = '0;
+    moved_mutex_o = '0;
+    moved_level = '0;
+    moved_source = '0;
+    moved_nodes_o = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (moved_i[v]) begin
+        moved_node |= walks_i[v].node;
+        moved_mutex_o |= walks_i[v].mutex;
+        moved_level |= walks_i[v].state.level;
+        moved_source |= walks_i[v].lock;
+        moved_nodes_o |= cut_nodes_i[v];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requeue_valid_q <= 1'b0;
+      requeue_node_q <= '0;
+      requeue_mutex_q <= '0;
+      requeue_level_q <= '0;
+      requeue_source_q <= '0;
+      s1_source_q <= '0;
+    end else begin
+      requeue_valid_q <= moved_any;
+      if (moved_any) begin
+        requeue_node_q   <= moved_node;
+        requeue_mutex_q  <= moved_mutex_o;
+        requeue_level_q  <= moved_level;
+        requeue_source_q <= moved_source;
+      end
+      if (requeue_valid_q) s1_source_q <= requeue_source_q;
+    end
+  end
+
+  assign requeue_valid_o = requeue_valid_q;
+  assign requeue_node_o = requeue_node_q;
+  assign requeue_mutex_o = requeue_mutex_q;
+  assign requeue_level_o = requeue_level_q;
+  assign requeue_source_o = requeue_source_q;
+  assign s1_source_o = s1_source_q;
+
+  // WALKER BUDGET
+  // Committed walkers: busy ones, plus one each for the walk in S2 and a command in S1 that may
+  // start one. Such a command waits in S0 unless two would be left, one for itself and one for
+  // the unlinker, so the walks of S1 and S2 always find a walker.
+  always_comb begin
+    committed_o = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (walks_i[v].valid) committed_o++;
+    end
+    if (s1_valid_i && is_walk_start(s1_cmd_i.kind)) committed_o++;
+  end
+
+  // HOLDS
+  // A WAIT is held in the first cycle it is presented, and its mutex is read in the next from
+  // the lock number kept in index_q, so the read adds nothing to the paths from cmd_i. Commands
+  // held at S0 are stable, which keeps index_q valid until acceptance.
+  node_set_t                   arriving;
+  logic                        own_stale;  // the thread's node is linked and expired
+  logic                        wait_ready_q;  // the presented WAIT was presented before
+  logic      [LockIdWidth-1:0] index_q;
+  logic                        move_busy;
+  logic                        post_walked;  // a walk or S1's RELEASE is on the lock
+  logic                        hold_all;
+  logic                        hold_own;
+  logic                        hold_walker;
+  logic                        hold_first;
+  logic                        hold_move;
+  logic                        hold_post;
+
+  always_comb begin
+    arriving = decode(cmd_i.thread);
+    own_stale = |(arriving & linked_i & expired_i);
+
+    move_busy = s1_signal;
+    post_walked = s1_release && s1_cmd_i.index == cmd_i.index;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (walks_i[v].valid && walks_i[v].move) move_busy = 1'b1;
+      if (walks_i[v].valid && walks_i[v].lock == cmd_i.index) post_walked = 1'b1;
+    end
+
+    presented_mutex_o = '0;
+    for (int unsigned index = 0; index < NumLocks; index++) begin
+      if (index_q == LockIdWidth'(index)) presented_mutex_o = lock_cfg_i[index].mutex;
+    end
+  end
+
+  assign arriving_o = arriving;
+  assign hold_all = requeue_valid_q || wait_first;
+  // An acquire or WAIT waits while its thread's own timed-out node is still queued, and the
+  // unlinker takes that node first.
+  assign hold_own = (is_acquire(cmd_i.kind) || cmd_i.kind == SyncWait) && own_stale;
+  assign hold_walker = is_walk_start(cmd_i.kind) && committed_o >= CountWidth'(NumWalkers - 1);
+  assign hold_first = cmd_i.kind == SyncWait && !wait_ready_q;
+  assign hold_move = (cmd_i.kind == SyncWait || is_signal(cmd_i.kind)) && move_busy;
+  // A post waits while a walk on its semaphore could still add the unit
+  assign hold_post = cmd_i.kind == SyncRelease && read_mode_i == LockSemaphore && post_walked;
+  assign cmd_ready_o = rst_ni && !hold_all &&
+      !(cmd_valid_i && (hold_own || hold_walker || hold_first || hold_move || hold_post));
+  assign accept_o = cmd_valid_i && cmd_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_ready_q <= 1'b0;
+      index_q      <= '0;
+    end else begin
+      wait_ready_q <= cmd_valid_i && cmd_i.kind == SyncWait && !accept_o;
+      index_q      <= cmd_i.index;
+    end
+  end
+
+  assign wait_ready_o = wait_ready_q;
+
+  // NEXT S1
+  // A requeue and a WAIT's second cycle never meet, because a move holds WAITs at S0.
+  assign advance_o = accept_o || requeue_valid_q || wait_first;
+  assign second_select_o = requeue_valid_q || wait_first || wait_ready_q;
+
+  always_comb begin
+    if (requeue_valid_q) begin
+      second_lock_o = requeue_mutex_q;
+    end else if (wait_first) begin
+      second_lock_o = s1_cmd_i.index;
+    end else begin
+      second_lock_o = presented_mutex_o;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_walkers_in_budget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) committed_o <= CountWidth'(NumWalkers));
+
+  a_one_requeue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(moved_i));
+
+  a_requeue_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(requeue_valid_q && (accept_o || wait_first)));
+
+  a_no_arrive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cmd_valid_i || cmd_i.kind != SyncArrive);
+
+  a_command_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
+      cmd_i
+  ));
+`endif
+
+endmodule
