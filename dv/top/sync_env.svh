@@ -221,7 +221,7 @@ class sync_env extends bfa_axi_observer;
 
   task automatic set_lock_mode(int lock, bfa_lock_mode_e mode);
     bit error;
-    apb_write(16'(RegLockModeBase + 4 * lock), {30'b0, mode}, error);
+    apb_write(16'(RegLockModeBase + 4 * lock), {29'b0, mode}, error);
     bfa_report::check(!error, $sformatf("lock %0d: mode write refused", lock));
   endtask
 
