@@ -22,66 +22,133 @@ Lock engine
 
 ``bfa_lock_formal`` instantiates ``bfa_lock_engine``, which contains the lock table, the hand-off
 visitors (S2 and the two walkers, in ``bfa_lock_visitors``), the waiter pool and the deadline
-scheduler.
+scheduler. Of the four locks, lock 2 is a counting semaphore and lock 3 a condition variable
+whose mutex is lock 0. Locks 0 and 1 take the other modes.
 
 Environment
 -----------
 
 - One command source holds its command until ``cmd_ready_o``. Each new command has a free kind
-  (ACQUIRE, ACQUIRE_SHARED or RELEASE, because ARRIVE never reaches the engine), a lock from 0
-  to 7 and a thread from 0 to 15, so bad indexes and bad threads are included, and a free
-  priority.
+  (ACQUIRE, ACQUIRE_SHARED, RELEASE, WAIT, SIGNAL or BROADCAST, because ARRIVE and kind 7 never
+  reach the engine), a lock from 0 to 7 and a thread from 0 to 15, so bad indexes, bad threads
+  and commands in the wrong mode are included, and a free priority.
 - A deadline is either ``NoDeadline`` or the timebase of the cycle the command is chosen plus
   an offset from -8 to +55.
 - The timebase advances by one in every cycle. The bounded proof starts it at 1024 so that the
   64-bit compares fold to a few bits. The testbench starts it at a random value. Part of the
   unbounded proof sets ``FreeTime`` instead, which gives the timebase a free value in every
   cycle (see One-step proofs below).
-- A lock's mode changes at the end of a cycle in which ``lock_busy_o`` of that lock is low, and
-  never to the reserved value 3. This is when the register block checks and commits a LockMode
-  write, and any number of locks may change in one cycle.
+- The monitor holds the LockMode registers (``lock_cfg_i``) and takes at most one LockMode write
+  per cycle, which it checks and commits in that cycle as the register block does in its first
+  access cycle. A write is refused while ``lock_busy_o`` of its lock is high, while the lock is a
+  semaphore whose count differs from its initial count, and while it is the mutex of a condition
+  variable whose ``lock_busy_o`` is high. A write that is not refused pulses
+  ``count_load_valid_i`` with its initial count (0 to 3).
+- Lock 0 takes FIFO or priority mode and lock 1 FIFO, priority or reader-writer mode. Locks 2 and
+  3 keep their modes, and a write to them only loads a new initial count. After reset every
+  initial count is 0, locks 0 and 1 are FIFO locks, and the mutex of lock 3 is lock 0.
 - ``thread_waiting_i`` is the monitor's own view: set by a WAITING status write and cleared by
   the thread's grant or timeout wake.
 
 Properties
 ----------
 
-The monitor keeps an exclusive and a reader bit per thread and lock. GRANTED status writes and
-``grant_wake_o`` (with ``wake_lock_o`` and ``wake_shared_o``) set them, and an IDLE status
-write, which only a RELEASE that was not rejected produces, clears them.
+The monitor keeps an exclusive and a reader bit per thread for each lock in FIFO, priority or
+reader-writer mode. GRANTED status writes and ``grant_wake_o`` (with ``wake_lock_o`` and
+``wake_shared_o``) set them. An IDLE status write, which only a RELEASE that was not rejected
+produces on these locks, clears them, and so does the WAITING status of a WAIT for the mutex of
+its condition variable.
+
+A WAITING status written together with ``done_valid_o`` comes from the S1 of a command. One
+written without it comes from the requeue S1 of a moved node, which keeps its wait and its
+deadline, and from then on the monitor counts it as waiting on the mutex.
+
+For the semaphore the monitor keeps a shadow count. It is loaded with every count load, takes one
+unit for every grant (a GRANTED status at S1, or a grant wake on the semaphore), and adds one for
+every post (an IDLE status of a RELEASE). A post that starts a walk hands its unit to the walk,
+so ``lock_count_o`` is one below the shadow in every cycle in which a walk visits the semaphore
+and in the cycle of the grant wake it ends with. This states the count rule of the
+specification, initial count minus immediate grants plus the posts that find no waiter, in
+quantities the ports show, because a post that a walk passes to a waiter is also a grant.
+
+Moves are taken from the visitors' ``moved_o`` and ``walks_o``, and the semaphore's walks from
+``walks_o`` and ``posted_o``. The mutex's holder in ``a_mutex_after_grant`` is read from the lock
+table.
 
 .. list-table:: Lock engine properties
    :header-rows: 1
-   :widths: 24 76
+   :widths: 28 72
 
    * - Assertion
      - Rule
    * - ``a_one_writer``
-     - At most one exclusive holder or writer per lock.
+     - At most one exclusive holder or writer per lock, so the mutex never has two holders.
    * - ``a_writer_alone``
      - Never a writer and a reader on one lock.
    * - ``a_wake_owed``
      - A grant or timeout wake goes only to a waiting thread. Because the wake ends the wait,
-       this also rules out a second wake.
+       this also rules out a second wake, for a moved node as for any other.
    * - ``a_queue_fresh``
-     - A WAITING status is never written for a thread that is already waiting.
+     - A WAITING status of a command is never written for a thread that is already waiting.
    * - ``a_one_wake_kind``
      - A thread never gets a grant wake and a timeout wake in one cycle.
    * - ``a_grant_in_time``
-     - A waiter with deadline D is granted only at a visit in which the timebase is below D
-       (``grant_wake_o`` is one cycle after the visit).
+     - A waiter with deadline D is granted only at a visit or a requeue S1 in which the timebase
+       is below D (``grant_wake_o`` is one cycle after it).
    * - ``a_timeout_on_time``
      - ``timeout_wake_o`` of a thread comes only when the timebase is D + 1, so ``wake_o``
        pulses at D + 2.
    * - ``a_wait_bounded``
      - A waiter with a deadline is never still waiting at timebase D + 2. With
-       ``a_wake_owed`` this gives exactly one wake to every timed waiter.
+       ``a_wake_owed`` this gives exactly one wake to every timed waiter, moved or not.
    * - ``a_handoff_bounded``
-     - A lock is never left without a holder for more than 9 cycles in a row while a thread
-       waits on it.
+     - A FIFO, priority or reader-writer lock is never left without a holder for more than 9
+       cycles in a row while a thread waits on it.
+   * - ``a_count_conserved``
+     - The semaphore's ``lock_count_o`` equals the shadow count, less one while a walk holds a
+       posted unit.
+   * - ``a_semaphore_grants_first``
+     - An ACQUIRE of the semaphore is queued or refused at S1 only when ``lock_count_o`` is zero.
+   * - ``a_semaphore_no_idle_unit``
+     - In every cycle in which no walk visits the semaphore, a count above zero never stands
+       beside a live waiter on it.
+   * - ``a_grant_not_waiting``
+     - A GRANTED status is never written at S1 for a waiting thread, so a moved thread is
+       granted only by its wake.
+   * - ``a_mutex_after_grant``
+     - A thread that waits on the condition variable or the mutex is not the mutex's holder in
+       the lock table, apart from the cycle of its grant wake.
+   * - ``a_move_sound``
+     - A move takes only a live node of a thread that waits on the condition variable.
+   * - ``a_requeue_on_time``
+     - A WAITING status without ``done_valid_o`` is written only two cycles after the thread's
+       move, and names the mutex.
+   * - ``a_requeue_lands``
+     - A moved node that does not queue on the mutex at its requeue S1 gets its grant wake on
+       the mutex in the next cycle, so no wake is lost across the requeue slot.
 
-The covers ``c_handoff`` and ``c_timeout`` show that a hand-off grant and a timeout are reached
-within the proof depth.
+The covers show that these are reached within the cover depth:
+
+.. list-table:: Lock engine covers
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cover
+     - Reached
+   * - ``c_handoff``
+     - A hand-off grant wake.
+   * - ``c_timeout``
+     - A timeout wake.
+   * - ``c_semaphore_post``
+     - A semaphore walk that ends with a post.
+   * - ``c_signal_requeue_grant``
+     - The grant wake of a node that a SIGNAL moved and its requeue S1 granted.
+   * - ``c_broadcast_two``
+     - The second node moved by one BROADCAST.
+   * - ``c_requeue_expired``
+     - A moved node that expired in the requeue slot and queues on the mutex expired.
+   * - ``c_wait_refused``
+     - A WAIT refused at its first S1 because its deadline had passed.
 
 Progress bound
 --------------

@@ -1,4 +1,4 @@
-// Lock engine with a free command source and the holder and wake invariants.
+// Lock engine with a free command source and the holder, wake, count and move invariants.
 module bfa_lock_formal
   import bfa_pkg::*;
 #(
@@ -10,22 +10,31 @@ module bfa_lock_formal
     input logic rst_ni,
 
     // Free choices
-    input logic                               command_valid_i,
-    input bfa_sync_kind_e                     command_kind_i,
-    input logic           [              2:0] command_lock_i,
-    input logic           [              3:0] command_thread_i,
-    input logic           [              1:0] command_level_i,
-    input logic                               command_timed_i,
-    input logic           [              5:0] command_offset_i,
-    input logic           [Cfg.num_locks-1:0] mode_write_i,
-    input bfa_lock_mode_e [Cfg.num_locks-1:0] mode_next_i,
-    input logic           [    TimeWidth-1:0] timebase_choice_i
+    input logic                           command_valid_i,
+    input bfa_sync_kind_e                 command_kind_i,
+    input logic           [          2:0] command_lock_i,
+    input logic           [          3:0] command_thread_i,
+    input logic           [          1:0] command_level_i,
+    input logic                           command_timed_i,
+    input logic           [          5:0] command_offset_i,
+    input logic                           config_write_i,
+    input logic           [          1:0] config_lock_i,
+    input bfa_lock_mode_e                 config_mode_i,
+    input logic           [          1:0] config_count_i,
+    input logic           [TimeWidth-1:0] timebase_choice_i
 );
 
   localparam int unsigned NumThreads = Cfg.num_threads;
   localparam int unsigned NumLocks = Cfg.num_locks;
+  localparam int unsigned NumVisitors = Cfg.num_walkers + 1;
+
+  // Lock 0 is the mutex of the condition variable, and lock 1 takes the other exclusive modes
+  localparam logic [LockIdWidth-1:0] MutexLock = LockIdWidth'(0);
+  localparam logic [LockIdWidth-1:0] SemaphoreLock = LockIdWidth'(2);
+  localparam logic [LockIdWidth-1:0] ConditionLock = LockIdWidth'(3);
 
   typedef logic [NumThreads-1:0] thread_set_t;
+  typedef logic [SemCountWidth-1:0] count_t;
 
   // TIMEBASE
   // Loaded during reset and advanced by one in every other cycle. A fixed start lets the
@@ -43,7 +52,8 @@ module bfa_lock_formal
   end
 
   // COMMAND SOURCE
-  // A command stays on the input until the engine takes it.
+  // A command stays on the input until the engine takes it. ARRIVE never reaches the engine and
+  // kind 7 is refused at the port, so both are replaced.
   logic          cmd_valid_q;
   bfa_sync_cmd_t cmd_q;
   logic          cmd_ready;
@@ -51,7 +61,12 @@ module bfa_lock_formal
 
   always_comb begin
     next_cmd = '0;
-    next_cmd.kind = command_kind_i == SyncArrive ? SyncRelease : command_kind_i;
+    case (command_kind_i)
+      SyncArrive: next_cmd.kind = SyncRelease;
+      SyncAcquire, SyncAcquireShared, SyncRelease, SyncWait, SyncSignal, SyncBroadcast:
+      next_cmd.kind = command_kind_i;
+      default: next_cmd.kind = SyncAcquire;
+    endcase
     next_cmd.index = LockIdWidth'(command_lock_i);
     next_cmd.thread = ThreadIdWidth'(command_thread_i);
     next_cmd.level = command_level_i;
@@ -70,26 +85,58 @@ module bfa_lock_formal
     end
   end
 
-  // LOCK MODES
-  // A mode changes at the end of a cycle in which its lock is not busy, which is when the
-  // register block checks and commits a LockMode write. Any number of locks may change at once.
+  // LOCK CONFIGURATION
+  // One LockMode write per cycle, checked and committed in that cycle as the register block does
+  // in its first access cycle. Lock 2 stays a semaphore and lock 3 a condition variable on lock 0,
+  // so a write to them only loads a new initial count. Lock 0 takes FIFO or priority mode, and
+  // lock 1 any mode of the first three.
+  bfa_lock_cfg_t  [NumLocks-1:0] config_q;
   bfa_lock_mode_e [NumLocks-1:0] mode_q;
   logic           [NumLocks-1:0] lock_busy;
-  logic           [NumLocks-1:0] mode_take;
+  count_t         [NumLocks-1:0] lock_count;
+  logic                          config_busy;
+  logic                          config_legal;
+  logic                          config_take;
+  bfa_lock_cfg_t                 config_next;
 
   always_comb begin
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-      mode_take[lock] = mode_write_i[lock] && !lock_busy[lock] && mode_next_i[lock] != 2'd3;
+      mode_q[lock] = config_q[lock].mode;
     end
+
+    config_busy = lock_busy[config_lock_i] ||
+        (config_q[config_lock_i].mode == LockSemaphore &&
+         lock_count[config_lock_i] != config_q[config_lock_i].initial_count);
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (config_q[lock].mode == LockCondition && lock_busy[lock] &&
+          config_q[lock].mutex == LockIdWidth'(config_lock_i)) begin
+        config_busy = 1'b1;
+      end
+    end
+
+    config_next = config_q[config_lock_i];
+    config_next.initial_count = count_t'(config_count_i);
+    config_legal = 1'b1;
+    if (LockIdWidth'(config_lock_i) == MutexLock) begin
+      config_next.mode = config_mode_i;
+      config_legal = config_mode_i == LockFifo || config_mode_i == LockPriority;
+    end else if (LockIdWidth'(config_lock_i) != SemaphoreLock &&
+                 LockIdWidth'(config_lock_i) != ConditionLock) begin
+      config_next.mode = config_mode_i;
+      config_legal = config_mode_i == LockFifo || config_mode_i == LockPriority ||
+          config_mode_i == LockReaderWriter;
+    end
+    config_take = config_write_i && config_legal && !config_busy;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q <= {NumLocks{LockFifo}};
-    end else begin
-      for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-        if (mode_take[lock]) mode_q[lock] <= mode_next_i[lock];
-      end
+      config_q <= '0;
+      config_q[SemaphoreLock].mode <= LockSemaphore;
+      config_q[ConditionLock].mode <= LockCondition;
+      config_q[ConditionLock].mutex <= MutexLock;
+    end else if (config_take) begin
+      config_q[config_lock_i] <= config_next;
     end
   end
 
@@ -129,7 +176,11 @@ module bfa_lock_formal
       .timeout_wake_o       (timeout_wake),
       .wake_lock_o          (wake_lock),
       .wake_shared_o        (wake_shared),
-      .lock_mode_i          (mode_q),
+      .lock_cfg_i           (config_q),
+      .count_load_valid_i   (config_take),
+      .count_load_lock_i    (LockIdWidth'(config_lock_i)),
+      .count_load_value_i   (config_next.initial_count),
+      .lock_count_o         (lock_count),
       .lock_busy_o          (lock_busy),
       .error_valid_o        (error_valid),
       .error_o              (error)
@@ -137,7 +188,7 @@ module bfa_lock_formal
 
   // S1 COPY
   /* verilator lint_off UNUSEDSIGNAL */
-  bfa_sync_cmd_t s1_cmd_q;  // only the deadline is read
+  bfa_sync_cmd_t s1_cmd_q;  // kind and deadline are read
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,28 +199,43 @@ module bfa_lock_formal
     end
   end
 
-  // WAITING THREADS
-  // A thread waits from its WAITING status until its wake, and keeps the deadline it queued with.
-  thread_set_t                                   wakes;
-  thread_set_t                                   queued;
-  thread_set_t                                   released;
-  thread_set_t                                   granted_now;
-  thread_set_t                                   timed_q;
-  logic        [NumThreads-1:0][  TimeWidth-1:0] deadline_q;
-  logic        [NumThreads-1:0][LockIdWidth-1:0] wait_lock_q;
-
-  assign wakes = grant_wake | timeout_wake;
+  // STATUS WRITES
+  // A write with done comes from a command's own S1 (the first S1 cycle of a WAIT). A write
+  // without done comes from the S1 of a moved node, which queues it on the mutex.
+  thread_set_t                status_hit;
+  thread_set_t                queued;
+  thread_set_t                fresh;
+  thread_set_t                requeued;
+  thread_set_t                released;
+  thread_set_t                granted_now;
+  logic        [NumLocks-1:0] status_on;
+  logic                       wait_queued;
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      queued[thread] = status_valid && status_thread == ThreadIdWidth'(thread) &&
-          status.state == StatusWaiting;
-      granted_now[thread] = status_valid && status_thread == ThreadIdWidth'(thread) &&
-          status.state == StatusGranted;
-      released[thread] = status_valid && status_thread == ThreadIdWidth'(thread) &&
-          status.state == StatusIdle;
+      status_hit[thread] = status_valid && status_thread == ThreadIdWidth'(thread);
     end
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      status_on[lock] = status.index == LockIdWidth'(lock);
+    end
+    queued = status_hit & {NumThreads{status.state == StatusWaiting}};
+    fresh = queued & {NumThreads{done_valid}};
+    requeued = queued & {NumThreads{!done_valid}};
+    granted_now = status_hit & {NumThreads{status.state == StatusGranted}};
+    released = status_hit & {NumThreads{status.state == StatusIdle}};
+    wait_queued = done_valid && status.state == StatusWaiting && status.index == ConditionLock;
   end
+
+  // WAITING THREADS
+  // A thread waits from its WAITING status until its wake. It keeps the deadline it queued with
+  // through a move, and the lock it waits on becomes the mutex when the moved node queues there.
+  thread_set_t                                   wakes;
+  thread_set_t                                   timed_q;
+  logic        [NumThreads-1:0][  TimeWidth-1:0] deadline_q;
+  logic        [NumThreads-1:0][LockIdWidth-1:0] wait_lock_q;
+  thread_set_t                                   live;
+
+  assign wakes = grant_wake | timeout_wake;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,34 +246,48 @@ module bfa_lock_formal
     end else begin
       waiting_q <= (waiting_q | queued) & ~wakes;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-        if (queued[thread]) begin
-          timed_q[thread]     <= s1_cmd_q.deadline != NoDeadline;
-          deadline_q[thread]  <= s1_cmd_q.deadline;
-          wait_lock_q[thread] <= status.index;
+        if (fresh[thread]) begin
+          timed_q[thread]    <= s1_cmd_q.deadline != NoDeadline;
+          deadline_q[thread] <= s1_cmd_q.deadline;
         end
+        if (queued[thread]) wait_lock_q[thread] <= status.index;
       end
     end
   end
 
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      live[thread] = !timed_q[thread] || timebase_q < deadline_q[thread];
+    end
+  end
+
   // HOLDERS
-  // Exclusive and reader holds per thread and lock, as the outputs show them.
+  // Exclusive and reader holds per thread and lock, as the outputs show them. A semaphore and a
+  // condition variable have no holder. A WAIT that queues gives up the mutex.
   thread_set_t [NumLocks-1:0] writer_q;
   thread_set_t [NumLocks-1:0] reader_q;
   thread_set_t [NumLocks-1:0] writer_d;
   thread_set_t [NumLocks-1:0] reader_d;
+  logic        [NumLocks-1:0] owned;
 
   always_comb begin
     writer_d = writer_q;
     reader_d = reader_q;
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      owned[lock] = mode_q[lock] == LockFifo || mode_q[lock] == LockPriority ||
+          mode_q[lock] == LockReaderWriter;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-        if (status.index == LockIdWidth'(lock)) begin
+        if (status_on[lock]) begin
           if (released[thread]) begin
             writer_d[lock][thread] = 1'b0;
             reader_d[lock][thread] = 1'b0;
           end
           if (granted_now[thread] && !status.shared) writer_d[lock][thread] = 1'b1;
           if (granted_now[thread] && status.shared) reader_d[lock][thread] = 1'b1;
+        end
+        if (wait_queued && fresh[thread] &&
+            config_q[ConditionLock].mutex == LockIdWidth'(lock)) begin
+          writer_d[lock][thread] = 1'b0;
         end
         if (grant_wake[thread] && wake_lock[thread] == LockIdWidth'(lock)) begin
           if (wake_shared[thread]) begin
@@ -216,6 +296,10 @@ module bfa_lock_formal
             writer_d[lock][thread] = 1'b1;
           end
         end
+      end
+      if (!owned[lock]) begin
+        writer_d[lock] = '0;
+        reader_d[lock] = '0;
       end
     end
   end
@@ -233,7 +317,8 @@ module bfa_lock_formal
   // HAND-OFF STALLS
   // Cycles in a row in which a lock has no holder while a thread waits on it. A hand-off leaves
   // the lock free for 2 + k cycles, where k is the number of expired nodes it passes, and it
-  // can pass each of the other NumThreads - 1 nodes at most once.
+  // can pass each of the other NumThreads - 1 nodes at most once. A semaphore and a condition
+  // variable are left out, because their waiters wait for a post or a signal.
   localparam int unsigned HandoffBound = 2 + NumThreads - 1;
   localparam int unsigned StallWidth = $clog2(HandoffBound + 2);
 
@@ -243,7 +328,7 @@ module bfa_lock_formal
 
   always_comb begin
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-      free_waited[lock] = writer_q[lock] == '0 && reader_q[lock] == '0;
+      free_waited[lock] = owned[lock] && writer_q[lock] == '0 && reader_q[lock] == '0;
       waited = 1'b0;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         if (waiting_q[thread] && wait_lock_q[thread] == LockIdWidth'(lock)) waited = 1'b1;
@@ -266,12 +351,140 @@ module bfa_lock_formal
     end
   end
 
+  // VISITS
+  // Which visitor walks the semaphore, and which nodes a move takes, from the visitors' ports
+  bfa_lock_pkg::bfa_walk_t [NumVisitors-1:0] visits;
+  logic                    [NumVisitors-1:0] moves;
+  logic                    [NumVisitors-1:0] posts;
+  logic                                      semaphore_walked;
+  logic                                      semaphore_posted;
+  thread_set_t                               moved_now;
+  thread_set_t                               broadcast_moved;
+
+  assign visits = u_lock_engine.u_visitors.walks_o;
+  assign moves  = u_lock_engine.u_visitors.moved_o;
+  assign posts  = u_lock_engine.u_visitors.posted_o;
+
+  always_comb begin
+    semaphore_walked = 1'b0;
+    semaphore_posted = 1'b0;
+    moved_now = '0;
+    broadcast_moved = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (visits[v].valid && visits[v].lock == SemaphoreLock) begin
+        semaphore_walked = 1'b1;
+        if (posts[v]) semaphore_posted = 1'b1;
+      end
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        if (visits[v].valid && moves[v] && visits[v].node == ThreadIdWidth'(thread)) begin
+          moved_now[thread] = 1'b1;
+          if (visits[v].broadcast) broadcast_moved[thread] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // SEMAPHORE COUNT
+  // The shadow takes a unit for every grant, immediate or by a walk, adds one for every post,
+  // and follows every count load. A post that starts a walk hands its unit to the walk, so the
+  // engine's count lags the shadow by one from the first visit until the grant wake, or until
+  // the visit that posts the unit.
+  count_t      count_shadow_q;
+  count_t      count_shadow_d;
+  logic        count_in_flight;
+  thread_set_t semaphore_waiter;
+
+  always_comb begin
+    count_shadow_d = count_shadow_q;
+    if (status_valid && done_valid && status.index == SemaphoreLock) begin
+      if (status.state == StatusGranted) count_shadow_d -= 1'b1;
+      if (status.state == StatusIdle) count_shadow_d += 1'b1;
+    end
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      if (grant_wake[thread] && wake_lock[thread] == SemaphoreLock) count_shadow_d -= 1'b1;
+    end
+    if (config_take && LockIdWidth'(config_lock_i) == SemaphoreLock) begin
+      count_shadow_d = config_next.initial_count;
+    end
+
+    count_in_flight = semaphore_walked;
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      if (grant_wake[thread] && wake_lock[thread] == SemaphoreLock) count_in_flight = 1'b1;
+      // A live waiter on the semaphore, leaving out one whose grant wake is shown now
+      semaphore_waiter[thread] = waiting_q[thread] && wait_lock_q[thread] == SemaphoreLock &&
+          live[thread] && !grant_wake[thread];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_shadow_q <= '0;
+    end else begin
+      count_shadow_q <= count_shadow_d;
+    end
+  end
+
+  // MOVES AND REQUEUES
+  // Cycles since a node was moved, up to the grant wake of a requeue that grants it. The requeue
+  // S1 comes two cycles after the move.
+  localparam int unsigned RequeueGrant = 3;
+
+  logic        [NumThreads-1:0][1:0] requeue_age_q;
+  thread_set_t                       by_signal_q;
+  logic        [           1:0]      broadcast_moves_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requeue_age_q     <= '0;
+      by_signal_q       <= '0;
+      broadcast_moves_q <= '0;
+    end else begin
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        if (moved_now[thread]) begin
+          requeue_age_q[thread] <= 2'd1;
+          by_signal_q[thread]   <= !broadcast_moved[thread];
+        end else if (requeue_age_q[thread] == 2'd3 || (requeue_age_q[thread] == 2'd2 &&
+                                                       requeued[thread])) begin
+          requeue_age_q[thread] <= '0;
+        end else if (requeue_age_q[thread] != '0) begin
+          requeue_age_q[thread] <= requeue_age_q[thread] + 1'b1;
+        end
+      end
+      if (done_valid && s1_cmd_q.kind == SyncBroadcast) begin
+        broadcast_moves_q <= '0;
+      end else if (broadcast_moved != '0 && broadcast_moves_q != 2'd3) begin
+        broadcast_moves_q <= broadcast_moves_q + 1'b1;
+      end
+    end
+  end
+
+  // MUTEX HOLDER
+  // The lock table's holder of the mutex, which a moved thread must not become before its grant
+  logic                            mutex_held;
+  logic        [ThreadIdWidth-1:0] mutex_holder;
+  thread_set_t                     mutex_waiter;
+  thread_set_t                     requeue_due;
+
+  always_comb begin
+    mutex_held   = 1'b0;
+    mutex_holder = '0;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (config_q[ConditionLock].mutex == LockIdWidth'(lock)) begin
+        mutex_held   = u_lock_engine.u_lock_table.held_q[lock];
+        mutex_holder = u_lock_engine.u_lock_table.holder_q[lock];
+      end
+    end
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      mutex_waiter[thread] = waiting_q[thread] && !grant_wake[thread] &&
+          (wait_lock_q[thread] == ConditionLock || wait_lock_q[thread] == MutexLock);
+      requeue_due[thread] = requeue_age_q[thread] == 2'(RequeueGrant);
+    end
+  end
+
 `ifdef LOCK_HELPERS
   // ENGINE STATE
   // The helpers read the engine's own state, and every internal name they use is taken here,
   // so a change inside the engine is mended in this block alone.
-  localparam int unsigned NumVisitors = Cfg.num_walkers + 1;
-
   bfa_lock_pkg::bfa_waiter_node_t [ NumThreads-1:0]                    nodes;
   thread_set_t                                                         linked;
   thread_set_t                                                         expired;
@@ -408,7 +621,7 @@ module bfa_lock_formal
       if (readers_any[lock] != (reader_row[lock] != '0)) descriptor_fault[1] = 1'b1;
       if (held[lock] && 32'(holder[lock]) >= NumThreads) descriptor_fault[2] = 1'b1;
       if (readers_any[lock] && mode_q[lock] != LockReaderWriter) descriptor_fault[3] = 1'b1;
-      if (mode_q[lock] == 2'd3) descriptor_fault[3] = 1'b1;
+      if (32'(mode_q[lock]) > 32'(LockCondition)) descriptor_fault[3] = 1'b1;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         logic pending;
         logic holds;
@@ -641,7 +854,6 @@ module bfa_lock_formal
     end
   end
 `endif
-
 `ifdef FORMAL
   // ENVIRONMENT
   // The timebase never wraps inside a trace.
@@ -666,6 +878,14 @@ module bfa_lock_formal
   logic timeout_on_time;
   logic wait_bounded;
   logic handoff_bounded;
+  logic count_conserved;
+  logic semaphore_grants_first;
+  logic semaphore_no_idle_unit;
+  logic grant_not_waiting;
+  logic mutex_after_grant;
+  logic move_sound;
+  logic requeue_on_time;
+  logic requeue_lands;
 
   always_comb begin
     one_writer   = 1'b1;
@@ -681,7 +901,7 @@ module bfa_lock_formal
     end
 
     wake_owed = (wakes & ~waiting_q) == '0;
-    queue_fresh = (queued & waiting_q) == '0;
+    queue_fresh = (fresh & waiting_q) == '0;
     one_wake_kind = (grant_wake & timeout_wake) == '0;
 
     // The grant visit was one cycle before grant_wake_o, and the timeout wake is shown on
@@ -699,6 +919,38 @@ module bfa_lock_formal
       end
       if (waiting_q[thread] && timed_q[thread] && timebase_q > deadline_q[thread] + 1'b1) begin
         wait_bounded = 1'b0;
+      end
+    end
+
+    // Semaphore
+    count_conserved = lock_count[SemaphoreLock] == count_shadow_q - count_t'(count_in_flight);
+    semaphore_grants_first = !(status_valid && done_valid && status.index == SemaphoreLock &&
+                               (status.state == StatusWaiting || status.state == StatusTimeout)) ||
+        lock_count[SemaphoreLock] == '0;
+    semaphore_no_idle_unit = semaphore_walked || lock_count[SemaphoreLock] == '0 ||
+        semaphore_waiter == '0;
+
+    // Mutex and moves
+    grant_not_waiting = (granted_now & waiting_q) == '0;
+    mutex_after_grant = 1'b1;
+    move_sound = 1'b1;
+    requeue_on_time = 1'b1;
+    requeue_lands = 1'b1;
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      if (mutex_waiter[thread] && mutex_held && mutex_holder == ThreadIdWidth'(thread)) begin
+        mutex_after_grant = 1'b0;
+      end
+      if (moved_now[thread] && !(waiting_q[thread] && wait_lock_q[thread] == ConditionLock &&
+                                 live[thread])) begin
+        move_sound = 1'b0;
+      end
+      if (requeued[thread] && !(requeue_age_q[thread] == 2'd2 &&
+                                status.index == config_q[ConditionLock].mutex)) begin
+        requeue_on_time = 1'b0;
+      end
+      if (requeue_due[thread] && !(grant_wake[thread] && !wake_shared[thread] &&
+                                   wake_lock[thread] == config_q[ConditionLock].mutex)) begin
+        requeue_lands = 1'b0;
       end
     end
   end
@@ -729,6 +981,30 @@ module bfa_lock_formal
 
   a_handoff_bounded :
   assert property (@(posedge clk_i) !rst_ni || handoff_bounded);
+
+  a_count_conserved :
+  assert property (@(posedge clk_i) !rst_ni || count_conserved);
+
+  a_semaphore_grants_first :
+  assert property (@(posedge clk_i) !rst_ni || semaphore_grants_first);
+
+  a_semaphore_no_idle_unit :
+  assert property (@(posedge clk_i) !rst_ni || semaphore_no_idle_unit);
+
+  a_grant_not_waiting :
+  assert property (@(posedge clk_i) !rst_ni || grant_not_waiting);
+
+  a_mutex_after_grant :
+  assert property (@(posedge clk_i) !rst_ni || mutex_after_grant);
+
+  a_move_sound :
+  assert property (@(posedge clk_i) !rst_ni || move_sound);
+
+  a_requeue_on_time :
+  assert property (@(posedge clk_i) !rst_ni || requeue_on_time);
+
+  a_requeue_lands :
+  assert property (@(posedge clk_i) !rst_ni || requeue_lands);
 
 `ifdef LOCK_HELPERS
   h_descriptors_sound :
@@ -845,12 +1121,28 @@ module bfa_lock_formal
   assert property (@(posedge clk_i) !rst_ni || !timed_before_q || deadline_fault == '0);
 `endif
 
-  // Reached within the proof depth
+  // Reached within the cover depth
   c_handoff :
   cover property (@(posedge clk_i) rst_ni && grant_wake != '0);
 
   c_timeout :
   cover property (@(posedge clk_i) rst_ni && timeout_wake != '0);
+
+  c_semaphore_post :
+  cover property (@(posedge clk_i) rst_ni && semaphore_posted);
+
+  c_signal_requeue_grant :
+  cover property (@(posedge clk_i) rst_ni && (requeue_due & by_signal_q & grant_wake) != '0);
+
+  c_broadcast_two :
+  cover property (@(posedge clk_i) rst_ni && broadcast_moves_q == 2'd1 && broadcast_moved != '0);
+
+  c_requeue_expired :
+  cover property (@(posedge clk_i) rst_ni && (requeued & ~live) != '0);
+
+  c_wait_refused :
+  cover property (@(posedge clk_i) rst_ni && status_valid && done_valid &&
+                  s1_cmd_q.kind == SyncWait && status.state == StatusTimeout);
 `else
   // SIMULATION
 `ifdef LOCK_HELPERS
@@ -894,7 +1186,7 @@ module bfa_lock_formal
     assert property (@(posedge clk_i) disable iff (!rst_ni) wakes[thread] |-> waiting_q[thread]);
 
     a_queue_fresh :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) queued[thread] |-> !waiting_q[thread]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fresh[thread] |-> !waiting_q[thread]);
 
     a_one_wake_kind :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -911,7 +1203,64 @@ module bfa_lock_formal
     a_wait_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       waiting_q[thread] && timed_q[thread] |-> timebase_q <= deadline_q[thread] + 1'b1);
+
+    a_grant_not_waiting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      granted_now[thread] |-> !waiting_q[thread]);
+
+    a_mutex_after_grant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mutex_waiter[thread] |-> !(mutex_held && mutex_holder == ThreadIdWidth'(thread)));
+
+    a_move_sound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      moved_now[thread] |-> waiting_q[thread] && wait_lock_q[thread] == ConditionLock &&
+          live[thread]);
+
+    a_requeue_on_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) requeued[thread] |-> $past(
+        moved_now[thread], 2
+    ) && status.index == config_q[ConditionLock].mutex);
+
+    // The move, S0 and S1 of the requeue, then the grant wake
+    a_requeue_lands :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      moved_now[thread] ##2 !requeued[thread] |=> grant_wake[thread] && !wake_shared[thread] &&
+          wake_lock[thread] == config_q[ConditionLock].mutex);
   end
+
+  a_count_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lock_count[SemaphoreLock] == count_shadow_q - count_t'(count_in_flight));
+
+  a_semaphore_grants_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    status_valid && done_valid && status.index == SemaphoreLock &&
+        (status.state == StatusWaiting || status.state == StatusTimeout) |->
+        lock_count[SemaphoreLock] == '0);
+
+  a_semaphore_no_idle_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !semaphore_walked && lock_count[SemaphoreLock] != '0 |-> semaphore_waiter == '0);
+
+  // Reached in the random run
+  c_semaphore_post :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) semaphore_posted);
+
+  c_signal_requeue_grant :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (requeue_due & by_signal_q & grant_wake) != '0);
+
+  c_broadcast_two :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    broadcast_moves_q == 2'd1 && broadcast_moved != '0);
+
+  c_requeue_expired :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (requeued & ~live) != '0);
+
+  c_wait_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    status_valid && done_valid && s1_cmd_q.kind == SyncWait && status.state == StatusTimeout);
 `endif
 
 endmodule

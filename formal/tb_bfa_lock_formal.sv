@@ -4,18 +4,20 @@ module tb_bfa_lock_formal;
   localparam bfa_cfg_t Cfg = BfaFormalCfg;
   localparam int unsigned Cycles = 20000;
 
-  logic                               clk;
-  logic                               rst_n;
-  logic                               command_valid;
-  bfa_sync_kind_e                     command_kind;
-  logic           [              2:0] command_lock;
-  logic           [              3:0] command_thread;
-  logic           [              1:0] command_level;
-  logic                               command_timed;
-  logic           [              5:0] command_offset;
-  logic           [Cfg.num_locks-1:0] mode_write;
-  bfa_lock_mode_e [Cfg.num_locks-1:0] mode_next;
-  logic           [    TimeWidth-1:0] timebase_start;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           command_valid;
+  bfa_sync_kind_e                 command_kind;
+  logic           [          2:0] command_lock;
+  logic           [          3:0] command_thread;
+  logic           [          1:0] command_level;
+  logic                           command_timed;
+  logic           [          5:0] command_offset;
+  logic                           config_write;
+  logic           [          1:0] config_lock;
+  bfa_lock_mode_e                 config_mode;
+  logic           [          1:0] config_count;
+  logic           [TimeWidth-1:0] timebase_start;
 
   bfa_lock_formal #(
       .Cfg(Cfg)
@@ -29,8 +31,10 @@ module tb_bfa_lock_formal;
       .command_level_i  (command_level),
       .command_timed_i  (command_timed),
       .command_offset_i (command_offset),
-      .mode_write_i     (mode_write),
-      .mode_next_i      (mode_next),
+      .config_write_i   (config_write),
+      .config_lock_i    (config_lock),
+      .config_mode_i    (config_mode),
+      .config_count_i   (config_count),
       .timebase_choice_i(timebase_start)
   );
 
@@ -40,22 +44,30 @@ module tb_bfa_lock_formal;
   end
 
   // RANDOM STIMULUS
-  // Mostly valid threads and locks, so most commands reach the queues
+  // Mostly valid threads and locks, so most commands reach the queues. The condition-variable
+  // commands go mostly to lock 3, and a WAIT mostly comes from the mutex holder.
   task automatic drive();
     command_valid = $urandom_range(0, 3) != 0;
-    command_kind = bfa_sync_kind_e'($urandom_range(0, 2));
+    command_kind  = bfa_sync_kind_e'($urandom_range(0, 6));
+    if (command_kind == SyncArrive) command_kind = SyncAcquire;
     command_lock = $urandom_range(0, 15) == 0 ? 3'($urandom_range(4, 7)) : 3'($urandom_range(0, 3));
+    if (command_kind inside {SyncWait, SyncSignal, SyncBroadcast} && $urandom_range(
+            0, 7
+        ) != 0) begin
+      command_lock = 3'd3;
+    end
     command_thread = $urandom_range(0, 31) == 0 ? 4'($urandom_range(8, 15)) :
         4'($urandom_range(0, 7));
     command_level = 2'($urandom);
     command_timed = $urandom_range(0, 31) != 0;
     command_offset = 6'($urandom);
-    // Half of the releases come from a holder, so that hand-offs are frequent
-    if (command_kind == SyncRelease && $urandom_range(0, 1) == 0) begin
+    // Half of the releases and waits come from a holder, so that hand-offs are frequent
+    if (command_kind inside {SyncRelease, SyncWait} && $urandom_range(0, 1) == 0) begin
       int unsigned holders[$];
       for (int unsigned lock = 0; lock < Cfg.num_locks; lock++) begin
         for (int unsigned thread = 0; thread < Cfg.num_threads; thread++) begin
-          if (u_monitor.writer_q[lock][thread] || u_monitor.reader_q[lock][thread]) begin
+          if ((u_monitor.writer_q[lock][thread] || u_monitor.reader_q[lock][thread]) &&
+              (command_kind == SyncRelease || lock == 0)) begin
             holders.push_back(lock * Cfg.num_threads + thread);
           end
         end
@@ -63,25 +75,34 @@ module tb_bfa_lock_formal;
       if (holders.size() != 0) begin
         int unsigned pick;
         pick = holders[$urandom_range(0, holders.size()-1)];
-        command_lock = 3'(pick / Cfg.num_threads);
+        if (command_kind == SyncRelease) command_lock = 3'(pick / Cfg.num_threads);
         command_thread = 4'(pick % Cfg.num_threads);
       end
     end
-    for (int lock = 0; lock < Cfg.num_locks; lock++) begin
-      mode_write[lock] = $urandom_range(0, 63) == 0;
-      mode_next[lock]  = bfa_lock_mode_e'($urandom_range(0, 2));
-    end
+    config_write = $urandom_range(0, 15) == 0;
+    config_lock  = 2'($urandom);
+    config_mode  = bfa_lock_mode_e'($urandom_range(0, 2));
+    config_count = 2'($urandom);
   endtask
 
   int unsigned grants;
   int unsigned timeouts;
   int unsigned queued;
+  int unsigned moves;
+  int unsigned requeue_grants;
+  int unsigned posts;
+  int unsigned broadcasts;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      grants   <= grants + $countones(u_monitor.grant_wake);
+      grants <= grants + $countones(u_monitor.grant_wake);
       timeouts <= timeouts + $countones(u_monitor.timeout_wake);
-      queued   <= queued + $countones(u_monitor.queued);
+      queued <= queued + $countones(u_monitor.fresh);
+      moves <= moves + $countones(u_monitor.moved_now);
+      requeue_grants <= requeue_grants + $countones(u_monitor.requeue_due & u_monitor.grant_wake);
+      posts <= posts + 32'(u_monitor.semaphore_posted);
+      broadcasts     <= broadcasts + 32'(u_monitor.broadcast_moves_q == 2'd1 &&
+                                            u_monitor.broadcast_moved != '0);
     end
   end
 
@@ -89,6 +110,10 @@ module tb_bfa_lock_formal;
     grants = 0;
     timeouts = 0;
     queued = 0;
+    moves = 0;
+    requeue_grants = 0;
+    posts = 0;
+    broadcasts = 0;
     timebase_start = {32'($urandom), 32'($urandom)} >> 2;
     drive();
     rst_n = 1'b0;
@@ -100,10 +125,15 @@ module tb_bfa_lock_formal;
     end
     @(negedge clk);
     $display("queued %0d, grant wakes %0d, timeout wakes %0d", queued, grants, timeouts);
+    $display("moves %0d, requeue grants %0d, semaphore walk posts %0d, broadcasts of two %0d",
+             moves, requeue_grants, posts, broadcasts);
     if (grants == 0 || timeouts == 0 || queued != grants + timeouts + $countones(
             u_monitor.waiting_q
         )) begin
       $fatal(1, "lock traffic too thin or wakes lost");
+    end
+    if (moves == 0 || requeue_grants == 0 || posts == 0 || broadcasts == 0) begin
+      $fatal(1, "semaphore or condition-variable traffic too thin");
     end
     $display("TEST PASSED");
     $finish;
