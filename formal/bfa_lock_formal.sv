@@ -4,7 +4,8 @@ module bfa_lock_formal
 #(
     parameter bfa_cfg_t Cfg        = BfaFormalCfg,
     parameter bit       FixedStart = 1'b0,
-    parameter bit       FreeTime   = 1'b0
+    parameter bit       FreeTime   = 1'b0,
+    parameter bit       MutexOnly  = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -866,6 +867,11 @@ module bfa_lock_formal
       assume (!rst_ni);
       else assume (rst_ni);
     if (!FreeTime) assume (timebase_q < 64'hFFFF_FFFF_FFFF_0000);
+    // The deeper run keeps commands and writes on the mutex and the condition variable
+    if (MutexOnly) begin
+      assume (command_lock_i == 3'(MutexLock) || command_lock_i == 3'(ConditionLock));
+      assume (!config_write_i);
+    end
   end
 
   // CHECKS

@@ -1,9 +1,13 @@
-# The bounded proof runs to depth 11: reset, then ten cycles of commands. The prove task closes
-# the one property that holds in every state. The induct and pdr tasks try the properties that
-# need no deadline arithmetic unbounded, with the engine helpers and a free timebase. They are
-# not part of make formal, because neither finished in its time.
+# The bounded proof runs to depth 11: reset, then ten cycles of commands. The mutex task runs
+# the same checks to depth 14 with every command on the mutex or the condition variable and no
+# LockMode writes, which is deep enough for a SIGNAL's requeue grant wake. The cover task runs to
+# depth 15, where a BROADCAST moves its second node. The prove task closes the properties that
+# hold in every state. The induct and pdr tasks try the properties that need no deadline
+# arithmetic unbounded, with the engine helpers and a free timebase. They are not part of
+# make formal, because neither finished in its time.
 [tasks]
 bmc
+mutex
 cover
 prove
 induct : unbounded
@@ -12,14 +16,17 @@ pdr : unbounded
 [options]
 bmc: mode bmc
 bmc: depth 11
+mutex: mode bmc
+mutex: depth 14
 cover: mode cover
-cover: depth 11
+cover: depth 15
 prove: mode prove
 prove: depth 2
 induct: mode prove
 induct: depth 2
 pdr: mode prove
 bmc: timeout 900
+mutex: timeout 900
 cover: timeout 300
 prove: timeout 120
 induct: timeout 1800
@@ -27,6 +34,7 @@ pdr: timeout 3600
 
 [engines]
 bmc: smtbmc bitwuzla
+mutex: smtbmc bitwuzla
 cover: smtbmc yices
 prove: smtbmc yices
 induct: smtbmc yices
@@ -35,6 +43,7 @@ pdr: abc orpos; strash; pdr
 
 [script]
 bmc: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
+mutex: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 -G MutexOnly=1 --top bfa_lock_formal -f lock.f
 cover: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
 prove: read_slang -D SYNTHESIS -D FORMAL --top bfa_lock_formal -f lock.f
 unbounded: read_slang -D SYNTHESIS -D FORMAL -D LOCK_HELPERS -G FreeTime=1 --top bfa_lock_formal -f lock.f
