@@ -156,6 +156,7 @@ module bfa_lock_formal
   thread_set_t                                         wake_shared;
   logic                                                error_valid;
   bfa_err_event_t                                      error;
+  logic                                                requeue_take;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bfa_lock_engine #(
@@ -182,6 +183,7 @@ module bfa_lock_formal
       .count_load_lock_i    (LockIdWidth'(config_lock_i)),
       .count_load_value_i   (config_next.initial_count),
       .lock_count_o         (lock_count),
+      .requeue_take_o       (requeue_take),
       .lock_busy_o          (lock_busy),
       .error_valid_o        (error_valid),
       .error_o              (error)
