@@ -566,20 +566,32 @@ Results
      - bmc
      - ``smtbmc bitwuzla``
      - 11
-     - 673 s
+     - LOCK_BMC_TIME
+     - PASS
+   * - ``lock_mutex``
+     - bmc
+     - ``smtbmc bitwuzla``
+     - 14
+     - LOCK_MUTEX_TIME
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
-     - 11
-     - 103 s
-     - PASS, timeout wake at step 7, hand-off grant at step 8
+     - 13
+     - LOCK_COVER_TIME
+     - PASS, LOCK_COVER_STEPS
+   * - ``lock_broadcast``
+     - cover
+     - ``smtbmc yices``
+     - 15
+     - LOCK_BROADCAST_TIME
+     - PASS, the second node of a BROADCAST moved at step 13
    * - ``lock_prove``
      - prove
      - ``smtbmc yices``
      - 1
-     - 73 s
-     - PASS, ``a_queue_fresh`` unbounded
+     - LOCK_PROVE_TIME
+     - PASS, ``a_queue_fresh`` and ``a_grant_not_waiting`` unbounded
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
@@ -624,12 +636,26 @@ Reset takes step 0, and the first command or request is accepted at step 2.
 - ``lock_bmc`` at depth 11 lets eight commands reach S1. That is enough to grant a lock and
   queue seven waiters, or to queue a few waiters and run a hand-off that passes expired nodes,
   but not to fill one queue to eight nodes and drain it, which takes about 28 steps (see Lock
-  engine, Progress bound). Each further step costs two to four times the one before. In the
-  ``lock_bmc`` run above step 9 took 119 s and step 10 385 s. The same run taken to depth 13
-  passed step 11 after 16 minutes (step 11 alone took 13 minutes) and was stopped in step 12,
-  so depth 12 does not fit the CI budget. ``abc bmc3``, which ran this proof before, did not finish step 10 within
-  the 900 s time-out under the same load (step 9 alone took 163 s). A free timebase with the
-  deadline registers cut made a step about 40% cheaper but kept the growth.
+  engine, Progress bound). On the semaphore it reaches immediate grants, queued and refused
+  ACQUIREs, posts with and without a walk, and a walk that ends with a post (step 5). On the
+  condition variable it reaches a WAIT's two S1 cycles and the first visit of a SIGNAL's move
+  (step 8), but not its requeue. Each further step costs two to four times the one before. In
+  the ``lock_bmc`` run above step 10 took LOCK_BMC_STEP10. Taken to depth 12, step 11 alone ran
+  for more than 13 minutes under a load of about 30 and was stopped, so depth 12 does not fit
+  the 900 s time-out. Before the semaphore and the condition variable were added, the same run
+  took 71 s at depth 11, and a run taken further finished step 11 after 207 s.
+- ``lock_mutex`` runs the same checks with every command on the mutex or the condition variable
+  and no LockMode writes, which lets it go to depth 14. A WAIT accepted at step 4 uses S1 at
+  steps 5 and 6, a SIGNAL accepted at step 6 moves the node at step 8, S0 takes it at step 9 and
+  its requeue S1 at step 10 grants it, with the grant wake at step 11. So the requeue checks
+  (``a_requeue_on_time``, ``a_requeue_lands``, ``a_grant_in_time`` of a moved node) and a
+  second hand-off of the mutex are inside this depth, and so is the first move of a BROADCAST
+  over two waiters (step 12), but not its second move (step 13). The semaphore and the
+  reader-writer mode are outside this run and rest on ``lock_bmc``.
+- The covers are reported by the solver in the step after the cycle that reaches them. The
+  SIGNAL's requeue grant wake is reported at step 12 and the second move of a BROADCAST at step
+  14, which needs the broadcast task's depth of 15. Because one cover run to depth 15 took
+  217 s for all the covers, close to the 300 s time-out, that cover has a run of its own.
 - ``mem_bmc`` at depth 19 accepts a request per cycle from step 2, so all eight op-table
   entries can be taken by step 11 (``c_op_table_full``). The first fill cannot return before
   step 16, so the proof sees the first responses of each line and a second response on one

@@ -1,7 +1,7 @@
 SBY ?= sby
 BUILD ?= ../build/formal
 RUNS := lock_bmc mem_bmc lock_cover mem_cover mem_prove
-RUNS += lock_prove lock_mutex
+RUNS += lock_prove lock_mutex lock_broadcast
 TRIALS := lock_induct
 TRIALS += lock_pdr
 LOCK_STEPS := base onewriter writeralone wakeowed queuefresh onewakekind descriptors holders \

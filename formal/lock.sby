@@ -1,7 +1,8 @@
 # The bounded proof runs to depth 11: reset, then ten cycles of commands. The mutex task runs
 # the same checks to depth 14 with every command on the mutex or the condition variable and no
 # LockMode writes, which is deep enough for a SIGNAL's requeue grant wake. The cover task runs to
-# depth 15, where a BROADCAST moves its second node. The prove task closes the properties that
+# depth 13, and the broadcast task to depth 15 for the one cover that needs it, a BROADCAST
+# moving its second node. The prove task closes the properties that
 # hold in every state. The induct and pdr tasks try the properties that need no deadline
 # arithmetic unbounded, with the engine helpers and a free timebase. They are not part of
 # make formal, because neither finished in its time.
@@ -9,6 +10,7 @@
 bmc
 mutex
 cover
+broadcast
 prove
 induct : unbounded
 pdr : unbounded
@@ -19,7 +21,9 @@ bmc: depth 11
 mutex: mode bmc
 mutex: depth 14
 cover: mode cover
-cover: depth 15
+cover: depth 13
+broadcast: mode cover
+broadcast: depth 15
 prove: mode prove
 prove: depth 2
 induct: mode prove
@@ -28,6 +32,7 @@ pdr: mode prove
 bmc: timeout 900
 mutex: timeout 900
 cover: timeout 300
+broadcast: timeout 300
 prove: timeout 120
 induct: timeout 1800
 pdr: timeout 3600
@@ -36,6 +41,7 @@ pdr: timeout 3600
 bmc: smtbmc bitwuzla
 mutex: smtbmc bitwuzla
 cover: smtbmc yices
+broadcast: smtbmc yices
 prove: smtbmc yices
 induct: smtbmc yices
 # One output for the conjunction, so that every helper strengthens every property
@@ -45,9 +51,12 @@ pdr: abc orpos; strash; pdr
 bmc: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
 mutex: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 -G MutexOnly=1 --top bfa_lock_formal -f lock.f
 cover: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
+broadcast: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
 prove: read_slang -D SYNTHESIS -D FORMAL --top bfa_lock_formal -f lock.f
 unbounded: read_slang -D SYNTHESIS -D FORMAL -D LOCK_HELPERS -G FreeTime=1 --top bfa_lock_formal -f lock.f
 prep -top bfa_lock_formal
+cover: chformal -cover -remove bfa_lock_formal/c_broadcast_two
+broadcast: chformal -cover -remove bfa_lock_formal/c_* bfa_lock_formal/c_broadcast_two %d
 # With a free timebase the deadline compares are free as well, so their registers are cut
 unbounded: flatten
 unbounded: cutpoint w:u_lock_engine.u_deadline_sched.deadline_q w:u_lock_engine.u_deadline_sched.ahead_q

@@ -43,6 +43,8 @@ module tb_bfa_lock_formal;
     forever #5 clk = !clk;
   end
 
+  logic last_semaphore_acquire = 1'b0;
+
   // RANDOM STIMULUS
   // Mostly valid threads and locks, so most commands reach the queues. The condition-variable
   // commands go mostly to lock 3, and a WAIT mostly comes from the mutex holder.
@@ -61,6 +63,11 @@ module tb_bfa_lock_formal;
     command_level = 2'($urandom);
     command_timed = $urandom_range(0, 31) != 0;
     command_offset = 6'($urandom);
+    // Short deadlines on the semaphore, each often followed by a post, leave expired nodes for
+    // the post to walk over
+    if (command_lock == 3'd2 && $urandom_range(0, 1) == 0) begin
+      command_offset = 6'($urandom_range(11, 13));
+    end
     // Half of the releases and waits come from a holder, so that hand-offs are frequent
     if (command_kind inside {SyncRelease, SyncWait} && $urandom_range(0, 1) == 0) begin
       int unsigned holders[$];
@@ -79,9 +86,14 @@ module tb_bfa_lock_formal;
         command_thread = 4'(pick % Cfg.num_threads);
       end
     end
+    if (last_semaphore_acquire && $urandom_range(0, 1) == 0) begin
+      command_kind = SyncRelease;
+      command_lock = 3'd2;
+    end
+    last_semaphore_acquire = command_valid && command_kind == SyncAcquire && command_lock == 3'd2;
     config_write = $urandom_range(0, 15) == 0;
-    config_lock  = 2'($urandom);
-    config_mode  = bfa_lock_mode_e'($urandom_range(0, 2));
+    config_lock = 2'($urandom);
+    config_mode = bfa_lock_mode_e'($urandom_range(0, 2));
     config_count = 2'($urandom);
   endtask
 
