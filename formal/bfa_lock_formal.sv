@@ -5,7 +5,10 @@ module bfa_lock_formal
     parameter bfa_cfg_t Cfg        = BfaFormalCfg,
     parameter bit       FixedStart = 1'b0,
     parameter bit       FreeTime   = 1'b0,
+    // Read only by the proofs
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit       MutexOnly  = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     input logic rst_ni,
