@@ -362,11 +362,18 @@ because the next walk is computed from it alone.
        timebase by one, its S1 checks agree with the deadline, its deadlines equal the ones the
        threads queued with, and expiry, timeout wake and grant fall on the cycles these give.
 
-The helpers hold in 20 seeds of the ``formal_lock`` testbench (20,000 cycles each, about 39,000
-waits and 12,600 hand-off grants in all), compiled in Verilator with ``+define+LOCK_HELPERS`` so
-that they run as concurrent SVA, and in the base cases of ``lock_induct`` and ``lockstep``.
-That build is not in the test list. Checked as assertions in ``lock_bmc`` they made each step several times slower,
-so the bounded runs leave them out.
+The helpers describe the engine as it was before the semaphore and the condition variable, and
+they held then in 20 seeds of the ``formal_lock`` testbench (20,000 cycles each), compiled in
+Verilator with ``+define+LOCK_HELPERS`` so that they run as concurrent SVA, and in the base cases
+of ``lock_induct`` and ``lockstep``. That build is not in the test list. Checked as assertions in
+``lock_bmc`` they made each step several times slower, so the bounded runs leave them out.
+
+They have not been extended to the new modes. In the simulator, with ``LOCK_HELPERS`` defined and
+seed 1, ``h_descriptors_sound``, ``h_walks_sound`` and ``h_queues_sound`` still hold, while
+``h_s1_current``, ``h_holders_seen``, ``h_waits_sound`` and ``h_deadlines_sound`` fail. These
+four read S1 as one cycle per command, take holders for locks that now have none, and tie a
+wait to a linked node, which a WAIT's first S1 cycle, a move and the requeue slot do not
+follow. Until they are extended, the one-step runs below are out of date and were not repeated.
 
 One-step proofs
 ---------------
@@ -554,7 +561,7 @@ Results
 
 .. list-table:: Proof runs (``make formal``, two at a time)
    :header-rows: 1
-   :widths: 14 10 18 9 9 40
+   :widths: 16 10 18 9 9 38
 
    * - Run
      - Mode
@@ -566,67 +573,65 @@ Results
      - bmc
      - ``smtbmc bitwuzla``
      - 11
-     - LOCK_BMC_TIME
+     - 505 s
      - PASS
    * - ``lock_mutex``
      - bmc
      - ``smtbmc bitwuzla``
      - 14
-     - LOCK_MUTEX_TIME
+     - 382 s
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
      - 13
-     - LOCK_COVER_TIME
-     - PASS, LOCK_COVER_STEPS
+     - 130 s
+     - PASS, a WAIT refused, a timeout wake and a semaphore walk ending with a post at
+       step 6, a hand-off grant at step 7, a moved node expired in the requeue slot at step 11
+       and a SIGNAL's requeue grant wake at step 12
    * - ``lock_broadcast``
      - cover
      - ``smtbmc yices``
      - 15
-     - LOCK_BROADCAST_TIME
-     - PASS, the second node of a BROADCAST moved at step 13
+     - 219 s
+     - PASS, the second node of a BROADCAST moved, at step 14
    * - ``lock_prove``
      - prove
      - ``smtbmc yices``
      - 1
-     - LOCK_PROVE_TIME
+     - 34 s
      - PASS, ``a_queue_fresh`` and ``a_grant_not_waiting`` unbounded
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
      - 19
-     - 84 s
+     - 129 s
      - PASS
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
      - 22
-     - 141 s
+     - 363 s
      - PASS, a snoop passing over the D queue's head at step 5, eight requests outstanding at
        step 11, second response on one line at step 19
    * - ``mem_prove``
      - prove
      - ``smtbmc yices``
      - 2
-     - 15 s
+     - 39 s
      - PASS, ``a_one_accept``, ``a_snoop_passes_once``, ``a_head_waits_once``,
        ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
 
-The memory rows come from ``make -C formal mem_bmc mem_prove mem_cover`` (two at a time) after
-the turn rules were added, at a load average of about 10. The lock rows and the paragraph below
-are from earlier runs and were not repeated.
-
-``make formal`` took 6 minutes 50 seconds with two runs at a time, on a shared 8-core machine
-under a load of about 25 (9 minutes 43 seconds in an earlier run under a load of about 35). The
-lock rows above come from ``make -C formal lock_bmc lock_cover lock_prove`` (two at a time), run
-later beside up to eight other proof runs at a load of about 45. The same ``lock_bmc`` took
-234 s in an earlier run beside fewer of them. The last ``make formal``, after the issue stage
-was changed to keep its picks on a waiting entry, took 4 minutes 30 seconds beside a mutant run
-on four jobs (``lock_bmc`` 108 s, ``lock_cover`` 24 s, ``lock_prove`` 11 s, ``mem_bmc`` 79 s,
-``mem_cover`` 159 s, ``mem_prove`` 11 s), all PASS. Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc``,
-600 s for ``mem_bmc``, 300 s for ``lock_cover``, 120 s for ``lock_prove``, 600 s for
-``mem_cover`` and 120 s for ``mem_prove``.
+Every row comes from one ``make formal`` run after the semaphore and the condition variable
+were added. It took 16 minutes 5 seconds with two runs at a time, on a shared 8-core machine
+under a load of 45 to 59, and every run ended in PASS. The same lock runs, taken a little
+earlier with ``make -C formal`` under a load of about 20, took 151 s (``lock_bmc``), 306 s
+(``lock_mutex``), 42 s (``lock_cover``), 173 s (``lock_broadcast``) and 26 s
+(``lock_prove``). Under the heavier load ``lock_broadcast`` used 219 s of its 300 s, so it is
+the run closest to its time-out. Each run has a time-out in its ``.sby`` file: 900 s for
+``lock_bmc`` and ``lock_mutex``, 600 s for ``mem_bmc``, 300 s for ``lock_cover`` and
+``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for
+``mem_prove``.
 
 Depth
 -----
@@ -640,17 +645,17 @@ Reset takes step 0, and the first command or request is accepted at step 2.
   ACQUIREs, posts with and without a walk, and a walk that ends with a post (step 5). On the
   condition variable it reaches a WAIT's two S1 cycles and the first visit of a SIGNAL's move
   (step 8), but not its requeue. Each further step costs two to four times the one before. In
-  the ``lock_bmc`` run above step 10 took LOCK_BMC_STEP10. Taken to depth 12, step 11 alone ran
-  for more than 13 minutes under a load of about 30 and was stopped, so depth 12 does not fit
+  the ``lock_bmc`` run above step 10 took 428 s. Taken to depth 12, step 11 alone ran
+  for more than 10 minutes under a load of 10 to 35 and was stopped, so depth 12 does not fit
   the 900 s time-out. Before the semaphore and the condition variable were added, the same run
   took 71 s at depth 11, and a run taken further finished step 11 after 207 s.
 - ``lock_mutex`` runs the same checks with every command on the mutex or the condition variable
   and no LockMode writes, which lets it go to depth 14. A WAIT accepted at step 4 uses S1 at
   steps 5 and 6, a SIGNAL accepted at step 6 moves the node at step 8, S0 takes it at step 9 and
   its requeue S1 at step 10 grants it, with the grant wake at step 11. So the requeue checks
-  (``a_requeue_on_time``, ``a_requeue_lands``, ``a_grant_in_time`` of a moved node) and a
-  second hand-off of the mutex are inside this depth, and so is the first move of a BROADCAST
-  over two waiters (step 12), but not its second move (step 13). The semaphore and the
+  (``a_requeue_on_time``, ``a_requeue_lands``, ``a_grant_in_time`` of a moved node) are inside
+  this depth, and so is the first move of a BROADCAST over two waiters (step 12), but not its
+  second move (step 13). The semaphore and the
   reader-writer mode are outside this run and rest on ``lock_bmc``.
 - The covers are reported by the solver in the step after the cycle that reaches them. The
   SIGNAL's requeue grant wake is reported at step 12 and the second move of a BROADCAST at step
@@ -696,7 +701,16 @@ Not covered
 ===========
 
 - An untimed waiter has no wake bound of its own, because its wake depends on the holder
-  releasing. ``a_handoff_bounded`` bounds the wait once the release is accepted.
+  releasing. ``a_handoff_bounded`` bounds the wait once the release is accepted. An untimed
+  waiter on the semaphore or the condition variable waits for a post or a signal, and has no
+  bound at all.
+- The semaphore's count stays far below 65,535 within the depths (initial counts are 0 to 3), so
+  CountOverflow is never reached.
+- The condition variable's mutex is always lock 0, which is always a FIFO or priority lock. A
+  WAIT is therefore never refused for its mutex's mode, and a move never meets a changed mutex
+  number.
+- ``lock_mutex`` leaves out the semaphore, lock 1 and LockMode writes, so its deeper traces say
+  nothing about them.
 - Evictions never happen, because three lines fit in eight line slots.
 - Data values, write-through messages and snoop response data are not checked.
 - Barrier waits are not modelled, so ``thread_waiting_i`` never shows one.
