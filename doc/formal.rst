@@ -633,6 +633,23 @@ the run closest to its time-out. Each run has a time-out in its ``.sby`` file: 9
 ``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for
 ``mem_prove``.
 
+Two faults were planted in copies of the RTL to check that the new properties can fail. Each
+was caught by the proof and by the ``formal_lock`` testbench in the simulator.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Fault
+     - Proof
+     - Simulator
+   * - A semaphore walk that ends without a grant adds nothing to the count (lock table)
+     - ``lock_bmc``, ``a_count_conserved`` at step 7
+     - ``a_count_conserved``
+   * - A requeue S1 grants the moved node without checking that the mutex is free (lock engine)
+     - ``lock_mutex``, ``a_one_writer`` at step 13
+     - ``a_one_writer`` on lock 0
+
 Depth
 -----
 
