@@ -573,19 +573,19 @@ Results
      - bmc
      - ``smtbmc bitwuzla``
      - 11
-     - 505 s
+     - 114 s
      - PASS
    * - ``lock_mutex``
      - bmc
      - ``smtbmc bitwuzla``
      - 14
-     - 382 s
+     - 178 s
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
      - 13
-     - 130 s
+     - 32 s
      - PASS, a WAIT refused, a timeout wake and a semaphore walk ending with a post at
        step 6, a hand-off grant at step 7, a moved node expired in the requeue slot at step 11
        and a SIGNAL's requeue grant wake at step 12
@@ -593,45 +593,44 @@ Results
      - cover
      - ``smtbmc yices``
      - 15
-     - 219 s
+     - 36 s
      - PASS, the second node of a BROADCAST moved, at step 14
    * - ``lock_prove``
      - prove
      - ``smtbmc yices``
      - 1
-     - 34 s
+     - 10 s
      - PASS, ``a_queue_fresh`` and ``a_grant_not_waiting`` unbounded
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
      - 19
-     - 129 s
+     - 50 s
      - PASS
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
      - 22
-     - 363 s
+     - 84 s
      - PASS, a snoop passing over the D queue's head at step 5, eight requests outstanding at
        step 11, second response on one line at step 19
    * - ``mem_prove``
      - prove
      - ``smtbmc yices``
      - 2
-     - 39 s
+     - 8 s
      - PASS, ``a_one_accept``, ``a_snoop_passes_once``, ``a_head_waits_once``,
        ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
 
-Every row comes from one ``make formal`` run after the semaphore and the condition variable
-were added. It took 16 minutes 5 seconds with two runs at a time, on a shared 8-core machine
-under a load of 45 to 59, and every run ended in PASS. The same lock runs, taken a little
-earlier with ``make -C formal`` under a load of about 20, took 151 s (``lock_bmc``), 306 s
-(``lock_mutex``), 42 s (``lock_cover``), 173 s (``lock_broadcast``) and 26 s
-(``lock_prove``). Under the heavier load ``lock_broadcast`` used 219 s of its 300 s, so it is
-the run closest to its time-out. Each run has a time-out in its ``.sby`` file: 900 s for
-``lock_bmc`` and ``lock_mutex``, 600 s for ``mem_bmc``, 300 s for ``lock_cover`` and
-``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for
-``mem_prove``.
+Every row comes from one ``make formal`` run on the final state of the monitor. It took 5
+minutes 29 seconds with two runs at a time, on a shared 8-core machine under a load of about 42,
+and every run ended in PASS. An earlier ``make formal``, with ``lock_broadcast`` still in the
+full environment, took 16 minutes 5 seconds under a load of 45 to 59 and also passed
+(``lock_bmc`` 505 s, ``lock_mutex`` 382 s, ``lock_cover`` 130 s, ``lock_broadcast`` 219 s,
+``mem_cover`` 363 s), so the time a run takes on this machine depends far more on the load
+than on the design. Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc`` and
+``lock_mutex``, 600 s for ``mem_bmc``, 300 s for ``lock_cover`` and ``lock_broadcast``, 120 s
+for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for ``mem_prove``.
 
 Two faults were planted in copies of the RTL to check that the new properties can fail. Each
 was caught by the proof and by the ``formal_lock`` testbench in the simulator.
@@ -662,9 +661,9 @@ Reset takes step 0, and the first command or request is accepted at step 2.
   ACQUIREs, posts with and without a walk, and a walk that ends with a post (step 5). On the
   condition variable it reaches a WAIT's two S1 cycles and the first visit of a SIGNAL's move
   (step 8), but not its requeue. Each further step costs two to four times the one before. In
-  the ``lock_bmc`` run above step 10 took 428 s. Taken to depth 12, step 11 alone ran
-  for more than 10 minutes under a load of 10 to 35 and was stopped, so depth 12 does not fit
-  the 900 s time-out. Before the semaphore and the condition variable were added, the same run
+  the ``lock_bmc`` run above step 10 took 81 s (428 s in the earlier, more loaded run). Taken to
+  depth 12, step 11 alone ran for more than 10 minutes under a load of 10 to 35 and was stopped,
+  so depth 12 does not fit the 900 s time-out. Before the semaphore and the condition variable were added, the same run
   took 71 s at depth 11, and a run taken further finished step 11 after 207 s.
 - ``lock_mutex`` runs the same checks with every command on the mutex or the condition variable
   and no LockMode writes, which lets it go to depth 14. A WAIT accepted at step 4 uses S1 at
@@ -677,7 +676,9 @@ Reset takes step 0, and the first command or request is accepted at step 2.
 - The covers are reported by the solver in the step after the cycle that reaches them. The
   SIGNAL's requeue grant wake is reported at step 12 and the second move of a BROADCAST at step
   14, which needs the broadcast task's depth of 15. Because one cover run to depth 15 took
-  217 s for all the covers, close to the 300 s time-out, that cover has a run of its own.
+  217 s for all the covers, close to the 300 s time-out, that cover has a run of its own
+  (``lock_broadcast``) in the environment of ``lock_mutex``. In the full environment the same
+  run took 173 s under a load of about 20 and 219 s under a load of about 50.
 - ``mem_bmc`` at depth 19 accepts a request per cycle from step 2, so all eight op-table
   entries can be taken by step 11 (``c_op_table_full``). The first fill cannot return before
   step 16, so the proof sees the first responses of each line and a second response on one

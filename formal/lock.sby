@@ -2,8 +2,8 @@
 # the same checks to depth 14 with every command on the mutex or the condition variable and no
 # LockMode writes, which is deep enough for a SIGNAL's requeue grant wake. The cover task runs to
 # depth 13, and the broadcast task to depth 15 for the one cover that needs it, a BROADCAST
-# moving its second node. The prove task closes the properties that
-# hold in every state. The induct and pdr tasks try the properties that need no deadline
+# moving its second node, in the mutex task's environment. The prove task closes the properties
+# that hold in every state. The induct and pdr tasks try the properties that need no deadline
 # arithmetic unbounded, with the engine helpers and a free timebase. They are not part of
 # make formal, because neither finished in its time.
 [tasks]
@@ -51,7 +51,7 @@ pdr: abc orpos; strash; pdr
 bmc: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
 mutex: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 -G MutexOnly=1 --top bfa_lock_formal -f lock.f
 cover: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
-broadcast: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
+broadcast: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 -G MutexOnly=1 --top bfa_lock_formal -f lock.f
 prove: read_slang -D SYNTHESIS -D FORMAL --top bfa_lock_formal -f lock.f
 unbounded: read_slang -D SYNTHESIS -D FORMAL -D LOCK_HELPERS -G FreeTime=1 --top bfa_lock_formal -f lock.f
 prep -top bfa_lock_formal
