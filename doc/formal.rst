@@ -663,8 +663,9 @@ Reset takes step 0, and the first command or request is accepted at step 2.
   (step 8), but not its requeue. Each further step costs two to four times the one before. In
   the ``lock_bmc`` run above step 10 took 81 s (428 s in the earlier, more loaded run). Taken to
   depth 12, step 11 alone ran for more than 10 minutes under a load of 10 to 35 and was stopped,
-  so depth 12 does not fit the 900 s time-out. Before the semaphore and the condition variable were added, the same run
-  took 71 s at depth 11, and a run taken further finished step 11 after 207 s.
+  so depth 12 does not fit the 900 s time-out. Before the semaphore and the condition variable
+  were added, the same run took 71 s at depth 11, and a run taken further finished step 11
+  after 207 s.
 - ``lock_mutex`` runs the same checks with every command on the mutex or the condition variable
   and no LockMode writes, which lets it go to depth 14. A WAIT accepted at step 4 uses S1 at
   steps 5 and 6, a SIGNAL accepted at step 6 moves the node at step 8, S0 takes it at step 9 and
