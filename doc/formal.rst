@@ -573,19 +573,19 @@ Results
      - bmc
      - ``smtbmc bitwuzla``
      - 11
-     - 114 s
+     - 508 s
      - PASS
    * - ``lock_mutex``
      - bmc
      - ``smtbmc bitwuzla``
      - 14
-     - 178 s
+     - 370 s
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
      - 13
-     - 32 s
+     - 81 s
      - PASS, a WAIT refused, a timeout wake and a semaphore walk ending with a post at
        step 6, a hand-off grant at step 7, a moved node expired in the requeue slot at step 11
        and a SIGNAL's requeue grant wake at step 12
@@ -593,44 +593,45 @@ Results
      - cover
      - ``smtbmc yices``
      - 15
-     - 36 s
+     - 87 s
      - PASS, the second node of a BROADCAST moved, at step 14
    * - ``lock_prove``
      - prove
      - ``smtbmc yices``
      - 1
-     - 10 s
+     - 37 s
      - PASS, ``a_queue_fresh`` and ``a_grant_not_waiting`` unbounded
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
      - 19
-     - 50 s
+     - 213 s
      - PASS
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
      - 22
-     - 84 s
+     - 294 s
      - PASS, a snoop passing over the D queue's head at step 5, eight requests outstanding at
        step 11, second response on one line at step 19
    * - ``mem_prove``
      - prove
      - ``smtbmc yices``
      - 2
-     - 8 s
+     - 28 s
      - PASS, ``a_one_accept``, ``a_snoop_passes_once``, ``a_head_waits_once``,
        ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
 
-Every row comes from one ``make formal`` run on the final state of the monitor. It took 5
-minutes 29 seconds with two runs at a time, on a shared 8-core machine under a load of about 42,
-and every run ended in PASS. An earlier ``make formal``, with ``lock_broadcast`` still in the
-full environment, took 16 minutes 5 seconds under a load of 45 to 59 and also passed
-(``lock_bmc`` 505 s, ``lock_mutex`` 382 s, ``lock_cover`` 130 s, ``lock_broadcast`` 219 s,
-``mem_cover`` 363 s), so the time a run takes on this machine depends far more on the load
-than on the design. Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc`` and
-``lock_mutex``, 600 s for ``mem_bmc``, 300 s for ``lock_cover`` and ``lock_broadcast``, 120 s
-for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for ``mem_prove``.
+Every row comes from the last ``make formal`` run, on the final state of the lock engine. It
+took 15 minutes 49 seconds with two runs at a time, on a shared 8-core machine under a load of
+48 to 86, and every run ended in PASS. The run before it, on the engine before its last change,
+took 5 minutes 29 seconds under a load of about 42 and also passed (``lock_bmc`` 114 s,
+``lock_mutex`` 178 s, ``lock_cover`` 32 s, ``lock_broadcast`` 36 s, ``lock_prove`` 10 s,
+``mem_bmc`` 50 s, ``mem_cover`` 84 s, ``mem_prove`` 8 s). A run on this machine therefore
+takes two to four times as long under heavy load. Each run has a time-out in its ``.sby`` file:
+900 s for ``lock_bmc`` and ``lock_mutex``, 600 s for ``mem_bmc``, 300 s for ``lock_cover`` and
+``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for
+``mem_prove``.
 
 Two faults were planted in copies of the RTL to check that the new properties can fail. Each
 was caught by the proof and by the ``formal_lock`` testbench in the simulator.
@@ -661,9 +662,9 @@ Reset takes step 0, and the first command or request is accepted at step 2.
   ACQUIREs, posts with and without a walk, and a walk that ends with a post (step 5). On the
   condition variable it reaches a WAIT's two S1 cycles and the first visit of a SIGNAL's move
   (step 8), but not its requeue. Each further step costs two to four times the one before. In
-  the ``lock_bmc`` run above step 10 took 81 s (428 s in the earlier, more loaded run). Taken to
-  depth 12, step 11 alone ran for more than 10 minutes under a load of 10 to 35 and was stopped,
-  so depth 12 does not fit the 900 s time-out. Before the semaphore and the condition variable
+  the ``lock_bmc`` run above step 10 took 364 s (81 s in the run before it, under a lighter
+  load). Taken to depth 12, step 11 alone ran for more than 10 minutes under a load of 10 to 35
+  and was stopped, so depth 12 does not fit the 900 s time-out. Before the semaphore and the condition variable
   were added, the same run took 71 s at depth 11, and a run taken further finished step 11
   after 207 s.
 - ``lock_mutex`` runs the same checks with every command on the mutex or the condition variable
