@@ -22,66 +22,133 @@ Lock engine
 
 ``bfa_lock_formal`` instantiates ``bfa_lock_engine``, which contains the lock table, the hand-off
 visitors (S2 and the two walkers, in ``bfa_lock_visitors``), the waiter pool and the deadline
-scheduler.
+scheduler. Of the four locks, lock 2 is a counting semaphore and lock 3 a condition variable
+whose mutex is lock 0. Locks 0 and 1 take the other modes.
 
 Environment
 -----------
 
 - One command source holds its command until ``cmd_ready_o``. Each new command has a free kind
-  (ACQUIRE, ACQUIRE_SHARED or RELEASE, because ARRIVE never reaches the engine), a lock from 0
-  to 7 and a thread from 0 to 15, so bad indexes and bad threads are included, and a free
-  priority.
+  (ACQUIRE, ACQUIRE_SHARED, RELEASE, WAIT, SIGNAL or BROADCAST, because ARRIVE and kind 7 never
+  reach the engine), a lock from 0 to 7 and a thread from 0 to 15, so bad indexes, bad threads
+  and commands in the wrong mode are included, and a free priority.
 - A deadline is either ``NoDeadline`` or the timebase of the cycle the command is chosen plus
   an offset from -8 to +55.
 - The timebase advances by one in every cycle. The bounded proof starts it at 1024 so that the
   64-bit compares fold to a few bits. The testbench starts it at a random value. Part of the
   unbounded proof sets ``FreeTime`` instead, which gives the timebase a free value in every
   cycle (see One-step proofs below).
-- A lock's mode changes at the end of a cycle in which ``lock_busy_o`` of that lock is low, and
-  never to the reserved value 3. This is when the register block checks and commits a LockMode
-  write, and any number of locks may change in one cycle.
+- The monitor holds the LockMode registers (``lock_cfg_i``) and takes at most one LockMode write
+  per cycle, which it checks and commits in that cycle as the register block does in its first
+  access cycle. A write is refused while ``lock_busy_o`` of its lock is high, while the lock is a
+  semaphore whose count differs from its initial count, and while it is the mutex of a condition
+  variable whose ``lock_busy_o`` is high. A write that is not refused pulses
+  ``count_load_valid_i`` with its initial count (0 to 3).
+- Lock 0 takes FIFO or priority mode and lock 1 FIFO, priority or reader-writer mode. Locks 2 and
+  3 keep their modes, and a write to them only loads a new initial count. After reset every
+  initial count is 0, locks 0 and 1 are FIFO locks, and the mutex of lock 3 is lock 0.
 - ``thread_waiting_i`` is the monitor's own view: set by a WAITING status write and cleared by
   the thread's grant or timeout wake.
 
 Properties
 ----------
 
-The monitor keeps an exclusive and a reader bit per thread and lock. GRANTED status writes and
-``grant_wake_o`` (with ``wake_lock_o`` and ``wake_shared_o``) set them, and an IDLE status
-write, which only a RELEASE that was not rejected produces, clears them.
+The monitor keeps an exclusive and a reader bit per thread for each lock in FIFO, priority or
+reader-writer mode. GRANTED status writes and ``grant_wake_o`` (with ``wake_lock_o`` and
+``wake_shared_o``) set them. An IDLE status write, which only a RELEASE that was not rejected
+produces on these locks, clears them, and so does the WAITING status of a WAIT for the mutex of
+its condition variable.
+
+A WAITING status written together with ``done_valid_o`` comes from the S1 of a command. One
+written without it comes from the requeue S1 of a moved node, which keeps its wait and its
+deadline, and from then on the monitor counts it as waiting on the mutex.
+
+For the semaphore the monitor keeps a shadow count. It is loaded with every count load, takes one
+unit for every grant (a GRANTED status at S1, or a grant wake on the semaphore), and adds one for
+every post (an IDLE status of a RELEASE). A post that starts a walk hands its unit to the walk,
+so ``lock_count_o`` is one below the shadow in every cycle in which a walk visits the semaphore
+and in the cycle of the grant wake it ends with. This states the count rule of the
+specification, initial count minus immediate grants plus the posts that find no waiter, in
+quantities the ports show, because a post that a walk passes to a waiter is also a grant.
+
+Moves are taken from the visitors' ``moved_o`` and ``walks_o``, and the semaphore's walks from
+``walks_o`` and ``posted_o``. The mutex's holder in ``a_mutex_after_grant`` is read from the lock
+table.
 
 .. list-table:: Lock engine properties
    :header-rows: 1
-   :widths: 24 76
+   :widths: 28 72
 
    * - Assertion
      - Rule
    * - ``a_one_writer``
-     - At most one exclusive holder or writer per lock.
+     - At most one exclusive holder or writer per lock, so the mutex never has two holders.
    * - ``a_writer_alone``
      - Never a writer and a reader on one lock.
    * - ``a_wake_owed``
      - A grant or timeout wake goes only to a waiting thread. Because the wake ends the wait,
-       this also rules out a second wake.
+       this also rules out a second wake, for a moved node as for any other.
    * - ``a_queue_fresh``
-     - A WAITING status is never written for a thread that is already waiting.
+     - A WAITING status of a command is never written for a thread that is already waiting.
    * - ``a_one_wake_kind``
      - A thread never gets a grant wake and a timeout wake in one cycle.
    * - ``a_grant_in_time``
-     - A waiter with deadline D is granted only at a visit in which the timebase is below D
-       (``grant_wake_o`` is one cycle after the visit).
+     - A waiter with deadline D is granted only at a visit or a requeue S1 in which the timebase
+       is below D (``grant_wake_o`` is one cycle after it).
    * - ``a_timeout_on_time``
      - ``timeout_wake_o`` of a thread comes only when the timebase is D + 1, so ``wake_o``
        pulses at D + 2.
    * - ``a_wait_bounded``
      - A waiter with a deadline is never still waiting at timebase D + 2. With
-       ``a_wake_owed`` this gives exactly one wake to every timed waiter.
+       ``a_wake_owed`` this gives exactly one wake to every timed waiter, moved or not.
    * - ``a_handoff_bounded``
-     - A lock is never left without a holder for more than 9 cycles in a row while a thread
-       waits on it.
+     - A FIFO, priority or reader-writer lock is never left without a holder for more than 9
+       cycles in a row while a thread waits on it.
+   * - ``a_count_conserved``
+     - The semaphore's ``lock_count_o`` equals the shadow count, less one while a walk holds a
+       posted unit.
+   * - ``a_semaphore_grants_first``
+     - An ACQUIRE of the semaphore is queued or refused at S1 only when ``lock_count_o`` is zero.
+   * - ``a_semaphore_no_idle_unit``
+     - In every cycle in which no walk visits the semaphore, a count above zero never stands
+       beside a live waiter on it.
+   * - ``a_grant_not_waiting``
+     - A GRANTED status is never written at S1 for a waiting thread, so a moved thread is
+       granted only by its wake.
+   * - ``a_mutex_after_grant``
+     - A thread that waits on the condition variable or the mutex is not the mutex's holder in
+       the lock table, apart from the cycle of its grant wake.
+   * - ``a_move_sound``
+     - A move takes only a live node of a thread that waits on the condition variable.
+   * - ``a_requeue_on_time``
+     - A WAITING status without ``done_valid_o`` is written only two cycles after the thread's
+       move, and names the mutex.
+   * - ``a_requeue_lands``
+     - A moved node that does not queue on the mutex at its requeue S1 gets its grant wake on
+       the mutex in the next cycle, so no wake is lost across the requeue slot.
 
-The covers ``c_handoff`` and ``c_timeout`` show that a hand-off grant and a timeout are reached
-within the proof depth.
+The covers show that these are reached within the cover depth:
+
+.. list-table:: Lock engine covers
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cover
+     - Reached
+   * - ``c_handoff``
+     - A hand-off grant wake.
+   * - ``c_timeout``
+     - A timeout wake.
+   * - ``c_semaphore_post``
+     - A semaphore walk that ends with a post.
+   * - ``c_signal_requeue_grant``
+     - The grant wake of a node that a SIGNAL moved and its requeue S1 granted.
+   * - ``c_broadcast_two``
+     - The second node moved by one BROADCAST.
+   * - ``c_requeue_expired``
+     - A moved node that expired in the requeue slot and queues on the mutex expired.
+   * - ``c_wait_refused``
+     - A WAIT refused at its first S1 because its deadline had passed.
 
 Progress bound
 --------------
@@ -295,11 +362,18 @@ because the next walk is computed from it alone.
        timebase by one, its S1 checks agree with the deadline, its deadlines equal the ones the
        threads queued with, and expiry, timeout wake and grant fall on the cycles these give.
 
-The helpers hold in 20 seeds of the ``formal_lock`` testbench (20,000 cycles each, about 39,000
-waits and 12,600 hand-off grants in all), compiled in Verilator with ``+define+LOCK_HELPERS`` so
-that they run as concurrent SVA, and in the base cases of ``lock_induct`` and ``lockstep``.
-That build is not in the test list. Checked as assertions in ``lock_bmc`` they made each step several times slower,
-so the bounded runs leave them out.
+The helpers describe the engine as it was before the semaphore and the condition variable, and
+they held then in 20 seeds of the ``formal_lock`` testbench (20,000 cycles each), compiled in
+Verilator with ``+define+LOCK_HELPERS`` so that they run as concurrent SVA, and in the base cases
+of ``lock_induct`` and ``lockstep``. That build is not in the test list. Checked as assertions in
+``lock_bmc`` they made each step several times slower, so the bounded runs leave them out.
+
+They have not been extended to the new modes. In the simulator, with ``LOCK_HELPERS`` defined and
+seed 1, ``h_descriptors_sound``, ``h_walks_sound`` and ``h_queues_sound`` still hold, while
+``h_s1_current``, ``h_holders_seen``, ``h_waits_sound`` and ``h_deadlines_sound`` fail. These
+four read S1 as one cycle per command, take holders for locks that now have none, and tie a
+wait to a linked node, which a WAIT's first S1 cycle, a move and the requeue slot do not
+follow. Until they are extended, the one-step runs below are out of date and were not repeated.
 
 One-step proofs
 ---------------
@@ -487,7 +561,7 @@ Results
 
 .. list-table:: Proof runs (``make formal``, two at a time)
    :header-rows: 1
-   :widths: 14 10 18 9 9 40
+   :widths: 16 10 18 9 9 38
 
    * - Run
      - Mode
@@ -499,55 +573,82 @@ Results
      - bmc
      - ``smtbmc bitwuzla``
      - 11
-     - 673 s
+     - 508 s
+     - PASS
+   * - ``lock_mutex``
+     - bmc
+     - ``smtbmc bitwuzla``
+     - 14
+     - 370 s
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
-     - 11
-     - 103 s
-     - PASS, timeout wake at step 7, hand-off grant at step 8
+     - 13
+     - 81 s
+     - PASS, a WAIT refused, a timeout wake and a semaphore walk ending with a post at
+       step 6, a hand-off grant at step 7, a moved node expired in the requeue slot at step 11
+       and a SIGNAL's requeue grant wake at step 12
+   * - ``lock_broadcast``
+     - cover
+     - ``smtbmc yices``
+     - 15
+     - 87 s
+     - PASS, the second node of a BROADCAST moved, at step 14
    * - ``lock_prove``
      - prove
      - ``smtbmc yices``
      - 1
-     - 73 s
-     - PASS, ``a_queue_fresh`` unbounded
+     - 37 s
+     - PASS, ``a_queue_fresh`` and ``a_grant_not_waiting`` unbounded
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
      - 19
-     - 84 s
+     - 213 s
      - PASS
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
      - 22
-     - 141 s
+     - 294 s
      - PASS, a snoop passing over the D queue's head at step 5, eight requests outstanding at
        step 11, second response on one line at step 19
    * - ``mem_prove``
      - prove
      - ``smtbmc yices``
      - 2
-     - 15 s
+     - 28 s
      - PASS, ``a_one_accept``, ``a_snoop_passes_once``, ``a_head_waits_once``,
        ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
 
-The memory rows come from ``make -C formal mem_bmc mem_prove mem_cover`` (two at a time) after
-the turn rules were added, at a load average of about 10. The lock rows and the paragraph below
-are from earlier runs and were not repeated.
+Every row comes from the last ``make formal`` run, on the final state of the lock engine. It
+took 15 minutes 49 seconds with two runs at a time, on a shared 8-core machine under a load of
+48 to 86, and every run ended in PASS. The run before it, on the engine before its last change,
+took 5 minutes 29 seconds under a load of about 42 and also passed (``lock_bmc`` 114 s,
+``lock_mutex`` 178 s, ``lock_cover`` 32 s, ``lock_broadcast`` 36 s, ``lock_prove`` 10 s,
+``mem_bmc`` 50 s, ``mem_cover`` 84 s, ``mem_prove`` 8 s). A run on this machine therefore
+takes two to four times as long under heavy load. Each run has a time-out in its ``.sby`` file:
+900 s for ``lock_bmc`` and ``lock_mutex``, 600 s for ``mem_bmc``, 300 s for ``lock_cover`` and
+``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for
+``mem_prove``.
 
-``make formal`` took 6 minutes 50 seconds with two runs at a time, on a shared 8-core machine
-under a load of about 25 (9 minutes 43 seconds in an earlier run under a load of about 35). The
-lock rows above come from ``make -C formal lock_bmc lock_cover lock_prove`` (two at a time), run
-later beside up to eight other proof runs at a load of about 45. The same ``lock_bmc`` took
-234 s in an earlier run beside fewer of them. The last ``make formal``, after the issue stage
-was changed to keep its picks on a waiting entry, took 4 minutes 30 seconds beside a mutant run
-on four jobs (``lock_bmc`` 108 s, ``lock_cover`` 24 s, ``lock_prove`` 11 s, ``mem_bmc`` 79 s,
-``mem_cover`` 159 s, ``mem_prove`` 11 s), all PASS. Each run has a time-out in its ``.sby`` file: 900 s for ``lock_bmc``,
-600 s for ``mem_bmc``, 300 s for ``lock_cover``, 120 s for ``lock_prove``, 600 s for
-``mem_cover`` and 120 s for ``mem_prove``.
+Two faults were planted in copies of the RTL to check that the new properties can fail. Each
+was caught by the proof and by the ``formal_lock`` testbench in the simulator.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Fault
+     - Proof
+     - Simulator
+   * - A semaphore walk that ends without a grant adds nothing to the count (lock table)
+     - ``lock_bmc``, ``a_count_conserved`` at step 7
+     - ``a_count_conserved``
+   * - A requeue S1 grants the moved node without checking that the mutex is free (lock engine)
+     - ``lock_mutex``, ``a_one_writer`` at step 13
+     - ``a_one_writer`` on lock 0
 
 Depth
 -----
@@ -557,12 +658,29 @@ Reset takes step 0, and the first command or request is accepted at step 2.
 - ``lock_bmc`` at depth 11 lets eight commands reach S1. That is enough to grant a lock and
   queue seven waiters, or to queue a few waiters and run a hand-off that passes expired nodes,
   but not to fill one queue to eight nodes and drain it, which takes about 28 steps (see Lock
-  engine, Progress bound). Each further step costs two to four times the one before. In the
-  ``lock_bmc`` run above step 9 took 119 s and step 10 385 s. The same run taken to depth 13
-  passed step 11 after 16 minutes (step 11 alone took 13 minutes) and was stopped in step 12,
-  so depth 12 does not fit the CI budget. ``abc bmc3``, which ran this proof before, did not finish step 10 within
-  the 900 s time-out under the same load (step 9 alone took 163 s). A free timebase with the
-  deadline registers cut made a step about 40% cheaper but kept the growth.
+  engine, Progress bound). On the semaphore it reaches immediate grants, queued and refused
+  ACQUIREs, posts with and without a walk, and a walk that ends with a post (step 5). On the
+  condition variable it reaches a WAIT's two S1 cycles and the first visit of a SIGNAL's move
+  (step 8), but not its requeue. Each further step costs two to four times the one before. In
+  the ``lock_bmc`` run above step 10 took 364 s (81 s in the run before it, under a lighter
+  load). Taken to depth 12, step 11 alone ran for more than 10 minutes under a load of 10 to 35
+  and was stopped, so depth 12 does not fit the 900 s time-out. Before the semaphore and the condition variable
+  were added, the same run took 71 s at depth 11, and a run taken further finished step 11
+  after 207 s.
+- ``lock_mutex`` runs the same checks with every command on the mutex or the condition variable
+  and no LockMode writes, which lets it go to depth 14. A WAIT accepted at step 4 uses S1 at
+  steps 5 and 6, a SIGNAL accepted at step 6 moves the node at step 8, S0 takes it at step 9 and
+  its requeue S1 at step 10 grants it, with the grant wake at step 11. So the requeue checks
+  (``a_requeue_on_time``, ``a_requeue_lands``, ``a_grant_in_time`` of a moved node) are inside
+  this depth, and so is the first move of a BROADCAST over two waiters (step 12), but not its
+  second move (step 13). The semaphore and the
+  reader-writer mode are outside this run and rest on ``lock_bmc``.
+- The covers are reported by the solver in the step after the cycle that reaches them. The
+  SIGNAL's requeue grant wake is reported at step 12 and the second move of a BROADCAST at step
+  14, which needs the broadcast task's depth of 15. Because one cover run to depth 15 took
+  217 s for all the covers, close to the 300 s time-out, that cover has a run of its own
+  (``lock_broadcast``) in the environment of ``lock_mutex``. In the full environment the same
+  run took 173 s under a load of about 20 and 219 s under a load of about 50.
 - ``mem_bmc`` at depth 19 accepts a request per cycle from step 2, so all eight op-table
   entries can be taken by step 11 (``c_op_table_full``). The first fill cannot return before
   step 16, so the proof sees the first responses of each line and a second response on one
@@ -603,7 +721,16 @@ Not covered
 ===========
 
 - An untimed waiter has no wake bound of its own, because its wake depends on the holder
-  releasing. ``a_handoff_bounded`` bounds the wait once the release is accepted.
+  releasing. ``a_handoff_bounded`` bounds the wait once the release is accepted. An untimed
+  waiter on the semaphore or the condition variable waits for a post or a signal, and has no
+  bound at all.
+- The semaphore's count stays far below 65,535 within the depths (initial counts are 0 to 3), so
+  CountOverflow is never reached.
+- The condition variable's mutex is always lock 0, which is always a FIFO or priority lock. A
+  WAIT is therefore never refused for its mutex's mode, and a move never meets a changed mutex
+  number.
+- ``lock_mutex`` leaves out the semaphore, lock 1 and LockMode writes, so its deeper traces say
+  nothing about them.
 - Evictions never happen, because three lines fit in eight line slots.
 - Data values, write-through messages and snoop response data are not checked.
 - Barrier waits are not modelled, so ``thread_waiting_i`` never shows one.

@@ -1,10 +1,16 @@
-# The bounded proof runs to depth 11: reset, then ten cycles of commands. The prove task closes
-# the one property that holds in every state. The induct and pdr tasks try the properties that
-# need no deadline arithmetic unbounded, with the engine helpers and a free timebase. They are
-# not part of make formal, because neither finished in its time.
+# The bounded proof runs to depth 11: reset, then ten cycles of commands. The mutex task runs
+# the same checks to depth 14 with every command on the mutex or the condition variable and no
+# LockMode writes, which is deep enough for a SIGNAL's requeue grant wake. The cover task runs to
+# depth 13, and the broadcast task to depth 15 for the one cover that needs it, a BROADCAST
+# moving its second node, in the mutex task's environment. The prove task closes the properties
+# that hold in every state. The induct and pdr tasks try the properties that need no deadline
+# arithmetic unbounded, with the engine helpers and a free timebase. They are not part of
+# make formal, because neither finished in its time.
 [tasks]
 bmc
+mutex
 cover
+broadcast
 prove
 induct : unbounded
 pdr : unbounded
@@ -12,22 +18,30 @@ pdr : unbounded
 [options]
 bmc: mode bmc
 bmc: depth 11
+mutex: mode bmc
+mutex: depth 14
 cover: mode cover
-cover: depth 11
+cover: depth 13
+broadcast: mode cover
+broadcast: depth 15
 prove: mode prove
 prove: depth 2
 induct: mode prove
 induct: depth 2
 pdr: mode prove
 bmc: timeout 900
+mutex: timeout 900
 cover: timeout 300
+broadcast: timeout 300
 prove: timeout 120
 induct: timeout 1800
 pdr: timeout 3600
 
 [engines]
 bmc: smtbmc bitwuzla
+mutex: smtbmc bitwuzla
 cover: smtbmc yices
+broadcast: smtbmc yices
 prove: smtbmc yices
 induct: smtbmc yices
 # One output for the conjunction, so that every helper strengthens every property
@@ -35,16 +49,20 @@ pdr: abc orpos; strash; pdr
 
 [script]
 bmc: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
+mutex: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 -G MutexOnly=1 --top bfa_lock_formal -f lock.f
 cover: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
+broadcast: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 -G MutexOnly=1 --top bfa_lock_formal -f lock.f
 prove: read_slang -D SYNTHESIS -D FORMAL --top bfa_lock_formal -f lock.f
 unbounded: read_slang -D SYNTHESIS -D FORMAL -D LOCK_HELPERS -G FreeTime=1 --top bfa_lock_formal -f lock.f
 prep -top bfa_lock_formal
+cover: chformal -cover -remove bfa_lock_formal/c_broadcast_two
+broadcast: chformal -cover -remove bfa_lock_formal/c_* bfa_lock_formal/c_broadcast_two %d
 # With a free timebase the deadline compares are free as well, so their registers are cut
 unbounded: flatten
 unbounded: cutpoint w:u_lock_engine.u_deadline_sched.deadline_q w:u_lock_engine.u_deadline_sched.ahead_q
 unbounded: opt_clean
-prove: chformal -remove bfa_lock_formal/a_one_writer bfa_lock_formal/a_writer_alone bfa_lock_formal/a_wake_owed bfa_lock_formal/a_one_wake_kind bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded
-unbounded: chformal -remove bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/h_deadlines_sound
+prove: chformal -remove bfa_lock_formal/a_one_writer bfa_lock_formal/a_writer_alone bfa_lock_formal/a_wake_owed bfa_lock_formal/a_one_wake_kind bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/a_count_conserved bfa_lock_formal/a_semaphore_grants_first bfa_lock_formal/a_semaphore_no_idle_unit bfa_lock_formal/a_mutex_after_grant bfa_lock_formal/a_move_sound bfa_lock_formal/a_requeue_on_time bfa_lock_formal/a_requeue_lands
+unbounded: chformal -remove bfa_lock_formal/a_semaphore_no_idle_unit bfa_lock_formal/a_move_sound bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/h_deadlines_sound
 
 [files]
 lock.f
