@@ -535,7 +535,7 @@ class bfa_mode_busy_at_access extends bfa_directed_test;
           begin
             if (offset > 0) repeat (offset) @(negedge env.unit.clk);
             setup = now();
-            sync.apb_write(16'(RegLockModeBase + 4 * lock), {30'b0, mode}, error);
+            sync.apb_write(16'(RegLockModeBase + 4 * lock), {29'b0, mode}, error);
           end
         join
         if (error && sync_accepted(thread, SyncAcquire, lock) == setup + 1)

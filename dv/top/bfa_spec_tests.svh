@@ -844,7 +844,7 @@ class bfa_all_pressure extends bfa_spec_test;
               bench.apb.transfer(1, addr, $urandom, data, error, aborted, strobes);
             end
             3: bench.apb.write(16'(RegLockModeBase + 4 * lock),
-                               (lock < 200) ? {30'b0, sync.model.lock_mode[lock]} : 32'($urandom_range(3)), error);
+                               (lock < 200) ? sync.model.lock_config(lock) : 32'($urandom_range(7)), error);
             4: bench.apb.write(sync.barrier_reg(barrier, RegBarrierConfig),
                                (barrier < 40) ? sync_env::barrier_config(sync.model.bar_enable[barrier],
                                                                         sync.model.bar_timed[barrier],

@@ -48,7 +48,8 @@ class sync_env extends bfa_axi_observer;
   function bit is_command(bfa_axi_txn txn);
     bit [AddrWidth-1:0] offset = txn.addr - cfg.sync_base;
     return txn.write && in_sync(txn.addr) && txn.len == 0 && txn.size == 4 && txn.addr[3:0] == 0 &&
-        txn.atop[5:4] == AtopNone && txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && offset[15:14] == 0;
+        txn.atop[5:4] == AtopNone && txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && !offset[15] &&
+        offset[SyncKindLsb+:SyncKindWidth] != '1;
   endfunction
 
   function bit is_status_read(bfa_axi_txn txn);
@@ -65,7 +66,7 @@ class sync_env extends bfa_axi_observer;
     command.txn = txn;
     command.port = txn.port;
     command.thread = int'(txn.user);
-    command.kind = bfa_sync_kind_e'(offset[SyncKindLsb+:2]);
+    command.kind = bfa_sync_kind_e'(offset[SyncKindLsb+:SyncKindWidth]);
     command.index = int'(offset[SyncIndexLsb+:8]);
     command.deadline = txn.wdata[0][63:0];
     command.level = txn.wdata[0][SyncPriorityLsb+:2];
@@ -218,10 +219,30 @@ class sync_env extends bfa_axi_observer;
     env.apb.transfer(1, addr, data, unused, error, aborted, strobes);
   endtask
 
-  task automatic set_lock_mode(int lock, bfa_lock_mode_e mode);
+  static function bit [31:0] lock_config(bfa_lock_mode_e mode, int mutex = 0, int initial_count = 0);
+    return {16'(initial_count), 8'(mutex), 5'b0, mode};
+  endfunction
+
+  task automatic set_lock_mode(int lock, bfa_lock_mode_e mode, int mutex = 0, int initial_count = 0);
     bit error;
-    apb_write(16'(RegLockModeBase + 4 * lock), {30'b0, mode}, error);
+    apb_write(16'(RegLockModeBase + 4 * lock), lock_config(mode, mutex, initial_count), error);
     bfa_report::check(!error, $sformatf("lock %0d: mode write refused", lock));
+  endtask
+
+  task automatic set_semaphore(int lock, int initial_count);
+    set_lock_mode(lock, LockSemaphore, 0, initial_count);
+  endtask
+
+  task automatic set_condition(int lock, int mutex);
+    set_lock_mode(lock, LockCondition, mutex, 0);
+  endtask
+
+  // LockCount, checked by the model
+  task automatic read_lock_count(int lock, output int count);
+    bit [31:0] data;
+    bit error;
+    apb_read(16'(RegLockCountBase + 4 * lock), data, error);
+    count = int'(data[15:0]);
   endtask
 
   function bit [15:0] barrier_reg(int barrier, bit [4:0] offset);

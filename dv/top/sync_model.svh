@@ -43,9 +43,28 @@ class sync_command;
   string            outcome = "pending";
   bit               b_seen;
   bit               reported;  // one lane or hold report per command
+  sync_time_t       presented_at = '1;  // first cycle at the acceptance point
+  bfa_lock_mode_e   mode;  // of its lock, read at acceptance
+  int               mutex = -1;  // of a WAIT, read when first presented
+  bfa_lock_mode_e   mutex_mode;  // read at acceptance
+
+  // Moved node, which S1 handles as an ACQUIRE of the mutex
+  bit               moved;
+  int               from_lock;
+  sync_time_t       origin;  // acceptance of the SIGNAL or BROADCAST
+  int               visits;  // visits of the move before the one that moved it
+  bit               to_queue;  // a WAIT that queues its node in its second S1 cycle
+  sync_time_t       take_time;  // cycle in which S0 takes it
+
+  static function bit on_condition(bfa_sync_kind_e command_kind);
+    return command_kind inside {SyncWait, SyncSignal, SyncBroadcast};
+  endfunction
 
   function string describe();
-    string target = choose(kind == SyncArrive, "barrier", "lock");
+    string target = choose(kind == SyncArrive, "barrier", choose(on_condition(kind), "condition variable", "lock"));
+    if (moved)
+      return $sformatf("thread %0d moved from condition variable %0d to mutex %0d (visit at %0d)", thread, from_lock,
+                       index, take_time - 1);
     return $sformatf("thread %0d %s %s %0d (port %0d, data at %0d)", thread, kind.name(), target, index, port,
                      data_time);
   endfunction
@@ -60,7 +79,8 @@ class sync_wake;
   int              lock;
   sync_time_t      origin;  // release acceptance or unlinker cycle of a hand-off
   bit              by_unlinker;
-  int              skips;  // nodes visited before the granting visit
+  bit              by_move;  // granted at the requeue S1 of a move
+  int              skips;  // nodes visited before the granting or moving visit
 
   function string describe();
     return $sformatf("thread %0d %s at %0d (%s %0d)", thread, kind.name(), due,
@@ -150,6 +170,9 @@ class sync_model;
 
   // LOCKS
   bfa_lock_mode_e lock_mode[NumLocks];
+  int lock_mutex[NumLocks];  // LockMode fields, kept as written in every mode
+  int lock_initial[NumLocks];
+  int sem_count[NumLocks];
   int holder[NumLocks];  // holder or writer, -1 when none
   bit [NumThreads-1:0] readers[NumLocks];
   int queue[NumLocks][$];
@@ -160,7 +183,21 @@ class sync_model;
   sync_time_t walk_origin[NumLocks];
   bit walk_by_unlinker[NumLocks];
   int walk_skips[NumLocks];
+  int walk_visits[NumLocks];
+  bit walk_move[NumLocks];
+  bit walk_broadcast[NumLocks];
+  int walk_tail[NumLocks];  // last node linked at the S1 of a move
+  bit visited_now[NumLocks];
+  bit move_at_start[NumLocks];
+  int walk_moved[NumLocks];
+  sync_time_t requeue_s1_at[NumLocks];  // last requeue S1 on the lock, for race counts
+  sync_time_t command_s1_at[NumLocks];  // last ACQUIRE, RELEASE or WAIT in S1 naming the lock as its mutex
   int active_locks[$];
+
+  // MOVES
+  sync_command requeue[$];  // moved nodes on their way to S0
+  sync_command requeue_now;  // taken by S0 in this cycle
+  sync_command wait_second;  // WAIT whose second S1 cycle comes next
 
   // NODES
   bit linked[NumThreads];
@@ -171,6 +208,7 @@ class sync_model;
   bit [1:0] node_level[NumThreads];
   sync_time_t node_deadline[NumThreads];
   int node_run[NumThreads];
+  bit node_moved[NumThreads];
   bit timeout_armed[NumThreads];
   int next_run;
 
@@ -237,10 +275,15 @@ class sync_model;
 
   // CYCLE RESULTS
   int visits_now;
+  int move_visits_now;
   int walker_count;
   int s1_lock;
   bit s1_release;
+  bit s1_move_start;  // SIGNAL or BROADCAST in S1
+  bit s1_wait_first;
+  bit s1_moved;  // a moved node in S1
   int s1_acquirer;  // thread of an ACQUIRE or ACQUIRE_SHARED in S1, or -1
+  int s1_waiter;  // thread of a WAIT in either S1 cycle, or -1
 
   // STATISTICS AND RACES
   int unsigned races[string];
@@ -304,6 +347,18 @@ class sync_model;
     return lock_held(lock) || queue[lock].size() != 0 || walking[lock] || s1_lock == lock;
   endfunction
 
+  function bit deadline_passed(sync_time_t deadline);
+    return deadline != NoDeadline && now >= deadline;
+  endfunction
+
+  function int lock_count(int lock);
+    return lock_mode[lock] == LockSemaphore ? sem_count[lock] : 0;
+  endfunction
+
+  function bit [31:0] lock_config(int lock);
+    return {16'(lock_initial[lock]), 8'(lock_mutex[lock]), 5'b0, lock_mode[lock]};
+  endfunction
+
   function bit release_pending(int barrier);
     return bar_pending[barrier][0] || bar_pending[barrier][1];
   endfunction
@@ -324,6 +379,13 @@ class sync_model;
   function void reset_state();
     foreach (lock_mode[lock]) begin
       lock_mode[lock] = LockFifo;
+      lock_mutex[lock] = 0;
+      lock_initial[lock] = 0;
+      sem_count[lock] = 0;
+      walk_move[lock] = 0;
+      move_at_start[lock] = 0;
+      requeue_s1_at[lock] = '1;
+      command_s1_at[lock] = '1;
       holder[lock] = -1;
       readers[lock] = '0;
       queue[lock].delete();
@@ -332,6 +394,9 @@ class sync_model;
       visited[lock] = '0;
     end
     active_locks.delete();
+    requeue.delete();
+    requeue_now = null;
+    wait_second = null;
     foreach (linked[thread]) begin
       linked[thread] = 0;
       timeout_armed[thread] = 0;
@@ -387,6 +452,7 @@ class sync_model;
     apb_refused_at = '1;
     s1_lock = -1;
     s1_acquirer = -1;
+    s1_waiter = -1;
   endfunction
 
   // STATUS WORDS
@@ -445,6 +511,7 @@ class sync_model;
         plan_wake(thread, now, make_status(StatusTimeout, node_lock[thread], node_reader[thread], 0), WakeTimeout,
                   node_lock[thread]);
         count_outcome("timeout");
+        if (node_moved[thread]) race("moved_timeout_on_mutex");
       end
     end
     if (timeouts == int'(cfg.num_threads)) race("expire_all_threads");
@@ -509,7 +576,17 @@ class sync_model;
     walk_origin[lock] = origin;
     walk_by_unlinker[lock] = by_unlinker;
     walk_skips[lock] = 0;
+    walk_visits[lock] = 0;
+    walk_move[lock] = 0;
+    walk_moved[lock] = 0;
     note_active(lock);
+  endfunction
+
+  function void start_move(int lock, sync_time_t origin, bit broadcast);
+    start_walk(lock, origin, 0);
+    walk_move[lock] = 1;
+    walk_broadcast[lock] = broadcast;
+    walk_tail[lock] = queue[lock][$];
   endfunction
 
   function int first_unvisited(int lock);
@@ -526,7 +603,7 @@ class sync_model;
     wake.lock = lock;
     wake.origin = walk_origin[lock];
     wake.by_unlinker = walk_by_unlinker[lock];
-    wake.skips = walk_skips[lock];
+    wake.skips = walk_visits[lock];
     plan.push_back(wake);
     timeout_armed[thread] = 0;
     if (walk_skips[lock] > 0 && linked_from[thread] > walk_start[lock] + 1) race("granted_after_insert_past_skips");
@@ -550,12 +627,26 @@ class sync_model;
     thread = queue[lock][position];
     visited[lock][thread] = 1;
     visits_now++;
+    visited_now[lock] = 1;
     if (expired(thread)) trace($sformatf("visit lock %0d node %0d, expired", lock, thread));
     else trace($sformatf("visit lock %0d node %0d", lock, thread));
 
+    if (walk_move[lock]) begin
+      move_visit(lock, position);
+      return;
+    end
+
     if (expired(thread)) begin
       walk_skips[lock]++;
-      if (first_unvisited(lock) < 0) walking[lock] = 0;
+      walk_visits[lock]++;
+      if (first_unvisited(lock) < 0) begin
+        walking[lock] = 0;
+        // A post whose walk finds no live node keeps its unit
+        if (lock_mode[lock] == LockSemaphore) begin
+          sem_count[lock]++;
+          race("semaphore_walk_ended_without_grant");
+        end
+      end
       return;
     end
 
@@ -580,15 +671,58 @@ class sync_model;
     end else if (lock_mode[lock] == LockReaderWriter && readers[lock] != 0) begin
       race("writer_blocked_by_readers");
     end else begin
-      holder[lock] = thread;
+      if (lock_mode[lock] == LockSemaphore) race("semaphore_granted_by_walk");
+      else holder[lock] = thread;
       plan_grant(lock, thread, 0);
       remove_node(lock, position);
     end
   endfunction
 
+  // A move skips expired nodes and passes live ones to the requeue slot
+  function void move_visit(int lock, int position);
+    int thread = queue[lock][position];
+    bit live = !expired(thread);
+    move_visits_now++;
+    if (live) begin
+      sync_command moved = new();
+      moved.moved = 1;
+      moved.port = -1;
+      moved.thread = thread;
+      moved.kind = SyncAcquire;
+      moved.index = lock_mutex[lock];
+      moved.deadline = node_deadline[thread];
+      moved.level = node_level[thread];
+      moved.from_lock = lock;
+      moved.origin = walk_origin[lock];
+      moved.visits = walk_visits[lock];
+      moved.take_time = now + 1;
+      remove_node(lock, position);
+      node_lock[thread] = moved.index;
+      node_moved[thread] = 1;
+      walk_moved[lock]++;
+      requeue.push_back(moved);
+      if (moved.deadline != NoDeadline && moved.deadline <= now + 2) race("moved_expiring_before_requeue");
+    end else begin
+      walk_skips[lock]++;
+      race("move_skipped_expired");
+      if (walk_visits[lock] == 0 && now == node_deadline[thread]) race("signal_skipped_expiring_head");
+    end
+    walk_visits[lock]++;
+    if (thread == walk_tail[lock] || first_unvisited(lock) < 0 || (live && !walk_broadcast[lock])) begin
+      walking[lock] = 0;
+      walk_move[lock] = 0;
+      if (walk_moved[lock] > 100) race("broadcast_moved_over_100");
+    end
+  endfunction
+
   function void run_visits();
-    foreach (walking[lock]) walk_at_start[lock] = walking[lock];
+    foreach (walking[lock]) begin
+      walk_at_start[lock] = walking[lock];
+      move_at_start[lock] = walk_move[lock];
+      visited_now[lock] = 0;
+    end
     visits_now = 0;
+    move_visits_now = 0;
     foreach (active_locks[index]) begin
       int lock = active_locks[index];
       if (walking[lock] && walk_start[lock] < now) visit(lock);
@@ -628,6 +762,7 @@ class sync_model;
     node_reader[thread] = reader;
     node_level[thread] = command.level;
     node_deadline[thread] = command.deadline;
+    node_moved[thread] = command.moved;
     linked[thread] = 1;
     linked_from[thread] = now + 1;
     timeout_armed[thread] = 1;
@@ -642,33 +777,57 @@ class sync_model;
     note_active(lock);
   endfunction
 
+  // Checks in the order of the error table, or SyncErrNone
+  function bfa_sync_error_e lock_error(sync_command command);
+    int lock = command.index;
+    int thread = command.thread;
+    bfa_lock_mode_e mode = command.mode;
+    bit holds;
+    if (thread >= int'(cfg.num_threads)) return SyncErrBadThread;
+    if (lock >= int'(cfg.num_locks)) return SyncErrBadIndex;
+    if (waiting[thread]) return SyncErrThreadWaiting;
+    if (command.kind inside {SyncAcquire, SyncRelease} && mode == LockCondition) return SyncErrWrongMode;
+    if (sync_command::on_condition(command.kind) && mode != LockCondition) return SyncErrWrongMode;
+    if (command.kind == SyncWait && !(command.mutex_mode inside {LockFifo, LockPriority})) return SyncErrWrongMode;
+    if (command.kind == SyncAcquireShared && mode != LockReaderWriter) return SyncErrSharedExclusive;
+    holds = holder[lock] == thread || readers[lock][thread];
+    if (command.kind inside {SyncAcquire, SyncAcquireShared} && mode != LockSemaphore && holds)
+      return SyncErrAlreadyHeld;
+    if (command.kind == SyncRelease && mode != LockSemaphore && !holds) return SyncErrNotHolder;
+    if (command.kind == SyncWait && holder[command.mutex] != thread) return SyncErrNotHolder;
+    if (command.kind == SyncRelease && mode == LockSemaphore && sem_count[lock] == int'(SemCountMax))
+      return SyncErrCountOverflow;
+    return SyncErrNone;
+  endfunction
+
   function void run_s1(sync_command command);
     int lock = command.index;
     int thread = command.thread;
     bit shared = command.kind == SyncAcquireShared;
-    bit holds;
+    bfa_sync_error_e error;
 
+    if (command.moved) begin
+      run_requeue(command);
+      return;
+    end
     command.done = 1;
     command.done_time = now;
     command.expected_resp = RespOkay;
     commands++;
-    if (thread >= int'(cfg.num_threads)) begin
-      reject(command, SyncErrBadThread);
-      return;
+    if (command.kind == SyncWait) wait_second = command;
+    begin
+      int named = command.kind == SyncWait ? command.mutex : lock;
+      if (command.kind inside {SyncAcquire, SyncRelease, SyncWait} && named >= 0 && named < int'(cfg.num_locks)) begin
+        command_s1_at[named] = now;
+        if (requeue_s1_at[named] != '1 && requeue_s1_at[named] + 1 == now) race("mutex_command_beside_requeue");
+      end
     end
-    if (lock >= int'(cfg.num_locks)) begin
-      reject(command, SyncErrBadIndex);
-      return;
-    end
-    holds = holder[lock] == thread || readers[lock][thread];
-    if (waiting[thread]) reject(command, SyncErrThreadWaiting);
-    else if (shared && lock_mode[lock] != LockReaderWriter) reject(command, SyncErrSharedExclusive);
-    else if (command.kind != SyncRelease && holds) reject(command, SyncErrAlreadyHeld);
-    else if (command.kind == SyncRelease && !holds) reject(command, SyncErrNotHolder);
-    if (command.expected_resp != RespOkay) begin
+    error = lock_error(command);
+    if (error != SyncErrNone) begin
+      reject(command, error);
       count_outcome("rejected");
       trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
-      if (coverage != null) coverage.sample_command(lock_mode[lock], command.kind, 4);
+      if (coverage != null && lock < int'(cfg.num_locks)) coverage.sample_command(command.mode, command.kind, 4);
       return;
     end
     note_active(lock);
@@ -678,33 +837,48 @@ class sync_model;
         bit live_queued = 0;
         bit free;
         for (int index = 0; index < queue[lock].size(); index++) if (!expired(queue[lock][index])) live_queued = 1;
-        if (shared)
-          free = holder[lock] < 0 && (readers[lock] != 0 ? !live_queued : !walking[lock]);
+        if (command.mode == LockSemaphore) free = sem_count[lock] > 0;
+        else if (shared) free = holder[lock] < 0 && (readers[lock] != 0 ? !live_queued : !walking[lock]);
         else free = !lock_held(lock) && !walking[lock];
         if (free) begin
-          if (shared) readers[lock][thread] = 1;
-          else holder[lock] = thread;
+          if (command.mode == LockSemaphore) begin
+            sem_count[lock]--;
+            if (sem_count[lock] == 0) race("semaphore_count_zero");
+            if (walking[lock]) race("semaphore_acquire_during_walk");
+            if (walk_at_start[lock]) race("semaphore_acquire_as_walk_ended");
+          end else if (shared) begin
+            readers[lock][thread] = 1;
+          end else begin
+            holder[lock] = thread;
+          end
           write_next(thread, make_status(StatusGranted, lock, shared, 0));
           command.outcome = "granted at once";
           if (queue[lock].size() != 0) race("granted_past_expired_nodes");
           if (walk_at_start[lock]) race("granted_as_walk_ended");
-          if (coverage != null) coverage.sample_command(lock_mode[lock], command.kind, 0);
+          if (coverage != null) coverage.sample_command(command.mode, command.kind, 0);
         end else if (command.deadline <= now) begin
           write_next(thread, make_status(StatusTimeout, lock, shared, 0));
           command.outcome = "refused (try-lock)";
-          if (coverage != null) coverage.sample_command(lock_mode[lock], command.kind, 2);
+          if (coverage != null) coverage.sample_command(command.mode, command.kind, 2);
         end else begin
           queue_node(command, shared);
           write_next(thread, make_status(StatusWaiting, lock, shared, 0));
           command.outcome = "queued";
-          if (coverage != null) coverage.sample_command(lock_mode[lock], command.kind, 1);
+          if (coverage != null) coverage.sample_command(command.mode, command.kind, 1);
         end
       end
       SyncRelease: begin
         bit reader = readers[lock][thread];
         bit walk_ended = walk_at_start[lock] && !walking[lock];
         if (walk_ended) race("release_as_walk_ended");
-        if (reader) begin
+        if (command.mode == LockSemaphore) begin
+          if (queue[lock].size() != 0) begin
+            start_walk(lock, command.accept_time, 0);
+          end else begin
+            sem_count[lock]++;
+            if (sem_count[lock] == int'(SemCountMax)) race("semaphore_count_max");
+          end
+        end else if (reader) begin
           readers[lock][thread] = 0;
           if (readers[lock] == 0 && !walking[lock] && queue[lock].size() != 0) start_walk(lock, command.accept_time, 0);
         end else begin
@@ -719,7 +893,34 @@ class sync_model;
           else if (offset >= 0 && offset <= 3) race($sformatf("release_at_head_deadline_plus_%0d", offset));
         end
         if (linked[thread]) race("release_with_own_node_linked");
-        if (coverage != null) coverage.sample_command(lock_mode[lock], command.kind, 3);
+        if (coverage != null) coverage.sample_command(command.mode, command.kind, 3);
+      end
+      SyncWait: begin
+        int mutex = command.mutex;
+        if (command.deadline <= now) begin
+          write_next(thread, make_status(StatusTimeout, lock, 0, 0));
+          command.outcome = "refused (try-lock)";
+          if (coverage != null) coverage.sample_command(command.mode, command.kind, 2);
+        end else begin
+          holder[mutex] = -1;
+          command.to_queue = 1;
+          note_active(mutex);
+          if (queue[mutex].size() != 0) begin
+            start_walk(mutex, command.accept_time, 0);
+            race("wait_released_into_handoff");
+          end
+          write_next(thread, make_status(StatusWaiting, lock, 0, 0));
+          command.outcome = choose(walking[mutex], "waiting, hand-off started", "waiting");
+          if (command.deadline <= now + 1) race("wait_expires_before_queueing");
+          if (coverage != null) coverage.sample_command(command.mode, command.kind, 1);
+        end
+      end
+      SyncSignal, SyncBroadcast: begin
+        if (queue[lock].size() != 0) start_move(lock, command.accept_time, command.kind == SyncBroadcast);
+        else race("signal_without_waiter");
+        write_next(thread, make_status(StatusIdle, lock, 0, 0));
+        command.outcome = choose(walking[lock], "move started", "no waiter");
+        if (coverage != null) coverage.sample_command(command.mode, command.kind, 3);
       end
       default: bfa_report::fail($sformatf("model: %s at the lock engine", command.kind.name()));
     endcase
@@ -727,6 +928,46 @@ class sync_model;
     trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
   endfunction
 
+  // Second S1 cycle of a WAIT, which queues its node even when D has been reached since
+  function void run_wait_queue(sync_command command);
+    if (!command.to_queue) return;
+    queue_node(command, 0);
+    if (deadline_passed(command.deadline)) race("wait_expired_between_cycles");
+    trace($sformatf("S1 %s: node queued", command.describe()));
+  endfunction
+
+  // A moved node at S1, an ACQUIRE of the mutex without the checks, done or B
+  function void run_requeue(sync_command command);
+    int mutex = command.index;
+    int thread = command.thread;
+    note_active(mutex);
+    requeue_s1_at[mutex] = now;
+    if (command_s1_at[mutex] != '1 && command_s1_at[mutex] + 1 == now) race("mutex_command_beside_requeue");
+    if (!deadline_passed(command.deadline) && !lock_held(mutex) && !walking[mutex]) begin
+      sync_wake wake = new();
+      holder[mutex] = thread;
+      wake.thread = thread;
+      wake.due = now + 2;
+      wake.status = make_status(StatusGranted, mutex, 0, 0);
+      wake.kind = WakeGrant;
+      wake.lock = mutex;
+      wake.origin = command.origin;
+      wake.by_move = 1;
+      wake.skips = command.visits;
+      plan.push_back(wake);
+      timeout_armed[thread] = 0;
+      command.outcome = "moved and granted";
+      race("moved_granted_at_requeue");
+    end else begin
+      if (deadline_passed(command.deadline)) race("moved_expired_in_requeue");
+      else race("moved_queued_on_mutex");
+      queue_node(command, 0);
+      write_next(thread, make_status(StatusWaiting, mutex, 0, 0));
+      command.outcome = "moved and queued";
+    end
+    count_outcome(command.outcome);
+    trace($sformatf("requeue %s: %s", command.describe(), command.outcome));
+  endfunction
 
   // UNLINKER
 
@@ -795,14 +1036,37 @@ class sync_model;
   // S0 HOLDS
   // 0 no hold, 1 hold, 2 either reading of the specification
 
-  function int lock_hold(sync_command command);
+  function int lock_hold(sync_command command, output string reason);
     int thread = command.thread;
-    if (command.kind == SyncRelease) return walker_count >= int'(cfg.num_walkers) - 1 ? 1 : 0;
+    bfa_sync_kind_e kind = command.kind;
+    reason = "";
+    if (s1_wait_first) reason = "second WAIT cycle";
+    else if (requeue_now != null) reason = "requeue";
+    else if (kind == SyncWait && command.presented_at == now) reason = "mutex read";
+    else if (kind != SyncAcquire && kind != SyncAcquireShared && walker_count >= int'(cfg.num_walkers) - 1)
+      reason = "walkers";
+    else if (sync_command::on_condition(kind) && (move_visits_now != 0 || s1_move_start)) reason = "move";
+    else if (kind == SyncRelease && command.index < int'(cfg.num_locks) && lock_mode[command.index] == LockSemaphore &&
+             (visited_now[command.index] || (s1_release && s1_lock == command.index)))
+      reason = "semaphore post";
+    if (reason != "") return 1;
+
+    reason = "own node";
+    if (kind == SyncRelease || sync_command::on_condition(kind) && kind != SyncWait) return 0;
     if (thread >= int'(cfg.num_threads) || linked_from[thread] > now || !expired(thread)) return 0;
     if (linked[thread]) return 1;
     // Removed by a run grant in this very cycle
     if (linked_at_start[thread]) return 2;
     return 0;
+  endfunction
+
+  // The barrier unit holds an ARRIVE while an acquire of its thread is in S1, or a WAIT of its
+  // thread in either S1 cycle
+  function int arrive_hold(sync_command command, output string reason);
+    reason = "";
+    if (command.thread == s1_acquirer) reason = "own acquire in S1";
+    else if (command.thread == s1_waiter) reason = "own WAIT";
+    return int'(reason != "");
   endfunction
 
   function bfa_sync_error_e arrive_error(sync_command command);
@@ -878,8 +1142,8 @@ class sync_model;
   function bit same_command(sync_command command, bfa_sync_cmd_t seen);
     bit same = int'(seen.thread) == command.thread && seen.kind == command.kind && int'(seen.index) == command.index &&
         seen.stamp == StampWidth'(command.data_time + 1 - reset_end);
-    if (command.kind == SyncAcquire || command.kind == SyncAcquireShared) same &= seen.deadline == command.deadline;
-    if (command.kind == SyncAcquire) same &= seen.level == command.level;
+    if (command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait}) same &= seen.deadline == command.deadline;
+    if (command.kind inside {SyncAcquire, SyncWait}) same &= seen.level == command.level;
     if (command.kind == SyncArrive) same &= seen.sense == command.sense;
     return same;
   endfunction
@@ -934,6 +1198,8 @@ class sync_model;
     end
     finished.push_back(command);
     if (keep_log) accepted_log.push_back(command);
+    if (command.index < int'(cfg.num_locks)) command.mode = lock_mode[command.index];
+    if (command.kind == SyncWait && command.mutex >= 0) command.mutex_mode = lock_mode[command.mutex];
     if (command.kind == SyncArrive) run_arrive(command);
     else s1_cmd = command;
   endfunction
@@ -944,17 +1210,11 @@ class sync_model;
     bit ready = 0;
     int hold = 0;
     int preferred = -1;
+    string reason;
 
     if (predict_lane) begin
       presented = lane_out;
       to_lock = presented != null && presented.kind != SyncArrive;
-      if (presented != null) begin
-        hold = to_lock ? lock_hold(presented) : int'(presented.thread == s1_acquirer);
-        // A hold that rests on a grant in this very cycle shows only at the probe
-        if (hold == 2)
-          bfa_report::fail($sformatf("%s: hold at %0d cannot be told from the ports", presented.describe(), now));
-        ready = hold == 0;
-      end
     end else if (sample.lock_valid) begin
       presented = find_presented(sample.lock_cmd);
       ready = sample.lock_ready;
@@ -982,14 +1242,24 @@ class sync_model;
     end
 
     // Holds
+    if (presented != null && presented.presented_at == '1) begin
+      presented.presented_at = now;
+      if (presented.kind == SyncWait && presented.index < int'(cfg.num_locks))
+        presented.mutex = lock_mutex[presented.index];
+    end
+    if (presented != null) begin
+      hold = to_lock ? lock_hold(presented, reason) : arrive_hold(presented, reason);
+      if (predict_lane) begin
+        // A hold that rests on a grant in this very cycle shows only at the probe
+        if (hold == 2)
+          bfa_report::fail($sformatf("%s: hold at %0d cannot be told from the ports", presented.describe(), now));
+        ready = hold == 0;
+      end
+    end
     held_arrive = (presented != null && !to_lock && !ready) ? presented.index : -1;
     if (presented != null) begin
-      string reason = "";
-      // The barrier unit holds an ARRIVE only while an acquire of its thread is in S1
-      hold = to_lock ? lock_hold(presented) : int'(presented.thread == s1_acquirer);
-      if (!to_lock) reason = "own acquire in S1";
-      else reason = choose(presented.kind == SyncRelease, "walkers", "own node");
-      if (to_lock && hold != 0 && presented.kind != SyncRelease) preferred = presented.thread;
+      if (to_lock && hold != 0 && presented.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})
+        preferred = presented.thread;
       if (hold == 1 && ready) begin
         bfa_report::fail($sformatf("%s accepted at %0d, but it must be held (%s)", presented.describe(), now, reason));
       end else if (hold == 0 && !ready) begin
@@ -1009,6 +1279,7 @@ class sync_model;
       accept(presented);
       lane_out = null;
     end
+    if (requeue_now != null) s1_cmd = requeue_now;
     if (lane_out == null) arbitrate();
   endfunction
 
@@ -1259,7 +1530,8 @@ class sync_model;
     endcase
   endfunction
 
-  // Decodes an APB offset. kind: 0 unmapped, 1 ID, 2 error, 3 page, 4 lock mode, 5 status, 6 barrier
+  // Decodes an APB offset. kind: 0 unmapped, 1 ID, 2 error, 3 page, 4 lock mode, 5 status, 6 barrier,
+  // 7 lock count
   function int decode(bit [15:0] addr, output int index, output int offset);
     index = 0;
     offset = 0;
@@ -1278,6 +1550,10 @@ class sync_model;
       index = (int'(addr) - int'(RegStatusBase)) / 4;
       return 5;
     end
+    if (addr >= RegLockCountBase && (int'(addr) - int'(RegLockCountBase)) < 4 * int'(cfg.num_locks)) begin
+      index = (int'(addr) - int'(RegLockCountBase)) / 4;
+      return 7;
+    end
     if (addr >= RegBarrierBase && (int'(addr) - int'(RegBarrierBase)) < int'(RegBarrierStride * cfg.num_barriers)) begin
       index = (int'(addr) - int'(RegBarrierBase)) / int'(RegBarrierStride);
       offset = (int'(addr) - int'(RegBarrierBase)) % int'(RegBarrierStride);
@@ -1288,7 +1564,7 @@ class sync_model;
   endfunction
 
   function bit read_only(int kind, bit [15:0] addr, int offset);
-    return kind == 1 || kind == 5 || (kind == 2 && (addr == RegErrAddrLow || addr == RegErrAddrHigh)) ||
+    return kind == 1 || kind == 5 || kind == 7 || (kind == 2 && (addr == RegErrAddrLow || addr == RegErrAddrHigh)) ||
         (kind == 6 && offset == int'(RegBarrierState));
   endfunction
 
@@ -1346,7 +1622,8 @@ class sync_model;
         snap_applied = errors_applied;
       end
       3: apb_read_value = page_reg[index];
-      4: apb_read_value = {30'b0, lock_mode[index]};
+      4: apb_read_value = lock_config(index);
+      7: apb_read_value = 32'(lock_count(index));
       5: apb_read_value = status[index];
       default: begin
         apb_read_value = barrier_read(index, offset);
@@ -1359,12 +1636,29 @@ class sync_model;
   endfunction
 
   // Busy state of a lock in a cycle of a LockMode write, taken before the unlinker
+  function bit lock_busy_now(int lock, bit presented, int presented_lock);
+    return lock_busy(lock) || walk_at_start[lock] || (presented && presented_lock == lock) ||
+        (requeue_now != null && requeue_now.index == lock);
+  endfunction
+
   function void apb_lock_snapshot(bfa_apb_req_t req, bit presented, int presented_lock);
     int index;
     int offset;
     apb_lock_busy = 0;
     if (decode(req.paddr, index, offset) != 4) return;
-    apb_lock_busy = lock_busy(index) || walk_at_start[index] || (presented && presented_lock == index);
+    apb_lock_busy = lock_busy_now(index, presented, presented_lock);
+    if (move_at_start[index] || (requeue_now != null && requeue_now.index == index) || (s1_moved && s1_lock == index))
+      race("lock_mode_write_busy_move");
+    if (lock_mode[index] == LockSemaphore && sem_count[index] != lock_initial[index]) begin
+      if (!apb_lock_busy) race("lock_mode_write_busy_count");
+      apb_lock_busy = 1;
+    end
+    for (int other = 0; other < int'(cfg.num_locks); other++) begin
+      if (lock_mode[other] != LockCondition || lock_mutex[other] != index) continue;
+      if (!lock_busy_now(other, presented, presented_lock)) continue;
+      if (!apb_lock_busy) race("lock_mode_write_busy_mutex");
+      apb_lock_busy = 1;
+    end
   endfunction
 
   // Busy state of the lock or barrier that a write names, taken after the lock snapshot
@@ -1404,9 +1698,13 @@ class sync_model;
     end else if (req.pstrb != '1) begin
       apb_refusal = ConfigErrValue;
       apb_reason = "partial strobes";
-    end else if (kind == 4 && data[1:0] == 2'd3) begin
+    end else if (kind == 4 && data[2:0] > 3'(LockCondition)) begin
       apb_refusal = ConfigErrValue;
       apb_reason = "reserved lock mode";
+    end else if (kind == 4 && data[2:0] == 3'(LockCondition) &&
+                 (int'(data[15:8]) >= int'(cfg.num_locks) || int'(data[15:8]) == index)) begin
+      apb_refusal = ConfigErrValue;
+      apb_reason = "mutex number";
     end else if (kind == 6 && offset == int'(RegBarrierConfig) && data[31] &&
                  (data[7:0] == 0 || int'(data[7:0]) > int'(cfg.num_threads))) begin
       apb_refusal = ConfigErrValue;
@@ -1430,7 +1728,12 @@ class sync_model;
         endcase
       end
       3: page_reg[index] = data;
-      4: lock_mode[index] = bfa_lock_mode_e'(data[1:0]);
+      4: begin
+        lock_mode[index] = bfa_lock_mode_e'(data[2:0]);
+        lock_mutex[index] = int'(data[15:8]);
+        lock_initial[index] = int'(data[31:16]);
+        sem_count[index] = int'(data[31:16]);
+      end
       6: begin
         case (offset)
           int'(RegBarrierConfig): begin
@@ -1461,7 +1764,7 @@ class sync_model;
     if (!req.pwrite) begin
       if (apb_read_known && apb_error_read)
         error_read_done(req.paddr, rsp.prdata, what);
-      else if (apb_read_known && int'(req.paddr) >= int'(RegStatusBase) && int'(req.paddr) < int'(RegBarrierBase))
+      else if (apb_read_known && int'(req.paddr) >= int'(RegStatusBase) && int'(req.paddr) < int'(RegLockCountBase))
         bfa_report::check(rsp.prdata == apb_read_value,
                           $sformatf("%s: status %s, expected %s", what, status_text(rsp.prdata),
                                     status_text(apb_read_value)));
@@ -1487,6 +1790,14 @@ class sync_model;
         bfa_report::fail($sformatf("model: lock %0d has writer %0d and readers", lock, holder[lock]));
       if (lock_mode[lock] != LockReaderWriter && readers[lock] != 0)
         bfa_report::fail($sformatf("model: lock %0d in mode %s has readers", lock, lock_mode[lock].name()));
+      if (lock_mode[lock] inside {LockSemaphore, LockCondition} && holder[lock] >= 0)
+        bfa_report::fail($sformatf("model: lock %0d in mode %s has holder %0d", lock, lock_mode[lock].name(),
+                                   holder[lock]));
+      if (lock_mode[lock] == LockSemaphore && sem_count[lock] > 0)
+        foreach (queue[lock][position])
+          if (!expired(queue[lock][position]))
+            bfa_report::fail($sformatf("model: semaphore %0d has count %0d beside live node %0d", lock,
+                                       sem_count[lock], queue[lock][position]));
       if (!lock_held(lock) && queue[lock].size() == 0 && !walking[lock]) begin
         active_locks.delete(index);
         index--;
@@ -1506,6 +1817,7 @@ class sync_model;
     woken.delete();
     if (!sample.rst_n) begin
       if (!in_reset && threads_asleep()) race("reset_with_threads_waiting");
+      if (!in_reset) reset_races();
       in_reset = 1;
       reset_state();
       expected_wake = '1;
@@ -1519,7 +1831,11 @@ class sync_model;
     first_cycle = now == reset_end;
     s1_lock = -1;
     s1_release = 0;
+    s1_move_start = 0;
+    s1_wait_first = 0;
+    s1_moved = 0;
     s1_acquirer = -1;
+    s1_waiter = -1;
     foreach (linked[thread]) linked_at_start[thread] = linked[thread];
 
     settle_statuses();
@@ -1534,16 +1850,32 @@ class sync_model;
     if (first_access && !sample.apb_req.pwrite) apb_take_read(sample.apb_req, errors_unsure);
 
     run_visits();
-    if (s1_cmd != null) begin
+    if (wait_second != null) begin
+      sync_command command = wait_second;
+      wait_second = null;
+      s1_lock = command.index;
+      s1_waiter = command.thread;
+      run_wait_queue(command);
+    end else if (s1_cmd != null) begin
       sync_command command = s1_cmd;
       s1_cmd = null;
       s1_lock = command.index;
-      s1_release = command.kind == SyncRelease;
-      if (command.kind inside {SyncAcquire, SyncAcquireShared}) s1_acquirer = command.thread;
+      s1_moved = command.moved;
+      if (!command.moved) begin
+        s1_release = command.kind == SyncRelease;
+        s1_move_start = command.kind inside {SyncSignal, SyncBroadcast};
+        s1_wait_first = command.kind == SyncWait;
+        if (command.kind inside {SyncAcquire, SyncAcquireShared}) s1_acquirer = command.thread;
+        if (command.kind == SyncWait) s1_waiter = command.thread;
+      end
       run_s1(command);
     end
-    walker_count = visits_now + int'(s1_release);
+    walker_count = visits_now + int'(s1_release || s1_move_start || s1_wait_first);
     if (walker_count >= 3) race("three_walkers_counted");
+    if (walker_count >= 3 && (s1_move_start || s1_wait_first || move_visits_now != 0))
+      race("walkers_counted_with_move");
+    requeue_now = null;
+    if (requeue.size() != 0 && requeue[0].take_time == now) requeue_now = requeue.pop_front();
     if ((setup || first_access) && sample.apb_req.pwrite) begin
       if (predict_lane)
         apb_lock_snapshot(sample.apb_req, lane_out != null && lane_out.kind != SyncArrive,
@@ -1568,6 +1900,19 @@ class sync_model;
     check_invariants();
   endfunction
 
+  function void reset_races();
+    bit on_condition = 0;
+    bit on_semaphore = 0;
+    foreach (linked[thread]) begin
+      if (!linked[thread]) continue;
+      if (lock_mode[node_lock[thread]] == LockCondition) on_condition = 1;
+      if (lock_mode[node_lock[thread]] == LockSemaphore) on_semaphore = 1;
+    end
+    if (on_condition) race("reset_with_threads_on_condition");
+    if (on_semaphore) race("reset_with_threads_on_semaphore");
+    if (requeue.size() != 0 || (s1_cmd != null && s1_cmd.moved)) race("reset_during_requeue");
+  endfunction
+
   function bit threads_asleep();
     foreach (linked[thread]) if (linked[thread] || waiting[thread]) return 1;
     return 0;
@@ -1575,7 +1920,7 @@ class sync_model;
 
   // Nothing in flight, though locks may still be held
   function bit settled();
-    if (plan.size() != 0 || s1_cmd != null || lane_out != null) return 0;
+    if (plan.size() != 0 || s1_cmd != null || lane_out != null || wait_second != null || requeue.size() != 0) return 0;
     foreach (port_cmds[port]) if (port_cmds[port].size() != 0) return 0;
     foreach (timeout_armed[thread]) if (timeout_armed[thread] || linked[thread]) return 0;
     foreach (walking[lock]) if (walking[lock]) return 0;

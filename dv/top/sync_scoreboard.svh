@@ -11,6 +11,7 @@ class sync_scoreboard;
   int unsigned handoff_misses;
   int longest_skip;
   int unsigned unlinker_handoffs;
+  int unsigned move_grants;  // granted at the requeue S1 of a SIGNAL or BROADCAST
   int unsigned most_woken;  // wake lines high in one cycle, outside reset
   int unsigned barrier_wakes;
   int unsigned timeout_wakes;
@@ -28,21 +29,21 @@ class sync_scoreboard;
 
   function void record_handoff(sync_wake wake, sync_time_t seen);
     longint delay = longint'(seen - wake.origin);
-    longint expected = longint'(wake.skips) + (wake.by_unlinker ? 3 : 4);
-    string key = $sformatf("%s k=%0d delay=%0d", choose(wake.by_unlinker, "unlinker", "release"), wake.skips, delay);
+    longint expected = longint'(wake.skips) + (wake.by_unlinker ? 3 : wake.by_move ? 6 : 4);
+    string origin = choose(wake.by_unlinker, "unlinker", choose(wake.by_move, "move", "release"));
+    string key = $sformatf("%s k=%0d delay=%0d", origin, wake.skips, delay);
     bfa_report::note($sformatf("hand-off on lock %0d to thread %0d: %s at %0d, wake at %0d, k=%0d, delay %0d", wake.lock,
-                               wake.thread, choose(wake.by_unlinker, "unlinker", "release"), wake.origin, seen,
-                               wake.skips, delay));
+                               wake.thread, origin, wake.origin, seen, wake.skips, delay));
     if (handoff_figures.exists(key)) handoff_figures[key]++;
     else handoff_figures[key] = 1;
     if (wake.by_unlinker) unlinker_handoffs++;
+    else if (wake.by_move) move_grants++;
     else handoffs++;
     if (wake.skips > longest_skip) longest_skip = wake.skips;
     if (delay != expected) begin
       handoff_misses++;
-      bfa_report::fail($sformatf("hand-off to thread %0d on lock %0d: wake %0d cycles after %s at %0d, expected %0d (k=%0d)",
-                                 wake.thread, wake.lock, delay, choose(wake.by_unlinker, "the unlinker", "the release"),
-                                 wake.origin, expected, wake.skips));
+      bfa_report::fail($sformatf("hand-off to thread %0d on lock %0d: wake %0d cycles after the %s at %0d, expected %0d (k=%0d)",
+                                 wake.thread, wake.lock, delay, origin, wake.origin, expected, wake.skips));
     end
   endfunction
 
@@ -210,9 +211,9 @@ class sync_scoreboard;
   function void report();
     bfa_report::figure($sformatf("sync: %0d commands, %0d wakes, %0d status reads, %0d responses checked",
                                  model.commands, wakes_checked, statuses_checked, responses_checked));
-    bfa_report::figure($sformatf("sync: %0d hand-offs after a release (%0d off target), %0d after the unlinker, %0d timeouts, %0d barrier wakes, at most %0d wake lines in one cycle",
-                                 handoffs, handoff_misses, unlinker_handoffs, timeout_wakes, barrier_wakes,
-                                 most_woken));
+    bfa_report::figure($sformatf("sync: %0d hand-offs after a release (%0d off target), %0d after the unlinker, %0d after a move, %0d timeouts, %0d barrier wakes, at most %0d wake lines in one cycle",
+                                 handoffs, handoff_misses, unlinker_handoffs, move_grants, timeout_wakes,
+                                 barrier_wakes, most_woken));
     foreach (handoff_figures[key]) bfa_report::figure($sformatf("  hand-off %s: %0d", key, handoff_figures[key]));
   endfunction
 endclass

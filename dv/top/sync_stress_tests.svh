@@ -587,7 +587,7 @@ class sync_busy_edges extends sync_edge_test;
     repeat (offset) @(posedge sync.probe.clk);
     @(negedge sync.probe.clk);
     setup = now();
-    sync.apb_write(mode_reg(lock), {30'b0, LockReaderWriter}, error);
+    sync.apb_write(mode_reg(lock), {29'b0, LockReaderWriter}, error);
     if (error) reach("LockMode write refused by the last linked node");
     if (!error) begin
       reach("LockMode write accepted after the last unlink");
@@ -627,7 +627,7 @@ class sync_busy_edges extends sync_edge_test;
       begin
         repeat (latency + offset) @(negedge sync.probe.clk);
         setup = now();
-        sync.apb_write(mode_reg(target), {30'b0, LockPriority}, error);
+        sync.apb_write(mode_reg(target), {29'b0, LockPriority}, error);
       end
     join
     if (error && last_accepted(thread, SyncAcquire, target) == setup + 2)
@@ -1073,7 +1073,7 @@ class sync_pivot_random extends sync_test;
     apb_at(pivot + sync_time_t'($urandom_range(8)) - 2,
            16'(RegStatusBase + 4 * threads[$urandom_range(holders+waiting)]), 0, 0);
     apb_at(pivot + sync_time_t'($urandom_range(12)) - 2, 16'(RegLockModeBase + 4 * lock), 1, {
-           30'b0, mode});
+           29'b0, mode});
     wait_running();
     order.delete();
     sync.wait_settled();

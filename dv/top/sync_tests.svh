@@ -1103,7 +1103,7 @@ class sync_random extends sync_test;
           repeat ($urandom_range(40, 5)) @(posedge sync.probe.clk);
           case ($urandom_range(6))
             // The mode a lock already has, to test the busy check without changing behaviour
-            0: sync.apb_write(16'(RegLockModeBase + 4 * lock), {30'b0, sync.model.lock_mode[lock]}, error);
+            0: sync.apb_write(16'(RegLockModeBase + 4 * lock), sync.model.lock_config(lock), error);
             1: sync.apb_read(sync.barrier_reg(barrier, RegBarrierState), data, error);
             2:
             sync.apb_write(sync.barrier_reg(barrier, RegBarrierConfig),

@@ -36,7 +36,7 @@ class sync_thread;
                                    bit [1:0] level = 0, bit sense_value = 0);
     bfa_axi_txn txn = new();
     beat_data_t data = {$urandom, $urandom, $urandom, $urandom};
-    bit [15:0] offset = {2'b00, kind, 8'(index), 4'b0};
+    bit [15:0] offset = {1'b0, kind, 8'(index), 4'b0};
     txn.write = 1;
     txn.addr = env.cfg.sync_base + AddrWidth'(offset);
     txn.size = 3'd4;
@@ -101,7 +101,7 @@ class sync_thread;
       bfa_report::fail($sformatf("thread %0d still reads WAITING after its wake", number));
   endtask
 
-  // LOCKS AND BARRIERS
+  // LOCKS AND SEMAPHORES
 
   task automatic acquire(int lock, bit shared, sync_time_t deadline, bit [1:0] level, output bfa_status_t value,
                          output bit lost);
@@ -117,7 +117,8 @@ class sync_thread;
           if (int'(value.index) == lock) begin
             held_lock = lock;
             held_shared = value.shared;
-            env.board.claim(number, lock, value.shared);
+            // Units of a semaphore are not exclusive
+            if (env.model.lock_mode[lock] != LockSemaphore) env.board.claim(number, lock, value.shared);
           end
         end
         StatusTimeout: timeouts++;
@@ -139,6 +140,67 @@ class sync_thread;
     if (!lost && $urandom_range(3) == 0) read_status(value, lost);
     busy = 0;
   endtask
+
+  // Posts one unit to a semaphore, which needs no hold
+  task automatic post_semaphore(int lock, output bit [1:0] resp, output bit lost);
+    busy = 1;
+    command(SyncRelease, lock, NoDeadline, 0, 0, resp, lost);
+    busy = 0;
+  endtask
+
+  // CONDITION VARIABLES
+
+  // Gives up the mutex it holds and sleeps on the condition variable. It returns holding the
+  // mutex again when the value reads GRANTED, and still holding it after a refusal or rejection.
+  task automatic wait_on(int condition, sync_time_t deadline, bit [1:0] level, output bfa_status_t value,
+                         output bit lost);
+    bit [1:0] resp;
+    int mutex = held_lock;
+    busy = 1;
+    if (mutex >= 0) env.board.unclaim(number, mutex);
+    held_lock = -1;
+    clear_wake_pending();
+    command(SyncWait, condition, deadline, level, 0, resp, lost);
+    if (!lost) outcome(value, lost);
+    if (!lost) begin
+      bit kept = 0;
+      case (value.state)
+        StatusGranted: begin
+          granted++;
+          held_lock = int'(value.index);
+          held_shared = 0;
+          env.board.claim(number, held_lock, 0);
+        end
+        StatusTimeout: begin
+          timeouts++;
+          // A refusal at once sends no wake, a timeout after queueing does
+          kept = !wake_pending;
+        end
+        StatusError: begin
+          rejections++;
+          kept = 1;
+        end
+        default: ;
+      endcase
+      if (kept && mutex >= 0) begin
+        held_lock = mutex;
+        held_shared = 0;
+        env.board.claim(number, mutex, 0);
+      end
+    end
+    busy = 0;
+  endtask
+
+  task automatic signal(int condition, bit broadcast, output bfa_status_t value, output bit lost);
+    bit [1:0] resp;
+    busy = 1;
+    command(broadcast ? SyncBroadcast : SyncSignal, condition, NoDeadline, 0, 0, resp, lost);
+    value = '0;
+    if (!lost && $urandom_range(1) == 0) read_status(value, lost);
+    busy = 0;
+  endtask
+
+  // BARRIERS
 
   task automatic arrive(int barrier, output bfa_status_t value, output bit lost);
     bit [1:0] resp;
