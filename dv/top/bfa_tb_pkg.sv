@@ -46,6 +46,7 @@ package bfa_tb_pkg;
   `include "bfa_spec_tests.svh"
   `include "bfa_pick_tests.svh"
   `include "sync_stress_tests.svh"
+  `include "sync_cv_tests.svh"
   `include "bfa_storm_tests.svh"
 
 endpackage

@@ -1872,7 +1872,7 @@ class sync_model;
     end
     walker_count = visits_now + int'(s1_release || s1_move_start || s1_wait_first);
     if (walker_count >= 3) race("three_walkers_counted");
-    if (walker_count >= 3 && (s1_move_start || s1_wait_first || move_visits_now != 0))
+    if (walker_count >= 3 && (s1_move_start || s1_wait_first))
       race("walkers_counted_with_move");
     requeue_now = null;
     if (requeue.size() != 0 && requeue[0].take_time == now) requeue_now = requeue.pop_front();

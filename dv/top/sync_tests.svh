@@ -983,7 +983,7 @@ class sync_regs extends sync_test;
       bit [15:0] addr = 16'(RegLockModeBase + 4 * locks[index]);
       write(addr, 32'hFFFF_FFF0 | 32'(index % 3));
       read(addr);
-      write(addr, 32'd3);
+      write(addr, 32'd5);
       read(addr);
       sync.apb_write_strobes(addr, 32'd1, 4'b0001, error);
       read(addr);
