@@ -2,7 +2,7 @@
 // cycles and values and checks them besides the model's checks.
 class sync_cv_test extends sync_test;
   int latency;
-  int wake_log[int][$];  // wake cycles seen on wake_o, by thread
+  sync_time_t wake_log[128][$];  // wake cycles seen on wake_o, by thread
   bfa_status_t outcomes[int];  // last value a background waiter returned
 
   virtual task body(bfa_env env);
@@ -23,7 +23,7 @@ class sync_cv_test extends sync_test;
       @(posedge sync.probe.clk);
       if (!sync.probe.rst_n) continue;
       for (int thread = 0; thread < 128; thread++)
-        if (sync.probe.wake[thread]) wake_log[thread].push_back(longint'(sync.probe.timebase));
+        if (sync.probe.wake[thread]) wake_log[thread].push_back(sync.probe.timebase);
     end
   endtask
 
@@ -94,19 +94,22 @@ class sync_cv_test extends sync_test;
   endfunction
 
   function bit woke_at(int thread, sync_time_t cycle);
-    foreach (wake_log[thread][index]) if (wake_log[thread][index] == cycle) return 1;
+    sync_time_t cycles[$] = wake_log[thread];
+    foreach (cycles[index]) if (cycles[index] == cycle) return 1;
     return 0;
   endfunction
 
   function int wakes_between(int thread, sync_time_t first, sync_time_t last);
+    sync_time_t cycles[$] = wake_log[thread];
     int count = 0;
-    foreach (wake_log[thread][index]) if (wake_log[thread][index] >= first && wake_log[thread][index] <= last) count++;
+    foreach (cycles[index]) if (cycles[index] >= first && cycles[index] <= last) count++;
     return count;
   endfunction
 
   function void expect_wake(int thread, sync_time_t cycle, string what);
+    sync_time_t cycles[$] = wake_log[thread];
     string seen = "";
-    foreach (wake_log[thread][index]) seen = {seen, $sformatf(" %0d", wake_log[thread][index])};
+    foreach (cycles[index]) seen = {seen, $sformatf(" %0d", cycles[index])};
     bfa_report::check(woke_at(thread, cycle), $sformatf("%s: thread %0d not woken at %0d (wakes at%s)", what, thread,
                                                         cycle, seen));
   endfunction

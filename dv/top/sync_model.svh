@@ -1794,7 +1794,7 @@ class sync_model;
         bfa_report::fail($sformatf("model: lock %0d in mode %s has holder %0d", lock, lock_mode[lock].name(),
                                    holder[lock]));
       if (lock_mode[lock] == LockSemaphore && sem_count[lock] > 0)
-        foreach (queue[lock][position])
+        for (int position = 0; position < queue[lock].size(); position++)
           if (!expired(queue[lock][position]))
             bfa_report::fail($sformatf("model: semaphore %0d has count %0d beside live node %0d", lock,
                                        sem_count[lock], queue[lock][position]));
