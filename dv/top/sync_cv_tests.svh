@@ -356,16 +356,20 @@ class sync_cv_wait extends sync_cv_test;
   endtask
 
   // BROADCAST by the holder of a priority mutex: both waiters queue on the mutex by priority.
-  // An ACQUIRE presented in the cycles in which S0 takes the moved nodes waits for both.
-  task automatic broadcast_held_mutex();
+  // An ACQUIRE or ARRIVE presented in the cycles in which S0 takes the moved nodes waits for both.
+  task automatic broadcast_held_mutex(bit arrive);
     int mutex = 112;
     int condition = 113;
     int other = 114;
     sync_time_t broadcast;
     bfa_axi_txn txn;
     bfa_axi_txn acquire;
-    sync.set_lock_mode(mutex, LockPriority);
-    sync.set_condition(condition, mutex);
+    int barrier = 6;
+    if (sync.model.lock_mode[condition] != LockCondition) begin
+      sync.set_lock_mode(mutex, LockPriority);
+      sync.set_condition(condition, mutex);
+      sync.set_barrier(barrier, 1, 0, 1);
+    end
     waiter_on(22, condition, mutex, NoDeadline, 1, 2);
     waiter_on(23, condition, mutex, NoDeadline, 3, 2);
     acquire_check(24, mutex, StatusGranted);
@@ -374,18 +378,25 @@ class sync_cv_wait extends sync_cv_test;
     broadcast = now() + 10;
     fork
       post_for(broadcast, 24, SyncBroadcast, condition, txn);
-      post_for(broadcast + 3, 25, SyncAcquire, other, acquire);
+      if (arrive) post_for(broadcast + 3, 25, SyncArrive, barrier, acquire, NoDeadline, 0, sync.threads[25].sense[barrier]);
+      else post_for(broadcast + 3, 25, SyncAcquire, other, acquire);
     join
     finish_txn(txn);
     finish_txn(acquire);
     expect_accept(txn, broadcast, "BROADCAST");
-    expect_accept(acquire, broadcast + 5, "ACQUIRE held while S0 takes two moved nodes");
+    expect_accept(acquire, broadcast + 5, $sformatf("%s held while S0 takes two moved nodes", choose(arrive, "ARRIVE",
+                                                                                                    "ACQUIRE")));
     expect_status(24, StatusIdle, condition, "BROADCAST");
     expect_status(22, StatusWaiting, mutex, "moved onto the held mutex");
     expect_status(23, StatusWaiting, mutex, "moved onto the held mutex");
     expect_no_wake(22, broadcast, now(), "moved onto the held mutex");
     release_raw(24, mutex);
-    release_raw(25, other);
+    if (arrive) begin
+      expect_wake(25, broadcast + 5 + 3, "barrier of one");
+      sync.threads[25].sense[barrier] = !sync.threads[25].sense[barrier];
+    end else begin
+      release_raw(25, other);
+    end
     wait_running();
     expect_order("BROADCAST onto a priority mutex", '{23, 22});
     sync.wait_settled();
@@ -498,7 +509,8 @@ class sync_cv_wait extends sync_cv_test;
 
   virtual task scenario(bfa_env env);
     signal_free_mutex();
-    broadcast_held_mutex();
+    broadcast_held_mutex(0);
+    broadcast_held_mutex(1);
     wait_after_handoff(0);
     wait_after_handoff(1);
     for (int ahead = 0; ahead <= 4; ahead++) wait_deadlines(ahead);

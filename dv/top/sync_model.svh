@@ -187,6 +187,7 @@ class sync_model;
   bit walk_move[NumLocks];
   bit walk_broadcast[NumLocks];
   int walk_tail[NumLocks];  // last node linked at the S1 of a move
+  int walk_mutex[NumLocks];  // mutex that the condition variable named at that S1
   bit visited_now[NumLocks];
   bit move_at_start[NumLocks];
   int walk_moved[NumLocks];
@@ -282,6 +283,7 @@ class sync_model;
   bit s1_move_start;  // SIGNAL or BROADCAST in S1
   bit s1_wait_first;
   bit s1_moved;  // a moved node in S1
+  int s1_moved_from;  // its condition variable
   int s1_acquirer;  // thread of an ACQUIRE or ACQUIRE_SHARED in S1, or -1
   int s1_waiter;  // thread of a WAIT in either S1 cycle, or -1
 
@@ -587,6 +589,7 @@ class sync_model;
     walk_move[lock] = 1;
     walk_broadcast[lock] = broadcast;
     walk_tail[lock] = queue[lock][$];
+    walk_mutex[lock] = lock_mutex[lock];
   endfunction
 
   function int first_unvisited(int lock);
@@ -689,7 +692,7 @@ class sync_model;
       moved.port = -1;
       moved.thread = thread;
       moved.kind = SyncAcquire;
-      moved.index = lock_mutex[lock];
+      moved.index = walk_mutex[lock];
       moved.deadline = node_deadline[thread];
       moved.level = node_level[thread];
       moved.from_lock = lock;
@@ -1037,7 +1040,6 @@ class sync_model;
   // 0 no hold, 1 hold, 2 either reading of the specification
 
   function int lock_hold(sync_command command, output string reason);
-    int thread = command.thread;
     bfa_sync_kind_e kind = command.kind;
     reason = "";
     if (s1_wait_first) reason = "second WAIT cycle";
@@ -1050,9 +1052,13 @@ class sync_model;
              (visited_now[command.index] || (s1_release && s1_lock == command.index)))
       reason = "semaphore post";
     if (reason != "") return 1;
-
     reason = "own node";
-    if (kind == SyncRelease || sync_command::on_condition(kind) && kind != SyncWait) return 0;
+    return own_node_hold(command);
+  endfunction
+
+  function int own_node_hold(sync_command command);
+    int thread = command.thread;
+    if (!(command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})) return 0;
     if (thread >= int'(cfg.num_threads) || linked_from[thread] > now || !expired(thread)) return 0;
     if (linked[thread]) return 1;
     // Removed by a run grant in this very cycle
@@ -1061,10 +1067,11 @@ class sync_model;
   endfunction
 
   // The barrier unit holds an ARRIVE while an acquire of its thread is in S1, or a WAIT of its
-  // thread in either S1 cycle
+  // thread in either S1 cycle, and the lane hands on nothing while S0 takes a moved node
   function int arrive_hold(sync_command command, output string reason);
     reason = "";
-    if (command.thread == s1_acquirer) reason = "own acquire in S1";
+    if (requeue_now != null) reason = "requeue";
+    else if (command.thread == s1_acquirer) reason = "own acquire in S1";
     else if (command.thread == s1_waiter) reason = "own WAIT";
     return int'(reason != "");
   endfunction
@@ -1258,8 +1265,7 @@ class sync_model;
     end
     held_arrive = (presented != null && !to_lock && !ready) ? presented.index : -1;
     if (presented != null) begin
-      if (to_lock && hold != 0 && presented.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})
-        preferred = presented.thread;
+      if (to_lock && own_node_hold(presented) != 0) preferred = presented.thread;
       if (hold == 1 && ready) begin
         bfa_report::fail($sformatf("%s accepted at %0d, but it must be held (%s)", presented.describe(), now, reason));
       end else if (hold == 0 && !ready) begin
@@ -1636,9 +1642,11 @@ class sync_model;
   endfunction
 
   // Busy state of a lock in a cycle of a LockMode write, taken before the unlinker
+  // A condition variable and its mutex stay busy while a node moved from it is at S0 or S1
   function bit lock_busy_now(int lock, bit presented, int presented_lock);
     return lock_busy(lock) || walk_at_start[lock] || (presented && presented_lock == lock) ||
-        (requeue_now != null && requeue_now.index == lock);
+        (requeue_now != null && (requeue_now.index == lock || requeue_now.from_lock == lock)) ||
+        (s1_moved && s1_moved_from == lock);
   endfunction
 
   function void apb_lock_snapshot(bfa_apb_req_t req, bit presented, int presented_lock);
@@ -1647,7 +1655,8 @@ class sync_model;
     apb_lock_busy = 0;
     if (decode(req.paddr, index, offset) != 4) return;
     apb_lock_busy = lock_busy_now(index, presented, presented_lock);
-    if (move_at_start[index] || (requeue_now != null && requeue_now.index == index) || (s1_moved && s1_lock == index))
+    if (move_at_start[index] || (requeue_now != null && (requeue_now.index == index || requeue_now.from_lock == index)) ||
+        (s1_moved && (s1_lock == index || s1_moved_from == index)))
       race("lock_mode_write_busy_move");
     if (lock_mode[index] == LockSemaphore && sem_count[index] != lock_initial[index]) begin
       if (!apb_lock_busy) race("lock_mode_write_busy_count");
@@ -1861,6 +1870,7 @@ class sync_model;
       s1_cmd = null;
       s1_lock = command.index;
       s1_moved = command.moved;
+      if (command.moved) s1_moved_from = command.from_lock;
       if (!command.moved) begin
         s1_release = command.kind == SyncRelease;
         s1_move_start = command.kind inside {SyncSignal, SyncBroadcast};
