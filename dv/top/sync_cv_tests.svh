@@ -307,7 +307,7 @@ class sync_cv_wait extends sync_cv_test;
     min_checks = 250;
     required_races = '{"held at S0 (mutex read)", "held at S0 (requeue)", "moved_granted_at_requeue",
                        "moved_queued_on_mutex", "wait_released_into_handoff", "wait_expired_between_cycles",
-                       "signal_without_waiter", "held at S0 (move)"};
+                       "signal_without_waiter", "held at S0 (move)", "held at S0 (second WAIT cycle)"};
   endfunction
 
   task automatic release_raw(int thread, int lock);
@@ -325,6 +325,7 @@ class sync_cv_wait extends sync_cv_test;
     sync_time_t wait_cycle;
     sync_time_t signal;
     bfa_axi_txn txn;
+    bfa_axi_txn behind;
     sync.set_condition(condition, mutex);
     expect_lock_mode(condition, sync_env::lock_config(LockCondition, mutex, 0), "condition variable");
 
@@ -333,12 +334,20 @@ class sync_cv_wait extends sync_cv_test;
     expect_resp(txn, RespOkay, "SIGNAL with no waiter");
     expect_status(21, StatusIdle, condition, "SIGNAL with no waiter");
 
+    // An ACQUIRE right behind the WAIT waits out the WAIT's second S1 cycle
     acquire_check(20, mutex, StatusGranted);
     drop_hold(20);
     wait_cycle = now() + 10;
-    post_for(wait_cycle, 20, SyncWait, condition, txn);
+    fork
+      post_for(wait_cycle, 20, SyncWait, condition, txn);
+      post_for(wait_cycle + 1, 26, SyncAcquire, 119, behind);
+    join
     finish_txn(txn);
+    finish_txn(behind);
     expect_accept(txn, wait_cycle + 1, "WAIT held for its mutex read");
+    expect_accept(behind, wait_cycle + 3, "ACQUIRE held in the WAIT's second S1 cycle");
+    expect_status(26, StatusGranted, 119, "ACQUIRE behind the WAIT");
+    release_raw(26, 119);
     expect_resp(txn, RespOkay, "WAIT");
     expect_status(20, StatusWaiting, condition, "WAIT queued");
     wait_queued(20);
@@ -352,6 +361,28 @@ class sync_cv_wait extends sync_cv_test;
     expect_wake(20, signal + 6, "moved waiter, mutex free");
     expect_status(20, StatusGranted, mutex, "moved waiter");
     release_raw(20, mutex);
+    sync.wait_settled();
+  endtask
+
+  // A SIGNAL presented while another's move runs waits for the move and its requeue
+  task automatic signal_behind_signal();
+    int mutex = 110;
+    int condition = 111;
+    sync_time_t signal;
+    bfa_axi_txn signals[2];
+    waiter_on(27, condition, mutex, NoDeadline, 0, 4);
+    waiter_on(28, condition, mutex, NoDeadline, 0, 2);
+    signal = now() + 10;
+    fork
+      post_for(signal, 21, SyncSignal, condition, signals[0]);
+      post_for(signal + 1, 29, SyncSignal, condition, signals[1]);
+    join
+    foreach (signals[index]) finish_txn(signals[index]);
+    expect_accept(signals[0], signal, "first SIGNAL");
+    expect_accept(signals[1], signal + 4, "second SIGNAL, held by the move and its requeue");
+    wait_running();
+    expect_wake(27, signal + 6, "first SIGNAL's waiter");
+    expect_order("two SIGNALs", '{27, 28});
     sync.wait_settled();
   endtask
 
@@ -509,6 +540,7 @@ class sync_cv_wait extends sync_cv_test;
 
   virtual task scenario(bfa_env env);
     signal_free_mutex();
+    signal_behind_signal();
     broadcast_held_mutex(0);
     broadcast_held_mutex(1);
     wait_after_handoff(0);
