@@ -100,7 +100,12 @@ class sync_storm extends sync_test;
           case ($urandom_range(
               5
           ))
-            0, 1: sync.apb_write(16'(RegLockModeBase + 4 * lock), 32'($urandom_range(3)), error);
+            // A reserved mode in place of a semaphore or condition variable, which would
+            // change what the workers' commands do
+            0, 1: begin
+              int mode = $urandom_range(3);
+              sync.apb_write(16'(RegLockModeBase + 4 * lock), 32'(mode == 3 ? $urandom_range(7, 5) : mode), error);
+            end
             2:
             sync.apb_read(sync.barrier_reg(barrier_groups[$urandom_range(1)], RegBarrierState),
                           data, error);
