@@ -895,7 +895,7 @@ class sync_cv_registers extends sync_cv_test;
   task automatic bad_values();
     int lock = 155;
     bit error;
-    lock_mode_write(lock, sync_env::lock_config(LockFifo, 8'h12, 16'h3456), 0, "fields kept in FIFO mode");
+    lock_mode_write(lock, sync_env::lock_config(LockFifo, 'h12, 'h3456), 0, "fields kept in FIFO mode");
     expect_lock_mode(lock, 32'h3456_1200, "fields kept in FIFO mode");
     expect_count(lock, 0, "count outside semaphore mode");
     for (int mode = 5; mode <= 7; mode++) begin
@@ -907,7 +907,7 @@ class sync_cv_registers extends sync_cv_test;
     expect_lock_mode(lock, 32'h0000_0001, "reserved bits read as zero");
     sync.apb_write_strobes(16'(RegLockModeBase + 4 * lock), sync_env::lock_config(LockSemaphore, 0, 5), 4'b0111, error);
     bfa_report::check(error, "LockMode write with partial strobes taken");
-    lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 8'h77, 5), 0, "semaphore");
+    lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 'h77, 5), 0, "semaphore");
     expect_lock_mode(lock, 32'h0005_7703, "semaphore");
     expect_count(lock, 5, "initial count");
     lock_mode_write(lock, sync_env::lock_config(LockCondition, 3, 9), 0, "condition variable");
