@@ -147,6 +147,18 @@ class sync_cv_test extends sync_test;
     expect_status(thread, StatusError, index, what, error);
   endtask
 
+  // LockCount reads back to back until `last`, each checked by the model for its cycle
+  task automatic count_poller(int lock, sync_time_t last);
+    running++;
+    fork
+      begin
+        int seen;
+        while (now() < last) sync.read_lock_count(lock, seen);
+        running--;
+      end
+    join_none
+  endtask
+
   task automatic lock_mode_write(int lock, bit [31:0] value, bit refused, string what);
     bit error;
     sync.apb_write(16'(RegLockModeBase + 4 * lock), value, error);
@@ -196,6 +208,7 @@ class sync_cv_semaphore extends sync_cv_test;
     sync.set_semaphore(lock, 0);
     expired_nodes(lock, 120, 2, deadline);
     post = deadline + 5;
+    count_poller(lock, post + 12);
     fork
       post_for(post, 3, SyncRelease, lock, release_txn);
       post_for(post + (early ? 1 : 2), taker, SyncAcquire, lock, acquire_txn);
@@ -236,6 +249,7 @@ class sync_cv_semaphore extends sync_cv_test;
     expired_nodes(lock, 120, 3, deadline);
     first = deadline + 4;
     second = first + 5;
+    count_poller(lock, second + 20);
     fork
       post_for(first, 4, SyncRelease, lock, posts[0]);
       post_for(first + 1, 5, SyncRelease, lock, posts[1]);
