@@ -106,24 +106,28 @@ class sync_cv_test extends sync_test;
     return count;
   endfunction
 
-  function void expect_wake(int thread, sync_time_t cycle, string what);
-    sync_time_t cycles[$] = wake_log[thread];
+  // Waits until the cycle has gone by
+  task automatic expect_wake(int thread, sync_time_t cycle, string what);
+    sync_time_t cycles[$];
     string seen = "";
+    while (now() <= cycle) @(posedge sync.probe.clk);
+    cycles = wake_log[thread];
     foreach (cycles[index]) seen = {seen, $sformatf(" %0d", cycles[index])};
     bfa_report::check(woke_at(thread, cycle), $sformatf("%s: thread %0d not woken at %0d (wakes at%s)", what, thread,
                                                         cycle, seen));
-  endfunction
+  endtask
 
-  function void expect_no_wake(int thread, sync_time_t first, sync_time_t last, string what);
+  task automatic expect_no_wake(int thread, sync_time_t first, sync_time_t last, string what);
+    while (now() <= last) @(posedge sync.probe.clk);
     bfa_report::check(wakes_between(thread, first, last) == 0,
                       $sformatf("%s: thread %0d woken between %0d and %0d", what, thread, first, last));
-  endfunction
+  endtask
 
   // Status over APB, which the model checks too
   task automatic expect_status(int thread, bfa_status_state_e state, int index, string what,
-                               bfa_sync_error_e error = SyncErrNone, bit barrier = 0);
+                               bfa_sync_error_e error = SyncErrNone, bit barrier = 0, bit shared = 0);
     bfa_status_t value;
-    bfa_status_t expected = sync_model::make_status(state, index, 0, barrier, error);
+    bfa_status_t expected = sync_model::make_status(state, index, shared, barrier, error);
     sync.read_status_reg(thread, value);
     bfa_report::check(value == expected, $sformatf("%s: thread %0d status %s, expected %s", what, thread,
                                                    sync_model::status_text(value),
@@ -144,7 +148,7 @@ class sync_cv_test extends sync_test;
     post_now(thread, kind, index, txn, NoDeadline, level);
     finish_txn(txn);
     expect_resp(txn, RespSlverr, what);
-    expect_status(thread, StatusError, index, what, error);
+    expect_status(thread, StatusError, index, what, error, 0, kind == SyncAcquireShared);
   endtask
 
   // LockCount reads back to back until `last`, each checked by the model for its cycle
