@@ -404,6 +404,38 @@ class sync_cv_wait extends sync_cv_test;
     sync.wait_settled();
   endtask
 
+  // The holder BROADCASTs and then WAITs at once. The WAIT is held until the move and its
+  // requeues are over, so the move never visits its node, and its release hands the mutex to
+  // the first moved waiter.
+  task automatic broadcast_then_wait();
+    int mutex = 110;
+    int condition = 111;
+    int holder = 36;
+    sync_time_t broadcast;
+    bfa_axi_txn txns[2];
+    for (int thread = 33; thread <= 35; thread++) waiter_on(thread, condition, mutex, NoDeadline, 0, 2);
+    acquire_check(holder, mutex, StatusGranted);
+    drop_hold(holder);
+    broadcast = now() + 10;
+    fork
+      post_for(broadcast, holder, SyncBroadcast, condition, txns[0]);
+      post_for(broadcast + 1, holder, SyncWait, condition, txns[1]);
+    join
+    foreach (txns[index]) finish_txn(txns[index]);
+    expect_accept(txns[0], broadcast, "BROADCAST");
+    expect_accept(txns[1], broadcast + 6, "WAIT held by the move and three requeues");
+    expect_wake(33, broadcast + 6 + 4, "hand-off started by the WAIT");
+    wait_running();
+    expect_order("BROADCAST then WAIT", '{33, 34, 35});
+    expect_status(holder, StatusWaiting, condition, "WAIT behind the BROADCAST");
+    post_now(21, SyncSignal, condition, txns[0]);
+    finish_txn(txns[0]);
+    sync.wait_cycles(10);
+    expect_status(holder, StatusGranted, mutex, "WAIT behind the BROADCAST, then signalled");
+    release_raw(holder, mutex);
+    sync.wait_settled();
+  endtask
+
   // BROADCAST by the holder of a priority mutex: both waiters queue on the mutex by priority.
   // An ACQUIRE or ARRIVE presented in the cycles in which S0 takes the moved nodes waits for both.
   task automatic broadcast_held_mutex(bit arrive);
@@ -559,6 +591,7 @@ class sync_cv_wait extends sync_cv_test;
   virtual task scenario(bfa_env env);
     signal_free_mutex();
     signal_behind_signal();
+    broadcast_then_wait();
     broadcast_held_mutex(0);
     broadcast_held_mutex(1);
     wait_after_handoff(0);
