@@ -278,7 +278,8 @@ class sync_model;
   int visits_now;
   int move_visits_now;
   int walker_count;
-  int s1_lock;
+  int s1_lock;  // named by S1 for the busy rule
+  int s1_work_lock;  // worked on by S1, which the unlinker leaves alone
   bit s1_release;
   bit s1_move_start;  // SIGNAL or BROADCAST in S1
   bit s1_wait_first;
@@ -453,6 +454,7 @@ class sync_model;
     apb_phase = ApbIdle;
     apb_refused_at = '1;
     s1_lock = -1;
+    s1_work_lock = -1;
     s1_acquirer = -1;
     s1_waiter = -1;
   endfunction
@@ -976,7 +978,7 @@ class sync_model;
 
   function bit candidate(int thread);
     int lock = node_lock[thread];
-    return linked[thread] && linked_from[thread] <= now && expired(thread) && lock != s1_lock && !walk_at_start[lock] &&
+    return linked[thread] && linked_from[thread] <= now && expired(thread) && lock != s1_work_lock && !walk_at_start[lock] &&
         !walking[lock];
   endfunction
 
@@ -1839,6 +1841,7 @@ class sync_model;
     end
     first_cycle = now == reset_end;
     s1_lock = -1;
+    s1_work_lock = -1;
     s1_release = 0;
     s1_move_start = 0;
     s1_wait_first = 0;
@@ -1863,12 +1866,15 @@ class sync_model;
       sync_command command = wait_second;
       wait_second = null;
       s1_lock = command.index;
+      s1_work_lock = command.index;
       s1_waiter = command.thread;
       run_wait_queue(command);
     end else if (s1_cmd != null) begin
       sync_command command = s1_cmd;
       s1_cmd = null;
       s1_lock = command.index;
+      // The first S1 cycle of a WAIT works on the mutex
+      s1_work_lock = command.kind == SyncWait && !command.moved ? command.mutex : command.index;
       s1_moved = command.moved;
       if (command.moved) s1_moved_from = command.from_lock;
       if (!command.moved) begin
