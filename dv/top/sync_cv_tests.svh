@@ -747,6 +747,48 @@ class sync_cv_review extends sync_cv_test;
     sync.wait_settled();
   endtask
 
+  // The unlinker works through 20 expired nodes from D and reaches the expired head of a
+  // condition variable at D + 20, the first S1 cycle of a WAIT on it accepted at t = D + 19.
+  // That cycle works on the mutex, so the head is removed there, and a SIGNAL at t + 2 reaches
+  // the live waiter behind it at its first visit.
+  task automatic unlinker_in_wait_cycles();
+    int mutex = 133;
+    int condition = 134;
+    int expiring = 60;
+    int live = 61;
+    int waiting = 62;
+    sync_time_t deadline;
+    sync_time_t accept;
+    bfa_axi_txn wait_txn;
+    bfa_axi_txn signal;
+    sync.set_condition(condition, mutex);
+    deadline = now() + 300;
+    waiter_on(expiring, condition, mutex, deadline, 0, 0);
+    waiter_on(live, condition, mutex, NoDeadline, 0, 2);
+    acquire_check(waiting, mutex, StatusGranted);
+    unlinker_backlog(132, 2, 10, 20, deadline);
+    drop_hold(waiting);
+    accept = deadline + 19;
+    fork
+      post_for(accept - 1, waiting, SyncWait, condition, wait_txn);
+      post_for(accept + 2, 63, SyncSignal, condition, signal);
+    join
+    finish_txn(wait_txn);
+    finish_txn(signal);
+    expect_accept(wait_txn, accept, "WAIT");
+    expect_accept(signal, accept + 2, "SIGNAL after the WAIT's second S1 cycle");
+    expect_wake(live, accept + 2 + 6, "live waiter behind the head that the unlinker removed");
+    expect_wake(expiring, deadline + 2, "expired head");
+    wait_running();
+    post_now(63, SyncSignal, condition, signal);
+    finish_txn(signal);
+    sync.wait_cycles(10);
+    expect_status(waiting, StatusGranted, mutex, "WAIT, signalled");
+    post_now(waiting, SyncRelease, mutex, signal);
+    finish_txn(signal);
+    sync.wait_settled();
+  endtask
+
   // CV-05. WAIT and ARRIVE of one thread on two ports. The ARRIVE, presented one or two cycles
   // after the WAIT's acceptance t, is held until t + 3. It is rejected as from a waiting thread
   // unless the WAIT was refused or rejected.
@@ -812,6 +854,7 @@ class sync_cv_review extends sync_cv_test;
 
   virtual task scenario(bfa_env env);
     walkers_with_move();
+    unlinker_in_wait_cycles();
     for (int gap = 1; gap <= 3; gap++) wait_then_arrive(gap, 0);
     wait_then_arrive(1, 1);
     wait_then_arrive(2, 2);
