@@ -100,11 +100,11 @@ class sync_storm extends sync_test;
           case ($urandom_range(
               5
           ))
+            // A reserved mode in place of a semaphore or condition variable, which would
+            // change what the workers' commands do
             0, 1: begin
-              // An exclusive or reader-writer mode, or a reserved one
               int mode = $urandom_range(3);
-              if (mode == 3) mode = $urandom_range(7, 5);
-              sync.apb_write(16'(RegLockModeBase + 4 * lock), 32'(mode), error);
+              sync.apb_write(16'(RegLockModeBase + 4 * lock), 32'(mode == 3 ? $urandom_range(7, 5) : mode), error);
             end
             2:
             sync.apb_read(sync.barrier_reg(barrier_groups[$urandom_range(1)], RegBarrierState),
