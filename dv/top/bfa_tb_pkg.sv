@@ -47,5 +47,6 @@ package bfa_tb_pkg;
   `include "bfa_pick_tests.svh"
   `include "sync_stress_tests.svh"
   `include "bfa_storm_tests.svh"
+  `include "sync_cv_random_tests.svh"
 
 endpackage

@@ -196,6 +196,7 @@ module tb_top;
     if (test == null) test = bfa_pick_tests::create(name);
     if (test == null) test = sync_stress_tests::create(name);
     if (test == null) test = bfa_storm_tests::create(name);
+    if (test == null) test = sync_cv_random_tests::create(name);
     if (test == null) begin
       $error("no test named %s", name);
       $finish;
