@@ -983,7 +983,7 @@ class sync_regs extends sync_test;
       bit [15:0] addr = 16'(RegLockModeBase + 4 * locks[index]);
       write(addr, 32'hFFFF_FFF0 | 32'(index % 3));
       read(addr);
-      write(addr, 32'd3);
+      write(addr, 32'd5);
       read(addr);
       sync.apb_write_strobes(addr, 32'd1, 4'b0001, error);
       read(addr);
@@ -1103,7 +1103,7 @@ class sync_random extends sync_test;
           repeat ($urandom_range(40, 5)) @(posedge sync.probe.clk);
           case ($urandom_range(6))
             // The mode a lock already has, to test the busy check without changing behaviour
-            0: sync.apb_write(16'(RegLockModeBase + 4 * lock), {30'b0, sync.model.lock_mode[lock]}, error);
+            0: sync.apb_write(16'(RegLockModeBase + 4 * lock), sync.model.lock_config(lock), error);
             1: sync.apb_read(sync.barrier_reg(barrier, RegBarrierState), data, error);
             2:
             sync.apb_write(sync.barrier_reg(barrier, RegBarrierConfig),
