@@ -76,6 +76,8 @@ class sync_scenario_test extends sync_test;
   endtask
 
   // MUTEX HOLDS SEEN BY THE THREADS
+  // The thread models claim and unclaim their holds at the scoreboard. The test keeps its own
+  // record of each mutex's owner on top, which the shared counts are checked against.
 
   function void took_mutex(int thread, int mutex);
     bfa_report::check(mutex_owner[mutex] < 0, $sformatf(
@@ -85,15 +87,17 @@ class sync_scenario_test extends sync_test;
                       mutex_owner[mutex]
                       ));
     mutex_owner[mutex] = thread;
-    sync.threads[thread].held_lock = mutex;
-    sync.threads[thread].held_shared = 0;
-    sync.board.claim(thread, mutex, 0);
   endfunction
 
   function void gave_mutex(int thread, int mutex);
     if (mutex_owner[mutex] == thread) mutex_owner[mutex] = -1;
-    if (sync.threads[thread].held_lock == mutex) sync.threads[thread].held_lock = -1;
+  endfunction
+
+  // For a WAIT sent raw, which the thread model does not see
+  function void drop_hold(int thread, int mutex);
+    gave_mutex(thread, mutex);
     sync.board.unclaim(thread, mutex);
+    sync.threads[thread].held_lock = -1;
   endfunction
 
   function bit holds(int thread, int mutex);
@@ -107,20 +111,15 @@ class sync_scenario_test extends sync_test;
   endfunction
 
   // THREAD COMMANDS
-  // Each follows the wake-pending rule: the bit is cleared before a command that can make the
-  // thread wait, and after B a thread that reads WAITING sleeps only while the bit is clear.
+  // The thread models follow the wake-pending rule: the bit is cleared before a command that
+  // can make the thread wait, and after B a thread that reads WAITING sleeps only while the
+  // bit is clear.
 
   task automatic lock_mutex(int thread, int mutex, sync_time_t deadline, bit [1:0] level,
                             output bfa_status_t value, output bit lost);
-    sync_thread worker = sync.threads[thread];
-    bit [1:0] resp;
-    worker.busy = 1;
-    worker.clear_wake_pending();
-    worker.command(SyncAcquire, mutex, deadline, level, 0, resp, lost);
-    if (!lost) worker.outcome(value, lost);
+    sync.threads[thread].acquire(mutex, 0, deadline, level, value, lost);
     if (!lost && value.state == StatusGranted && int'(value.index) == mutex)
       took_mutex(thread, mutex);
-    worker.busy = 0;
   endtask
 
   // Retries after each timeout until the mutex is held. A rejection here means the threads'
@@ -151,12 +150,10 @@ class sync_scenario_test extends sync_test;
   endtask
 
   task automatic unlock_mutex(int thread, int mutex);
-    bit [1:0] resp;
+    bfa_status_t value;
     bit lost;
     gave_mutex(thread, mutex);
-    sync.threads[thread].command(SyncRelease, mutex, NoDeadline, 0, 0, resp, lost);
-    bfa_report::check(lost || resp == RespOkay, $sformatf(
-                      "thread %0d: RELEASE of mutex %0d answered %0d", thread, mutex, resp));
+    sync.threads[thread].release_lock(value, lost);
   endtask
 
   // WAIT on a condition variable. A GRANTED wake gives the mutex back, a TIMEOUT with a wake
@@ -167,58 +164,45 @@ class sync_scenario_test extends sync_test;
     sync_thread worker = sync.threads[thread];
     int mutex = mutex_of[condition];
     bit held = mutex >= 0 && holds(thread, mutex);
-    bit [1:0] resp;
-    worker.busy = 1;
     // A mutex granted by a hand-off leaves the wake-pending bit set until this WAIT clears it
     if (held && worker.wake_pending) sync.coverage.hit_review(ReviewWaitAfterHandoffGrant);
-    worker.clear_wake_pending();
     if (held) gave_mutex(thread, mutex);
-    worker.command(SyncWait, condition, deadline, level, 0, resp, lost);
-    if (!lost) worker.outcome(value, lost);
-    if (!lost) begin
-      case (value.state)
-        StatusGranted: begin
-          bfa_report::check(int'(value.index) == mutex, $sformatf(
-                            "thread %0d woke from WAIT on %0d holding lock %0d, not its mutex %0d",
-                            thread,
-                            condition,
-                            value.index,
-                            mutex
-                            ));
-          moved_grants++;
-          took_mutex(thread, int'(value.index));
-        end
-        StatusTimeout: begin
-          if (worker.wake_pending) begin
-            wait_timeouts++;
-          end else begin
-            wait_refusals++;
-            if (held) took_mutex(thread, mutex);
-          end
-        end
-        StatusError: if (held) took_mutex(thread, mutex);
-        default: ;
-      endcase
-    end
-    worker.busy = 0;
+    else worker.held_lock = -1;
+    worker.wait_on(condition, deadline, level, value, lost);
+    if (lost) return;
+    if (worker.held_lock >= 0) took_mutex(thread, worker.held_lock);
+    case (value.state)
+      StatusGranted: begin
+        bfa_report::check(int'(value.index) == mutex, $sformatf(
+                          "thread %0d woke from WAIT on %0d holding lock %0d, not its mutex %0d",
+                          thread,
+                          condition,
+                          value.index,
+                          mutex
+                          ));
+        moved_grants++;
+      end
+      StatusTimeout: begin
+        if (worker.wake_pending) wait_timeouts++;
+        else wait_refusals++;
+      end
+      default: ;
+    endcase
   endtask
 
-  task automatic notify(int thread, int condition, bit all, output bit [1:0] resp);
+  task automatic notify(int thread, int condition, bit all);
+    bfa_status_t value;
     bit lost;
-    sync.threads[thread].command(all ? SyncBroadcast : SyncSignal, condition, NoDeadline, 0, 0,
-                                 resp, lost);
+    sync.threads[thread].signal(condition, all, value, lost);
   endtask
 
-  // Takes one unit of a semaphore
+  // Takes one unit of a semaphore. Units are counted here, not held by the thread model.
   task automatic take(int thread, int lock, sync_time_t deadline, output bfa_status_t value,
                       output bit lost);
     sync_thread worker = sync.threads[thread];
-    bit [1:0] resp;
-    worker.busy = 1;
-    worker.clear_wake_pending();
-    worker.command(SyncAcquire, lock, deadline, 2'($urandom), 0, resp, lost);
-    if (!lost) worker.outcome(value, lost);
+    worker.acquire(lock, 0, deadline, 2'($urandom), value, lost);
     if (!lost && value.state == StatusGranted && int'(value.index) == lock) begin
+      worker.held_lock = -1;
       units_taken[lock]++;
       bfa_report::check(units_taken[lock] <= units_initial[lock] + units_posted[lock], $sformatf(
                         "semaphore %0d: %0d units granted with %0d initial and at most %0d posted",
@@ -228,7 +212,6 @@ class sync_scenario_test extends sync_test;
                         units_posted[lock]
                         ));
     end
-    worker.busy = 0;
   endtask
 
   // A post counts from when it is sent, because its unit can be taken before its B returns,
@@ -236,7 +219,7 @@ class sync_scenario_test extends sync_test;
   task automatic post_unit(int thread, int lock, output bit [1:0] resp);
     bit lost;
     units_posted[lock]++;
-    sync.threads[thread].command(SyncRelease, lock, NoDeadline, 0, 0, resp, lost);
+    sync.threads[thread].post_semaphore(lock, resp, lost);
     if (lost || resp != RespOkay) units_posted[lock]--;
   endtask
 
@@ -378,11 +361,11 @@ class sync_scenario_test extends sync_test;
 
           // The notify comes before or after the mutex is let go
           if ($urandom_range(1) == 0) begin
-            notify(thread, other_condition, $urandom_range(7) == 0, resp);
+            notify(thread, other_condition, $urandom_range(7) == 0);
             unlock_mutex(thread, group.mutex);
           end else begin
             unlock_mutex(thread, group.mutex);
-            notify(thread, other_condition, $urandom_range(7) == 0, resp);
+            notify(thread, other_condition, $urandom_range(7) == 0);
           end
           repeat ($urandom_range(think_max)) @(posedge sync.probe.clk);
         end
@@ -543,7 +526,9 @@ class sync_producer_consumer extends sync_scenario_test;
       bfa_report::figure($sformatf(
                          "mutex %0d (%s, capacity %0d): %0d items through, at most %0d waiting",
                          groups[index].mutex,
-                         index % 2 == 0 ? "FIFO" : "priority",
+                         choose(
+                             index % 2 == 0, "FIFO", "priority"
+                         ),
                          groups[index].capacity,
                          groups[index].produced,
                          groups[index].most_items
@@ -609,16 +594,14 @@ class sync_broadcast_waiters extends sync_scenario_test;
     lock_until_held(0, mutex, 0, 400, lost);
     generation = 1;
     wait_for_cycle(start - sync_time_t'(latency));
-    notify(0, condition, 1, resp);
+    notify(0, condition, 1);
     unlock_mutex(0, mutex);
-    bfa_report::check(resp == RespOkay, $sformatf("BROADCAST on %0d answered %0d", condition, resp
-                      ));
 
     // The odd threads come back to the condition variable
     while (running != 0 && linked_on(condition) < 64) @(posedge sync.probe.clk);
     lock_until_held(0, mutex, 0, 400, lost);
     generation = 2;
-    notify(0, condition, 1, resp);
+    notify(0, condition, 1);
     unlock_mutex(0, mutex);
     wait_running();
     sync.wait_settled();
@@ -762,7 +745,7 @@ class sync_sleeper_reset extends sync_scenario_test;
     wait_once_async(2, 111, NoDeadline);
     wait_linked(2);
     lock_until_held(3, 112, 0, 400, lost);
-    notify(3, 111, 0, resp);
+    notify(3, 111, 0);
     unlock_mutex(3, 112);
     wait_running();
     sync.wait_settled();
@@ -1047,7 +1030,7 @@ class sync_post_timing extends sync_scenario_test;
     if (holder >= 0) unlock_mutex(holder, mutex);
     if (sync.model.linked[25] && sync.model.node_lock[25] == condition) begin
       lock_until_held(52, mutex, 0, 400, lost);
-      notify(52, condition, 0, resp);
+      notify(52, condition, 0);
       unlock_mutex(52, mutex);
     end
     wait_running();
@@ -1066,7 +1049,7 @@ class sync_post_timing extends sync_scenario_test;
     if (!rejected) lock_until_held(72, mutex, 0, 400, lost);
     sync.threads[72].wake_pending = 0;
     @(negedge sync.probe.clk);
-    if (holds(72, mutex)) gave_mutex(72, mutex);
+    if (holds(72, mutex)) drop_hold(72, mutex);
     wait_txn = sync.post(72, SyncWait, condition, NoDeadline, 0, 0, 0);
     repeat (gap) @(negedge sync.probe.clk);
     arrive_txn = sync.post(72, SyncArrive, 0, NoDeadline, 0, sync.threads[72].sense[0], 1);
@@ -1075,7 +1058,7 @@ class sync_post_timing extends sync_scenario_test;
     sync.wait_cycles(10);
     if (sync.model.linked[72]) begin
       lock_until_held(73, mutex, 0, 400, lost);
-      notify(73, condition, 0, resp);
+      notify(73, condition, 0);
       unlock_mutex(73, mutex);
       while (!sync.threads[72].wake_pending) @(posedge sync.probe.clk);
       sync.wait_settled();
@@ -1095,13 +1078,13 @@ class sync_post_timing extends sync_scenario_test;
     bit [1:0] resp;
     lock_until_held(74, mutex, 0, 400, lost);
     @(negedge sync.probe.clk);
-    gave_mutex(74, mutex);
+    drop_hold(74, mutex);
     void'(sync.post(74, SyncWait, condition));
     void'(sync.post(75, SyncAcquire, 133));
     sync.wait_cycles(10);
     sync.raw_command(75, SyncRelease, 133);
     lock_until_held(76, mutex, 0, 400, lost);
-    notify(76, condition, 0, resp);
+    notify(76, condition, 0);
     unlock_mutex(76, mutex);
     sync.wait_settled();
     bfa_report::check(sync.model.holder[mutex] == 74,
@@ -1200,7 +1183,7 @@ class sync_post_timing extends sync_scenario_test;
     end
     post_unit(87, 136, resp);
     lock_until_held(87, mutex, 0, 400, lost);
-    notify(87, condition, 1, resp);
+    notify(87, condition, 1);
     unlock_mutex(87, mutex);
 
     // Kind 7 is no command, and a barrier number past the last is rejected
@@ -1276,9 +1259,10 @@ class sync_post_timing extends sync_scenario_test;
 endclass
 
 // Long random mix of every command over locks in all five modes, with deadlines, priorities,
-// rejected commands, refused commands and mode writes
+// rejected commands, refused commands and mode writes, beside two barriers and memory traffic
 class sync_five_mode_random extends sync_scenario_test;
   localparam int Janitor = 127;
+  localparam int FirstArriving = 123;  // two threads at each of two barriers
   int rounds = 3;
   int iterations = 10;
   int locks[$] = '{160, 161, 162, 163, 164, 165, 166, 167, 168, 169, 170, 171};
@@ -1291,7 +1275,7 @@ class sync_five_mode_random extends sync_scenario_test;
     required_races = '{"lock_mode_write_busy", "held at S0 (own node)", "held at S0 (move)"};
   endfunction
 
-  function sync_time_t random_deadline();
+  function sync_time_t mix_deadline();
     int draw = $urandom_range(99);
     if (draw < 40) return NoDeadline;
     if (draw < 50) return now() - sync_time_t'($urandom_range(30));
@@ -1307,8 +1291,10 @@ class sync_five_mode_random extends sync_scenario_test;
     bfa_status_t value;
     bit lost;
     read_count(lock, data);
-    repeat (int'(data) - units_initial[lock]) take(Janitor, lock, NoDeadline, value, lost);
-    repeat (units_initial[lock] - int'(data)) post_unit(Janitor, lock, resp);
+    for (int count = int'(data); count > units_initial[lock]; count--)
+      take(Janitor, lock, NoDeadline, value, lost);
+    for (int count = int'(data); count < units_initial[lock]; count++)
+      post_unit(Janitor, lock, resp);
   endtask
 
   // Two locks of each plain mode and two semaphores for the round, and condition variables
@@ -1364,8 +1350,7 @@ class sync_five_mode_random extends sync_scenario_test;
       2: worker.command(SyncBroadcast, lock, NoDeadline, 0, 0, resp, lost);
       3: worker.command(SyncRelease, pick(LockCondition), NoDeadline, 0, 0, resp, lost);
       4: worker.command(SyncAcquire, pick(LockCondition), NoDeadline, 0, 0, resp, lost);
-      5:
-      worker.command(SyncAcquireShared, pick(LockSemaphore), random_deadline(), 0, 0, resp, lost);
+      5: worker.command(SyncAcquireShared, pick(LockSemaphore), mix_deadline(), 0, 0, resp, lost);
       6: worker.command(SyncArrive, 64 + $urandom_range(191), NoDeadline, 0, 0, resp, lost);
       default: begin
         bfa_axi_txn txn = worker.command_txn(SyncAcquire, lock);
@@ -1380,7 +1365,7 @@ class sync_five_mode_random extends sync_scenario_test;
     bfa_status_t value;
     bit [1:0] resp;
     int lock = pick(LockSemaphore);
-    take(thread, lock, random_deadline(), value, lost);
+    take(thread, lock, mix_deadline(), value, lost);
     if (!lost && value.state == StatusGranted) begin
       repeat ($urandom_range(20, 1)) @(posedge sync.probe.clk);
       post_unit(thread, lock, resp);
@@ -1397,10 +1382,9 @@ class sync_five_mode_random extends sync_scenario_test;
     lock_until_held(thread, mutex, 2'($urandom), 100, lost);
     if (lost) return;
     if ($urandom_range(1) == 0)
-      wait_on(thread, condition, random_deadline(), 2'($urandom), value, lost);
-    else notify(thread, condition, $urandom_range(2) == 0, resp);
-    if (!lost && $urandom_range(3) == 0)
-      notify(thread, pick(LockCondition), 1'($urandom_range(1)), resp);
+      wait_on(thread, condition, mix_deadline(), 2'($urandom), value, lost);
+    else notify(thread, condition, $urandom_range(2) == 0);
+    if (!lost && $urandom_range(3) == 0) notify(thread, pick(LockCondition), 1'($urandom_range(1)));
     if (!lost && holds(thread, mutex)) begin
       repeat ($urandom_range(10)) @(posedge sync.probe.clk);
       unlock_mutex(thread, mutex);
@@ -1414,13 +1398,13 @@ class sync_five_mode_random extends sync_scenario_test;
     int lock = pick(mode);
     bit shared = mode == LockReaderWriter && $urandom_range(1) == 1;
     if (shared) begin
-      worker.acquire(lock, 1, random_deadline(), 2'($urandom), value, lost);
+      worker.acquire(lock, 1, mix_deadline(), 2'($urandom), value, lost);
       if (!lost && worker.held_lock == lock) begin
         repeat ($urandom_range(15, 1)) @(posedge sync.probe.clk);
         worker.release_lock(value, lost);
       end
     end else begin
-      lock_mutex(thread, lock, random_deadline(), 2'($urandom), value, lost);
+      lock_mutex(thread, lock, mix_deadline(), 2'($urandom), value, lost);
       if (!lost && holds(thread, lock)) begin
         repeat ($urandom_range(15, 1)) @(posedge sync.probe.clk);
         unlock_mutex(thread, lock);
@@ -1460,7 +1444,7 @@ class sync_five_mode_random extends sync_scenario_test;
           foreach (locks[index]) begin
             int lock = locks[index];
             if (linked_on(lock) == 0) continue;
-            if (modes[lock] == LockCondition) notify(Janitor, lock, 1, resp);
+            if (modes[lock] == LockCondition) notify(Janitor, lock, 1);
             else if (modes[lock] == LockSemaphore) post_unit(Janitor, lock, resp);
           end
         end
@@ -1510,12 +1494,16 @@ class sync_five_mode_random extends sync_scenario_test;
     void'($value$plusargs("iterations=%d", iterations));
     foreach (modes[lock]) modes[lock] = LockFifo;
     env.set_backpressure(85, 2);
+    sync.set_barrier(40, 1, 0, 2);
+    sync.set_barrier(41, 1, 1, 2, now() + 300, 37);
     start_traffic(env, 4, 4);
     for (int round = 0; round < rounds; round++) begin
       assign_modes();
       mixing = 1;
       register_poker();
-      for (int thread = 0; thread < Janitor; thread++) mix_worker(thread);
+      for (int thread = 0; thread < FirstArriving; thread++) mix_worker(thread);
+      for (int thread = FirstArriving; thread < Janitor; thread++)
+      barrier_worker(thread, thread < FirstArriving + 2 ? 40 : 41, iterations / 2, 80);
       janitor();
       while (workers_running != 0) @(posedge sync.probe.clk);
       mixing = 0;
