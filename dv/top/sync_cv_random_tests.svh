@@ -688,7 +688,24 @@ class sync_sleeper_reset extends sync_scenario_test;
       take_async(thread, 110, thread % 7 == 0 ? now() + 5000 : NoDeadline);
     for (int thread = 40; thread < 100; thread++)
       wait_once_async(thread, 111, thread % 9 == 0 ? now() + 5000 : NoDeadline, 2'(thread));
-    while (linked_on(111) < 60 || linked_on(110) < 40) @(posedge sync.probe.clk);
+    begin
+      sync_time_t limit = now() + 4000;
+      while ((linked_on(
+          111
+      ) < 60 || linked_on(
+          110
+      ) < 40) && now() < limit)
+      @(posedge sync.probe.clk);
+      bfa_report::check(linked_on(111) == 60 && linked_on(110) == 40, $sformatf(
+                        "%0d and %0d sleepers before the reset, expected 60 and 40",
+                        linked_on(
+                            111
+                        ),
+                        linked_on(
+                            110
+                        )
+                        ));
+    end
 
     // Thread 100 holds the mutex, so the moved nodes queue behind it
     lock_until_held(100, 112, 0, 400, lost);
