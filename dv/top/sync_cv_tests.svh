@@ -2,7 +2,7 @@
 // cycles and values and checks them besides the model's checks.
 class sync_cv_test extends sync_test;
   int latency;
-  int wake_log[int][$];  // wake cycles seen on wake_o, by thread
+  sync_time_t wake_log[128][$];  // wake cycles seen on wake_o, by thread
   bfa_status_t outcomes[int];  // last value a background waiter returned
 
   virtual task body(bfa_env env);
@@ -23,7 +23,7 @@ class sync_cv_test extends sync_test;
       @(posedge sync.probe.clk);
       if (!sync.probe.rst_n) continue;
       for (int thread = 0; thread < 128; thread++)
-        if (sync.probe.wake[thread]) wake_log[thread].push_back(longint'(sync.probe.timebase));
+        if (sync.probe.wake[thread]) wake_log[thread].push_back(sync.probe.timebase);
     end
   endtask
 
@@ -94,19 +94,22 @@ class sync_cv_test extends sync_test;
   endfunction
 
   function bit woke_at(int thread, sync_time_t cycle);
-    foreach (wake_log[thread][index]) if (wake_log[thread][index] == cycle) return 1;
+    sync_time_t cycles[$] = wake_log[thread];
+    foreach (cycles[index]) if (cycles[index] == cycle) return 1;
     return 0;
   endfunction
 
   function int wakes_between(int thread, sync_time_t first, sync_time_t last);
+    sync_time_t cycles[$] = wake_log[thread];
     int count = 0;
-    foreach (wake_log[thread][index]) if (wake_log[thread][index] >= first && wake_log[thread][index] <= last) count++;
+    foreach (cycles[index]) if (cycles[index] >= first && cycles[index] <= last) count++;
     return count;
   endfunction
 
   function void expect_wake(int thread, sync_time_t cycle, string what);
+    sync_time_t cycles[$] = wake_log[thread];
     string seen = "";
-    foreach (wake_log[thread][index]) seen = {seen, $sformatf(" %0d", wake_log[thread][index])};
+    foreach (cycles[index]) seen = {seen, $sformatf(" %0d", cycles[index])};
     bfa_report::check(woke_at(thread, cycle), $sformatf("%s: thread %0d not woken at %0d (wakes at%s)", what, thread,
                                                         cycle, seen));
   endfunction
@@ -304,7 +307,7 @@ class sync_cv_wait extends sync_cv_test;
     min_checks = 250;
     required_races = '{"held at S0 (mutex read)", "held at S0 (requeue)", "moved_granted_at_requeue",
                        "moved_queued_on_mutex", "wait_released_into_handoff", "wait_expired_between_cycles",
-                       "signal_without_waiter", "held at S0 (move)"};
+                       "signal_without_waiter", "held at S0 (move)", "held at S0 (second WAIT cycle)"};
   endfunction
 
   task automatic release_raw(int thread, int lock);
@@ -322,6 +325,7 @@ class sync_cv_wait extends sync_cv_test;
     sync_time_t wait_cycle;
     sync_time_t signal;
     bfa_axi_txn txn;
+    bfa_axi_txn behind;
     sync.set_condition(condition, mutex);
     expect_lock_mode(condition, sync_env::lock_config(LockCondition, mutex, 0), "condition variable");
 
@@ -330,12 +334,20 @@ class sync_cv_wait extends sync_cv_test;
     expect_resp(txn, RespOkay, "SIGNAL with no waiter");
     expect_status(21, StatusIdle, condition, "SIGNAL with no waiter");
 
+    // An ACQUIRE right behind the WAIT waits out the WAIT's second S1 cycle
     acquire_check(20, mutex, StatusGranted);
     drop_hold(20);
     wait_cycle = now() + 10;
-    post_for(wait_cycle, 20, SyncWait, condition, txn);
+    fork
+      post_for(wait_cycle, 20, SyncWait, condition, txn);
+      post_for(wait_cycle + 1, 26, SyncAcquire, 119, behind);
+    join
     finish_txn(txn);
+    finish_txn(behind);
     expect_accept(txn, wait_cycle + 1, "WAIT held for its mutex read");
+    expect_accept(behind, wait_cycle + 3, "ACQUIRE held in the WAIT's second S1 cycle");
+    expect_status(26, StatusGranted, 119, "ACQUIRE behind the WAIT");
+    release_raw(26, 119);
     expect_resp(txn, RespOkay, "WAIT");
     expect_status(20, StatusWaiting, condition, "WAIT queued");
     wait_queued(20);
@@ -352,17 +364,43 @@ class sync_cv_wait extends sync_cv_test;
     sync.wait_settled();
   endtask
 
+  // A SIGNAL presented while another's move runs waits for the move and its requeue
+  task automatic signal_behind_signal();
+    int mutex = 110;
+    int condition = 111;
+    sync_time_t signal;
+    bfa_axi_txn signals[2];
+    waiter_on(27, condition, mutex, NoDeadline, 0, 4);
+    waiter_on(28, condition, mutex, NoDeadline, 0, 2);
+    signal = now() + 10;
+    fork
+      post_for(signal, 21, SyncSignal, condition, signals[0]);
+      post_for(signal + 1, 29, SyncSignal, condition, signals[1]);
+    join
+    foreach (signals[index]) finish_txn(signals[index]);
+    expect_accept(signals[0], signal, "first SIGNAL");
+    expect_accept(signals[1], signal + 4, "second SIGNAL, held by the move and its requeue");
+    wait_running();
+    expect_wake(27, signal + 6, "first SIGNAL's waiter");
+    expect_order("two SIGNALs", '{27, 28});
+    sync.wait_settled();
+  endtask
+
   // BROADCAST by the holder of a priority mutex: both waiters queue on the mutex by priority.
-  // An ACQUIRE presented in the cycles in which S0 takes the moved nodes waits for both.
-  task automatic broadcast_held_mutex();
+  // An ACQUIRE or ARRIVE presented in the cycles in which S0 takes the moved nodes waits for both.
+  task automatic broadcast_held_mutex(bit arrive);
     int mutex = 112;
     int condition = 113;
     int other = 114;
     sync_time_t broadcast;
     bfa_axi_txn txn;
     bfa_axi_txn acquire;
-    sync.set_lock_mode(mutex, LockPriority);
-    sync.set_condition(condition, mutex);
+    int barrier = 6;
+    if (sync.model.lock_mode[condition] != LockCondition) begin
+      sync.set_lock_mode(mutex, LockPriority);
+      sync.set_condition(condition, mutex);
+      sync.set_barrier(barrier, 1, 0, 1);
+    end
     waiter_on(22, condition, mutex, NoDeadline, 1, 2);
     waiter_on(23, condition, mutex, NoDeadline, 3, 2);
     acquire_check(24, mutex, StatusGranted);
@@ -371,18 +409,25 @@ class sync_cv_wait extends sync_cv_test;
     broadcast = now() + 10;
     fork
       post_for(broadcast, 24, SyncBroadcast, condition, txn);
-      post_for(broadcast + 3, 25, SyncAcquire, other, acquire);
+      if (arrive) post_for(broadcast + 3, 25, SyncArrive, barrier, acquire, NoDeadline, 0, sync.threads[25].sense[barrier]);
+      else post_for(broadcast + 3, 25, SyncAcquire, other, acquire);
     join
     finish_txn(txn);
     finish_txn(acquire);
     expect_accept(txn, broadcast, "BROADCAST");
-    expect_accept(acquire, broadcast + 5, "ACQUIRE held while S0 takes two moved nodes");
+    expect_accept(acquire, broadcast + 5, $sformatf("%s held while S0 takes two moved nodes", choose(arrive, "ARRIVE",
+                                                                                                    "ACQUIRE")));
     expect_status(24, StatusIdle, condition, "BROADCAST");
     expect_status(22, StatusWaiting, mutex, "moved onto the held mutex");
     expect_status(23, StatusWaiting, mutex, "moved onto the held mutex");
     expect_no_wake(22, broadcast, now(), "moved onto the held mutex");
     release_raw(24, mutex);
-    release_raw(25, other);
+    if (arrive) begin
+      expect_wake(25, broadcast + 5 + 3, "barrier of one");
+      sync.threads[25].sense[barrier] = !sync.threads[25].sense[barrier];
+    end else begin
+      release_raw(25, other);
+    end
     wait_running();
     expect_order("BROADCAST onto a priority mutex", '{23, 22});
     sync.wait_settled();
@@ -495,7 +540,9 @@ class sync_cv_wait extends sync_cv_test;
 
   virtual task scenario(bfa_env env);
     signal_free_mutex();
-    broadcast_held_mutex();
+    signal_behind_signal();
+    broadcast_held_mutex(0);
+    broadcast_held_mutex(1);
     wait_after_handoff(0);
     wait_after_handoff(1);
     for (int ahead = 0; ahead <= 4; ahead++) wait_deadlines(ahead);
@@ -848,7 +895,7 @@ class sync_cv_registers extends sync_cv_test;
   task automatic bad_values();
     int lock = 155;
     bit error;
-    lock_mode_write(lock, sync_env::lock_config(LockFifo, 8'h12, 16'h3456), 0, "fields kept in FIFO mode");
+    lock_mode_write(lock, sync_env::lock_config(LockFifo, 'h12, 'h3456), 0, "fields kept in FIFO mode");
     expect_lock_mode(lock, 32'h3456_1200, "fields kept in FIFO mode");
     expect_count(lock, 0, "count outside semaphore mode");
     for (int mode = 5; mode <= 7; mode++) begin
@@ -860,7 +907,7 @@ class sync_cv_registers extends sync_cv_test;
     expect_lock_mode(lock, 32'h0000_0001, "reserved bits read as zero");
     sync.apb_write_strobes(16'(RegLockModeBase + 4 * lock), sync_env::lock_config(LockSemaphore, 0, 5), 4'b0111, error);
     bfa_report::check(error, "LockMode write with partial strobes taken");
-    lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 8'h77, 5), 0, "semaphore");
+    lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 'h77, 5), 0, "semaphore");
     expect_lock_mode(lock, 32'h0005_7703, "semaphore");
     expect_count(lock, 5, "initial count");
     lock_mode_write(lock, sync_env::lock_config(LockCondition, 3, 9), 0, "condition variable");
