@@ -469,6 +469,13 @@ class sync_semaphore_traffic extends sync_scenario_test;
                        units_taken[71],
                        units_taken[72]
                        ));
+    // Every lock of this test is a semaphore, so each hand-off the scoreboard timed is a post's
+    bfa_report::figure($sformatf(
+                       "sync_semaphore_traffic: %0d semaphore post hand-offs at t + 4 + k, %0d off it, k up to %0d",
+                       sync.board.handoffs - sync.board.handoff_misses,
+                       sync.board.handoff_misses,
+                       sync.board.longest_skip
+                       ));
     bfa_report::check(sync.board.handoffs >= 100, $sformatf(
                       "only %0d hand-offs measured", sync.board.handoffs));
   endtask
