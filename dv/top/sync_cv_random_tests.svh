@@ -578,34 +578,42 @@ class sync_broadcast_waiters extends sync_scenario_test;
 
   task automatic broadcast_round(int condition, int mutex);
     bit lost;
-    bit [1:0] resp;
+    bfa_status_t value;
     sync_time_t start;
+    sync_time_t limit;
     int unsigned wakes_before[128];
     generation = 0;
     foreach (wakes_before[thread]) wakes_before[thread] = sync.threads[thread].wakes;
 
     // Every waiter takes the mutex in turn before its WAIT, which takes a few thousand cycles.
-    // Six of them time out around the first visits of the move that starts two cycles after
-    // the BROADCAST is accepted at `start`.
+    // The first twenty to wait expire in the BROADCAST's S1 at `start` + 1, so the move skips
+    // them first and the lane is free of requeues for those visits.
     start = now() + 6000;
-    for (int thread = 1; thread < 128; thread++) begin
-      sync_time_t deadline = NoDeadline;
-      if (thread % 20 == 0) deadline = start + sync_time_t'(thread) / 20 + 1;
-      ticket_waiter(thread, condition, thread % 2 == 0 ? 1 : 2, deadline);
-    end
+    for (int thread = 1; thread <= 20; thread++)
+      ticket_waiter(thread, condition, thread % 2 == 0 ? 1 : 2, start + 1);
+    limit = now() + 2000;
+    while (linked_on(condition) < 20 && now() < limit) @(posedge sync.probe.clk);
+    for (int thread = 21; thread < 128; thread++)
+      ticket_waiter(thread, condition, thread % 2 == 0 ? 1 : 2, NoDeadline);
     while (linked_on(condition) < 127 && now() < start - 100) @(posedge sync.probe.clk);
     bfa_report::check(
         linked_on(condition) == 127, $sformatf(
         "only %0d waiters on %0d before the BROADCAST", linked_on(condition), condition));
 
+    // The broadcaster then waits on the same condition variable. Its WAIT is held while the
+    // move visits, and its node is not visited by that move, so it times out.
     lock_until_held(0, mutex, 0, 400, lost);
     generation = 1;
     wait_for_cycle(start - sync_time_t'(latency));
     notify(0, condition, 1);
-    unlock_mutex(0, mutex);
+    wait_on(0, condition, start + 500, 0, value, lost);
+    bfa_report::check(
+        !lost && value.state == StatusTimeout, $sformatf(
+        "broadcaster's WAIT on %0d ended %s", condition, sync_model::status_text(value)));
 
     // The odd threads come back to the condition variable
-    while (running != 0 && linked_on(condition) < 64) @(posedge sync.probe.clk);
+    limit = now() + 4000;
+    while (running != 0 && linked_on(condition) < 64 && now() < limit) @(posedge sync.probe.clk);
     lock_until_held(0, mutex, 0, 400, lost);
     generation = 2;
     notify(0, condition, 1);
@@ -1282,6 +1290,72 @@ class sync_post_timing extends sync_scenario_test;
   endtask
 endclass
 
+// A WAIT holds S1 in the two cycles after its acceptance whatever its outcome, so a LockMode
+// write of its condition variable whose first access cycle falls in either is refused as busy
+class sync_wait_busy_cycles extends sync_scenario_test;
+  function new();
+    min_checks = 200;
+  endfunction
+
+  // The WAIT is refused at once (deadline passed, mutex held), rejected (mutex not held) or
+  // queued. The write's first access cycle is `offset` cycles after the WAIT's acceptance,
+  // which comes one cycle after the lane's latency because the WAIT is held while its mutex
+  // number is read.
+  task automatic wait_case(int outcome, int offset);
+    int condition = 180;
+    int mutex = 181;
+    int thread = 5;
+    bit error;
+    bit lost;
+    bit busy;
+    sync_time_t accept;
+    sync_time_t first_access;
+    sync_time_t deadline = outcome == 0 ? sync_time_t'(1) : NoDeadline;
+    if (outcome != 1) lock_until_held(thread, mutex, 0, 400, lost);
+    if (holds(thread, mutex)) drop_hold(thread, mutex);
+    accept = now() + 40;
+    post_at(accept - sync_time_t'(latency) - 1, thread, SyncWait, condition, deadline);
+    wait_for_cycle(accept + sync_time_t'(offset) - 1);
+    first_access = now() + 1;
+    sync.apb_write(mode_reg(condition), mode_value(LockCondition, mutex), error);
+    wait_running();
+
+    // Busy from the WAIT's presentation through its two S1 cycles, and on while it is queued
+    accept = accepted_at(thread, SyncWait, condition);
+    busy   = first_access <= accept + 2 || outcome == 2;
+    bfa_report::check(error == busy, $sformatf(
+                      "LockMode write of condition variable %0d at %0d, %0d cycles after a %s WAIT: PSLVERR %0d",
+                      condition,
+                      first_access,
+                      longint'(first_access - accept),
+                      choose(
+                          outcome == 0, "refused", choose(outcome == 1, "rejected", "queued")
+                      ),
+                      error
+                      ));
+
+    // The thread ends up without the mutex and with nothing linked
+    if (sync.model.linked[thread]) begin
+      lock_until_held(6, mutex, 0, 400, lost);
+      notify(6, condition, 0);
+      unlock_mutex(6, mutex);
+    end
+    sync.wait_settled();
+    if (sync.model.holder[mutex] == thread) sync.raw_command(thread, SyncRelease, mutex);
+    sync.wait_settled();
+  endtask
+
+  virtual task body(bfa_env env);
+    exact_ports();
+    sync.model.keep_log = 1;
+    measure_latency(0, 99, latency);
+    make_plain(181, LockFifo);
+    make_condition(180, 181);
+    for (int outcome = 0; outcome < 3; outcome++)
+      for (int offset = 0; offset <= 3; offset++) wait_case(outcome, offset);
+  endtask
+endclass
+
 // Long random mix of every command over locks in all five modes, with deadlines, priorities,
 // rejected commands, refused commands and mode writes, beside two barriers and memory traffic
 class sync_five_mode_random extends sync_scenario_test;
@@ -1296,7 +1370,13 @@ class sync_five_mode_random extends sync_scenario_test;
 
   function new();
     min_checks = 5000;
-    required_races = '{"lock_mode_write_busy", "held at S0 (own node)", "held at S0 (move)"};
+    required_races = '{
+        "lock_mode_write_busy_count",
+        "held at S0 (move)",
+        "held at S0 (semaphore post)",
+        "moved_timeout_on_mutex",
+        "signal_without_waiter"
+    };
   endfunction
 
   function sync_time_t mix_deadline();
@@ -1561,6 +1641,10 @@ class sync_cv_random_tests;
       end
       "sync_post_timing": begin
         sync_post_timing test = new();
+        return test;
+      end
+      "sync_wait_busy_cycles": begin
+        sync_wait_busy_cycles test = new();
         return test;
       end
       "sync_five_mode_random": begin
