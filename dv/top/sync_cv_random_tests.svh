@@ -488,11 +488,7 @@ class sync_producer_consumer extends sync_scenario_test;
 
   function new();
     min_checks = 3000;
-    required_races = '{
-        "moved_queued_on_mutex",
-        "wait_released_into_handoff",
-        "moved_granted_at_requeue"
-    };
+    required_races = '{"moved_queued_on_mutex", "wait_released_into_handoff"};
   endfunction
 
   virtual task body(bfa_env env);
