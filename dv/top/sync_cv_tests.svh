@@ -404,6 +404,38 @@ class sync_cv_wait extends sync_cv_test;
     sync.wait_settled();
   endtask
 
+  // The holder BROADCASTs and then WAITs at once. The WAIT is held until the move and its
+  // requeues are over, so the move never visits its node, and its release hands the mutex to
+  // the first moved waiter.
+  task automatic broadcast_then_wait();
+    int mutex = 110;
+    int condition = 111;
+    int holder = 36;
+    sync_time_t broadcast;
+    bfa_axi_txn txns[2];
+    for (int thread = 33; thread <= 35; thread++) waiter_on(thread, condition, mutex, NoDeadline, 0, 2);
+    acquire_check(holder, mutex, StatusGranted);
+    drop_hold(holder);
+    broadcast = now() + 10;
+    fork
+      post_for(broadcast, holder, SyncBroadcast, condition, txns[0]);
+      post_for(broadcast + 1, holder, SyncWait, condition, txns[1]);
+    join
+    foreach (txns[index]) finish_txn(txns[index]);
+    expect_accept(txns[0], broadcast, "BROADCAST");
+    expect_accept(txns[1], broadcast + 6, "WAIT held by the move and three requeues");
+    expect_wake(33, broadcast + 6 + 4, "hand-off started by the WAIT");
+    wait_running();
+    expect_order("BROADCAST then WAIT", '{33, 34, 35});
+    expect_status(holder, StatusWaiting, condition, "WAIT behind the BROADCAST");
+    post_now(21, SyncSignal, condition, txns[0]);
+    finish_txn(txns[0]);
+    sync.wait_cycles(10);
+    expect_status(holder, StatusGranted, mutex, "WAIT behind the BROADCAST, then signalled");
+    release_raw(holder, mutex);
+    sync.wait_settled();
+  endtask
+
   // BROADCAST by the holder of a priority mutex: both waiters queue on the mutex by priority.
   // An ACQUIRE or ARRIVE presented in the cycles in which S0 takes the moved nodes waits for both.
   task automatic broadcast_held_mutex(bit arrive);
@@ -559,6 +591,7 @@ class sync_cv_wait extends sync_cv_test;
   virtual task scenario(bfa_env env);
     signal_free_mutex();
     signal_behind_signal();
+    broadcast_then_wait();
     broadcast_held_mutex(0);
     broadcast_held_mutex(1);
     wait_after_handoff(0);
@@ -714,6 +747,48 @@ class sync_cv_review extends sync_cv_test;
     sync.wait_settled();
   endtask
 
+  // The unlinker works through 20 expired nodes from D and reaches the expired head of a
+  // condition variable at D + 20, the first S1 cycle of a WAIT on it accepted at t = D + 19.
+  // That cycle works on the mutex, so the head is removed there, and a SIGNAL at t + 2 reaches
+  // the live waiter behind it at its first visit.
+  task automatic unlinker_in_wait_cycles();
+    int mutex = 133;
+    int condition = 134;
+    int expiring = 60;
+    int live = 61;
+    int waiting = 62;
+    sync_time_t deadline;
+    sync_time_t accept;
+    bfa_axi_txn wait_txn;
+    bfa_axi_txn signal;
+    sync.set_condition(condition, mutex);
+    deadline = now() + 300;
+    waiter_on(expiring, condition, mutex, deadline, 0, 0);
+    waiter_on(live, condition, mutex, NoDeadline, 0, 2);
+    acquire_check(waiting, mutex, StatusGranted);
+    unlinker_backlog(132, 2, 10, 20, deadline);
+    drop_hold(waiting);
+    accept = deadline + 19;
+    fork
+      post_for(accept - 1, waiting, SyncWait, condition, wait_txn);
+      post_for(accept + 2, 63, SyncSignal, condition, signal);
+    join
+    finish_txn(wait_txn);
+    finish_txn(signal);
+    expect_accept(wait_txn, accept, "WAIT");
+    expect_accept(signal, accept + 2, "SIGNAL after the WAIT's second S1 cycle");
+    expect_wake(live, accept + 2 + 6, "live waiter behind the head that the unlinker removed");
+    expect_wake(expiring, deadline + 2, "expired head");
+    wait_running();
+    post_now(63, SyncSignal, condition, signal);
+    finish_txn(signal);
+    sync.wait_cycles(10);
+    expect_status(waiting, StatusGranted, mutex, "WAIT, signalled");
+    post_now(waiting, SyncRelease, mutex, signal);
+    finish_txn(signal);
+    sync.wait_settled();
+  endtask
+
   // CV-05. WAIT and ARRIVE of one thread on two ports. The ARRIVE, presented one or two cycles
   // after the WAIT's acceptance t, is held until t + 3. It is rejected as from a waiting thread
   // unless the WAIT was refused or rejected.
@@ -779,6 +854,7 @@ class sync_cv_review extends sync_cv_test;
 
   virtual task scenario(bfa_env env);
     walkers_with_move();
+    unlinker_in_wait_cycles();
     for (int gap = 1; gap <= 3; gap++) wait_then_arrive(gap, 0);
     wait_then_arrive(1, 1);
     wait_then_arrive(2, 2);
