@@ -65,10 +65,6 @@ module bfa_lock_engine
     return kind == SyncAcquire || kind == SyncAcquireShared;
   endfunction
 
-  function automatic logic is_signal(input bfa_sync_kind_e kind);
-    return kind == SyncSignal || kind == SyncBroadcast;
-  endfunction
-
   // NODE STATE
   bfa_waiter_node_t [NumNodes-1:0] nodes;
   logic             [NumLocks-1:0] queued;
@@ -139,33 +135,19 @@ module bfa_lock_engine
 
   logic [LockIdWidth-1:0] lock;
   logic [ThreadIdWidth-1:0] thread;
-  logic acquire;
-  logic shared;
-  logic release_command;
-  logic wait_command;
-  logic signal_command;
   logic s1_active;
-  logic bad_thread;
-  logic bad_index;
+  logic wait_first;
   logic s1_changes;
-  logic grant_now;
+  logic grant_writer;
+  logic grant_reader;
   logic release_writer;
   logic release_reader;
-  logic wait_release;
-  logic others_read;
-  logic wait_first;
+  logic readers_left;
 
   assign lock = s1_lock_q;
   assign thread = s1_cmd_q.thread;
-  assign acquire = is_acquire(s1_cmd_q.kind);
-  assign shared = s1_cmd_q.kind == SyncAcquireShared;
-  assign release_command = s1_cmd_q.kind == SyncRelease;
-  assign wait_command = s1_cmd_q.kind == SyncWait;
-  assign signal_command = is_signal(s1_cmd_q.kind);
   assign s1_active = s1_valid_q || s1_second_q || s1_requeue_q;
-  assign bad_thread = 32'(thread) >= NumNodes;
-  assign bad_index = 32'(s1_cmd_q.index) >= NumLocks;
-  assign wait_first = s1_valid_q && wait_command;
+  assign wait_first = s1_valid_q && s1_cmd_q.kind == SyncWait;
 
   // Fields of the shared command that the lock engine has no use for
   logic unused_fields;
@@ -272,11 +254,11 @@ module bfa_lock_engine
       .s1_lock_i           (lock),
       .s1_thread_i         (thread),
       .s1_thread_hit_i     (s1_thread_q),
-      .grant_writer_i      ((grant_now && !shared && s1_mode_q != LockSemaphore) || requeue_grant),
-      .grant_reader_i      (grant_now && shared),
-      .release_writer_i    (release_writer || wait_release),
+      .grant_writer_i      (grant_writer),
+      .grant_reader_i      (grant_reader),
+      .release_writer_i    (release_writer),
       .release_reader_i    (release_reader),
-      .readers_left_i      (others_read),
+      .readers_left_i      (readers_left),
       .s1_count_write_i    (s1_count_write),
       .s1_count_i          (s1_count_new),
       .s1_count_o          (s1_count),
@@ -354,66 +336,9 @@ module bfa_lock_engine
     end
   end
 
-  // S1 DESCRIPTOR
-  // Writes of S2 and the walkers in this cycle are forwarded, so a walk ending now is seen.
-  // The checks of the command use the state before them: a thread granted now is waiting.
-  // Visitors on a lock from the second read are found here by compare, from the walk flops.
-  bfa_lock_mode_e                   mode;  // of the command's lock
-  bfa_lock_mode_e                   lock_mode;  // of the lock S1 works on
-  logic                             counting;
-  logic           [NumVisitors-1:0] visited;
-  logic                             held_now;
-  logic                             readers_now;
-  logic                             is_reader;
-  logic                             walking_now;
-  logic                             posted_now;
-
-  assign mode = s1_mode_q;
-  assign lock_mode = s1_alt_q ? s1_alt_mode_q : s1_mode_q;
-  assign counting = s1_mode_q == LockSemaphore;
-
-  always_comb begin
-    for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (s1_alt_q || s1_second_q) visited[v] = walks[v].valid && walks[v].lock == lock;
-      else visited[v] = s1_visited_q[v];
-    end
-
-    held_now = s1_alt_q ? s1_alt_held_q : s1_held_q;
-    readers_now = !s1_alt_q && s1_readers_q;
-    is_reader = !s1_alt_q && s1_reader_q;
-    others_read = !s1_alt_q && s1_others_q;
-    walking_now = 1'b0;
-    posted_now = 1'b0;
-    for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (visited[v]) begin
-        if (writer_grant[v] && !walks[v].semaphore) held_now = 1'b1;
-        if (reader_grant[v]) begin
-          readers_now = 1'b1;
-          others_read = 1'b1;
-        end
-        walking_now |= continues[v];
-        posted_now |= posted[v];
-      end
-    end
-  end
-
-  // S1 DECISION
-  logic                                 thread_waiting;
-  logic                                 is_holder;
-  logic                                 wrong_mode;
-  bfa_sync_error_e                      error_code;
-  logic                                 rejected;
-  logic                                 free;
+  // S1 CHECKS
+  logic             [  NumVisitors-1:0] visited;
   logic                                 reached;
-  logic                                 units_left;
-  logic                                 count_full;
-  logic                                 refuse;
-  logic                                 queue_now;
-  logic                                 post;
-  logic                                 wait_refuse;
-  logic                                 start_handoff;
-  logic                                 start_move;
-  logic                                 requeue_live;
   logic                                 pool_head_valid;
   node_set_t                            pool_head_hit;
   logic             [ThreadIdWidth-1:0] pool_head;
@@ -421,132 +346,85 @@ module bfa_lock_engine
   logic                                 pool_linked;
   logic                                 pool_live;
   logic             [ThreadIdWidth-1:0] pool_tail;
+  logic                                 readers_after;
+  logic                                 start_handoff;
+  logic                                 start_move;
+  bfa_walk_t                            release_walk;
+  bfa_walk_t                            move_walk;
 
-  always_comb begin
-    // A rejected command overwrites the status word of a waiting thread, so the thread counts
-    // as waiting from its own queued node until its wake leaves
-    thread_waiting = |(s1_thread_q & (thread_waiting_i | grant_wake_o | timeout_wake_o |
-        (linked & (~expired | {NumNodes{acquire || wait_command}}))));
-    is_holder = s1_alt_q ? s1_alt_holder_q : s1_holder_q;
-    wrong_mode = (s1_cmd_q.kind == SyncAcquire || release_command) && mode == LockCondition ||
-        (wait_command || signal_command) && mode != LockCondition ||
-        wait_command && lock_mode != LockFifo && lock_mode != LockPriority;
-    units_left = s1_count != '0 || posted_now;
-    count_full = s1_count == SemCountMax;
-
-    if (bad_thread) begin
-      error_code = SyncErrBadThread;
-    end else if (bad_index) begin
-      error_code = SyncErrBadIndex;
-    end else if (thread_waiting) begin
-      error_code = SyncErrThreadWaiting;
-    end else if (wrong_mode) begin
-      error_code = SyncErrWrongMode;
-    end else if (shared && mode != LockReaderWriter) begin
-      error_code = SyncErrSharedExclusive;
-    end else if (acquire && !counting && (is_holder || is_reader)) begin
-      error_code = SyncErrAlreadyHeld;
-    end else if (release_command && !counting && !is_holder && !is_reader ||
-                 wait_command && !is_holder) begin
-      error_code = SyncErrNotHolder;
-    end else if (release_command && counting && count_full) begin
-      error_code = SyncErrCountOverflow;
-    end else begin
-      error_code = SyncErrNone;
-    end
-    rejected = s1_valid_q && (bad_thread || bad_index || thread_waiting || wrong_mode ||
-        shared && mode != LockReaderWriter ||
-        acquire && !counting && (is_holder || is_reader) ||
-        release_command && !counting && !is_holder && !is_reader || wait_command && !is_holder ||
-        release_command && counting && count_full);
-
-    // A free lock with no hand-off has no live node queued, so it is granted at once. A
-    // semaphore grants while it has units, walk or not, so a node queues only at count zero.
-    free = !held_now && !readers_now && !walking_now;
-    if (counting) begin
-      grant_now = units_left;
-    end else if (shared) begin
-      grant_now = !held_now && (readers_now ? !pool_live : !walking_now);
-    end else begin
-      grant_now = free;
-    end
-    grant_now = s1_valid_q && acquire && !rejected && grant_now;
-    refuse = s1_valid_q && acquire && !rejected && !grant_now && reached;
-    queue_now = s1_valid_q && acquire && !rejected && !grant_now && !reached;
-
-    release_writer = s1_valid_q && release_command && !rejected && !counting && is_holder;
-    release_reader = s1_valid_q && release_command && !rejected && !counting && !is_holder &&
-        is_reader;
-    post = s1_valid_q && release_command && !rejected && counting;
-    wait_refuse = wait_first && !rejected && reached;
-    wait_release = wait_first && !rejected && !reached;
-    start_handoff = (release_writer || wait_release || (release_reader && !others_read)) &&
-        !walking_now && pool_linked || post && pool_linked;
-    start_move = s1_valid_q && signal_command && !rejected && pool_linked;
-
-    // A moved node is granted only while live, and otherwise queued as it is
-    requeue_live = !(|(s1_thread_q & expired));
-    requeue_grant = s1_requeue_q && requeue_live && free;
-
-    // Semaphore count after S1. A post never meets a walk on its lock, so it never meets a
-    // walk's post either.
-    s1_count_write = grant_now && counting || post && !pool_linked;
-    if (post) s1_count_new = s1_count + SemCountWidth'(1);
-    else if (posted_now) s1_count_new = s1_count;
-    else s1_count_new = s1_count - SemCountWidth'(1);
-  end
-
-  assign step_next = wait_release;
-  assign s1_changes = s1_valid_q && !rejected || requeue_grant;
-  assign fresh_insert = queue_now || s1_step_q;
-  assign insert_valid = fresh_insert || s1_requeue_q && !requeue_grant;
-  assign readers_leave = visited & {NumVisitors{release_reader && !others_read}};
-
-  assign lookup.node = thread;
-  assign lookup.lock = lock;
-  assign lookup.level = s1_cmd_q.level;
-  assign lookup.reader = shared;
-  assign lookup.mode = lock_mode;
-
-  // S1 RESULTS
-  bfa_status_t status;
-
-  always_comb begin
-    status = '0;
-    status.error = error_code;
-    status.index = s1_cmd_q.index;
-    status.shared = acquire ? shared : release_reader;
-    if (s1_requeue_q) begin
-      status.error  = SyncErrNone;
-      status.shared = 1'b0;
-      status.state  = StatusWaiting;
-    end else if (rejected) begin
-      status.state = StatusError;
-    end else if (grant_now) begin
-      status.state = StatusGranted;
-    end else if (refuse || wait_refuse) begin
-      status.state = StatusTimeout;
-    end else if (queue_now || wait_release) begin
-      status.state = StatusWaiting;
-    end else begin
-      status.state = StatusIdle;
-    end
-  end
-
-  assign done_valid_o = s1_valid_q;
-  assign done_o.tag = s1_cmd_q.tag;
-  assign done_o.error = rejected;
-
-  // A requeue that is granted writes its status with the wake
-  assign status_write_valid_o = s1_valid_q && !bad_thread || s1_requeue_q && !requeue_grant;
-  assign status_write_thread_o = thread;
-  assign status_write_o = status;
-
-  assign error_valid_o = rejected;
-  assign error_o.err_class = ErrClassSync;
-  assign error_o.code = error_code;
-  assign error_o.source = 8'(thread);
-  assign error_o.addr = AddrWidth'(s1_cmd_q.index);
+  bfa_lock_checks #(
+      .Cfg        (Cfg),
+      .NumVisitors(NumVisitors)
+  ) u_checks (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .s1_valid_i           (s1_valid_q),
+      .s1_second_i          (s1_second_q),
+      .s1_step_i            (s1_step_q),
+      .s1_requeue_i         (s1_requeue_q),
+      .s1_alt_i             (s1_alt_q),
+      .s1_cmd_i             (s1_cmd_q),
+      .s1_lock_i            (s1_lock_q),
+      .s1_thread_i          (s1_thread_q),
+      .s1_mode_i            (s1_mode_q),
+      .s1_held_i            (s1_held_q),
+      .s1_holder_i          (s1_holder_q),
+      .s1_readers_i         (s1_readers_q),
+      .s1_reader_i          (s1_reader_q),
+      .s1_others_i          (s1_others_q),
+      .s1_visited_i         (s1_visited_q),
+      .s1_alt_mode_i        (s1_alt_mode_q),
+      .s1_alt_held_i        (s1_alt_held_q),
+      .s1_alt_holder_i      (s1_alt_holder_q),
+      .walks_i              (walks),
+      .writer_grant_i       (writer_grant),
+      .reader_grant_i       (reader_grant),
+      .continues_i          (continues),
+      .posted_i             (posted),
+      .thread_waiting_i     (thread_waiting_i),
+      .grant_wake_i         (grant_wake_o),
+      .timeout_wake_i       (timeout_wake_o),
+      .linked_i             (linked),
+      .expired_i            (expired),
+      .expiring_i           (expiring),
+      .count_i              (s1_count),
+      .reached_i            (reached),
+      .head_valid_i         (pool_head_valid),
+      .head_hit_i           (pool_head_hit),
+      .head_i               (pool_head),
+      .head_node_i          (pool_head_node),
+      .linked_lock_i        (pool_linked),
+      .live_i               (pool_live),
+      .tail_i               (pool_tail),
+      .presented_mutex_i    (presented_mutex),
+      .visited_o            (visited),
+      .changes_o            (s1_changes),
+      .grant_writer_o       (grant_writer),
+      .grant_reader_o       (grant_reader),
+      .release_writer_o     (release_writer),
+      .release_reader_o     (release_reader),
+      .readers_left_o       (readers_left),
+      .requeue_grant_o      (requeue_grant),
+      .count_write_o        (s1_count_write),
+      .count_o              (s1_count_new),
+      .step_o               (step_next),
+      .fresh_insert_o       (fresh_insert),
+      .insert_valid_o       (insert_valid),
+      .lookup_o             (lookup),
+      .readers_leave_o      (readers_leave),
+      .readers_after_o      (readers_after),
+      .start_handoff_o      (start_handoff),
+      .release_walk_o       (release_walk),
+      .start_move_o         (start_move),
+      .move_walk_o          (move_walk),
+      .done_valid_o         (done_valid_o),
+      .done_o               (done_o),
+      .status_write_valid_o (status_write_valid_o),
+      .status_write_thread_o(status_write_thread_o),
+      .status_write_o       (status_write_o),
+      .error_valid_o        (error_valid_o),
+      .error_o              (error_o)
+  );
 
   // WAITER POOL
   logic                                 unlink_valid;
@@ -653,18 +531,9 @@ module bfa_lock_engine
   // A requeued node carries its own expiry into the walker that meets it
   assign fresh_expired = s1_requeue_q ? |(s1_thread_q & (expired | expiring)) : fresh_close;
 
-  // NODE FLAGS AND WALK STARTS
+  // NODE FLAGS
   node_set_t node_readers_q;
-  logic      readers_after;
   bfa_walk_t unlink_walk;
-  bfa_walk_t release_walk;
-  bfa_walk_t move_walk;
-
-  always_comb begin
-    readers_after = readers_now;
-    if (grant_now && shared) readers_after = 1'b1;
-    if (release_reader) readers_after = others_read;
-  end
 
   bfa_lock_node_flags #(
       .Cfg        (Cfg),
@@ -698,23 +567,6 @@ module bfa_lock_engine
       .node_readers_o    (node_readers_q),
       .node_walked_o     (node_walked_q)
   );
-
-  always_comb begin
-    release_walk = '0;
-    release_walk.valid = 1'b1;
-    release_walk.lock = lock;
-    release_walk.node = pool_head;
-    release_walk.state = pool_head_node;
-    release_walk.expired = |(pool_head_hit & (expired | expiring));
-    release_walk.semaphore = counting;
-
-    move_walk = release_walk;
-    move_walk.semaphore = 1'b0;
-    move_walk.move = 1'b1;
-    move_walk.broadcast = s1_cmd_q.kind == SyncBroadcast;
-    move_walk.last = pool_tail;
-    move_walk.mutex = presented_mutex;
-  end
 
   bfa_lock_visitors #(
       .Cfg        (Cfg),
@@ -855,35 +707,6 @@ module bfa_lock_engine
   a_node_readers_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &node_readers_sound);
 
-  // The pool's counts leave out writer grants, which never meet S1 where these counts matter
-  a_start_meets_no_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(start_handoff && |(visited & (writer_grant | reader_grant))));
-
-  a_readers_meet_no_writer_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(s1_valid_q && readers_now && |(visited & writer_grant)));
-
-  a_handoff_has_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(start_handoff || start_move) || pool_head_valid);
-
-  a_free_lock_no_live_node :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !((s1_valid_q && !s1_alt_q || s1_requeue_q) && !bad_index && free && lock_mode != LockSemaphore &&
-      lock_mode != LockCondition) || !pool_live);
-
-  a_units_no_live_node :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(s1_valid_q && !s1_alt_q && !bad_index && counting && units_left) || !pool_live);
-
-  a_post_meets_no_walk :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !post || (!walking_now && !posted_now));
-
-  a_requeue_mutex_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !requeue_grant || (!held_now && !readers_now && lock_mode != LockSemaphore));
-
   a_one_move :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({start_move, move_walks}));
 
@@ -896,9 +719,6 @@ module bfa_lock_engine
 
   a_step_follows_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_step_q |-> s1_second_q);
-
-  a_one_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_handoff && start_move));
 
   a_one_wake_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_wake_o & timeout_wake_o) == '0);
