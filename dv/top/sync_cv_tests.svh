@@ -861,6 +861,162 @@ class sync_cv_review extends sync_cv_test;
   endtask
 endclass
 
+// A moved node queued behind an expired one, and a WAIT held by its own expired node
+class sync_cv_unlinker extends sync_cv_test;
+  function new();
+    min_checks = 150;
+    required_races = '{"moved_queued_on_mutex", "unlinker_took_held_acquire_node", "unlinker_with_several_candidates",
+                       "held at S0 (mutex read)", "held at S0 (second WAIT cycle)"};
+  endfunction
+
+  task automatic release_raw(int thread, int lock);
+    bfa_axi_txn txn;
+    post_now(thread, SyncRelease, lock, txn);
+    finish_txn(txn);
+    expect_resp(txn, RespOkay, $sformatf("thread %0d RELEASE %0d", thread, lock));
+  endtask
+
+  // The mutex is held with the expired node X at its tail, and six lower-numbered expired nodes
+  // on another lock give X its turn at the unlinker at D + 6 = t + 4 + shift. A SIGNAL at t moves
+  // W, whose requeue S1 at t + 4 works on the mutex, so X is not removed there and waits for t + 5.
+  // Nor is it removed while the holder's RELEASE at r is in S1 or walks, and the walk skips X
+  // whenever X is still linked at r + 1.
+  task automatic requeue_behind_expired(int shift, int gap);
+    int mutex = 140;
+    int condition = 141;
+    int backlog = 142;
+    int expired = 80;
+    int moved = 81;
+    int holder = 82;
+    int signaller = 83;
+    int count = 6;
+    string what = $sformatf("shift %0d, gap %0d", shift, gap);
+    sync_time_t start = now();
+    sync_time_t deadline;
+    sync_time_t signal;
+    sync_time_t release_at;
+    sync_time_t removal;
+    int lead = count - 4 - shift;
+    int skips;
+    bfa_axi_txn signal_txn;
+    bfa_axi_txn release_txn;
+    if (sync.model.lock_mode[condition] != LockCondition) sync.set_condition(condition, mutex);
+    outcomes.delete();
+    order.delete();
+    deadline = now() + 250;
+    waiter_on(moved, condition, mutex, NoDeadline, 0, 2);
+    acquire_check(holder, mutex, StatusGranted);
+    waiter(expired, mutex, 0, deadline, 0, 0);
+    unlinker_backlog(backlog, 2, 10, count, deadline);
+    bfa_report::check(now() + 20 < deadline, $sformatf("set-up ran past %0d", deadline - 20));
+
+    // Expected removal of X and skips of the RELEASE's walk
+    signal = deadline + sync_time_t'(lead);
+    release_at = signal + 4 + sync_time_t'(gap);
+    removal = deadline + sync_time_t'(count);
+    if (removal == signal + 4) removal++;
+    skips = removal > release_at ? 1 : 0;
+
+    drop_hold(holder);
+    fork
+      post_for(signal, signaller, SyncSignal, condition, signal_txn);
+      post_for(release_at, holder, SyncRelease, mutex, release_txn);
+    join
+    finish_txn(signal_txn);
+    finish_txn(release_txn);
+    expect_accept(signal_txn, signal, {what, ": SIGNAL"});
+    expect_accept(release_txn, release_at, {what, ": RELEASE"});
+    expect_resp(release_txn, RespOkay, {what, ": RELEASE"});
+    expect_wake(expired, deadline + 2, {what, ": expired node behind the holder"});
+    expect_wake(moved, release_at + 4 + sync_time_t'(skips), {what, ": moved node granted by the RELEASE"});
+    wait_running();
+    bfa_report::check(wakes_between(expired, start, now()) == 1,
+                      $sformatf("%s: thread %0d woken %0d times", what, expired, wakes_between(expired, start, now())));
+    bfa_report::check(wakes_between(moved, signal, now()) == 1,
+                      $sformatf("%s: thread %0d woken %0d times", what, moved, wakes_between(moved, signal, now())));
+    bfa_report::check(outcomes.exists(moved) && outcomes[moved].state == StatusGranted &&
+                      int'(outcomes[moved].index) == mutex,
+                      $sformatf("%s: moved thread returned %s", what, sync_model::status_text(outcomes[moved])));
+    expect_status(expired, StatusTimeout, mutex, {what, ": expired node"});
+    sync.wait_settled();
+  endtask
+
+  // T holds the mutex, and its own node is expired on another lock behind 40 lower-numbered
+  // expired nodes (threads 10 to 49) that the unlinker removes one per cycle from D. The WAIT of
+  // T presented at p = D + 12 is held for the mutex read and by its own node, so the unlinker
+  // takes that node at p and the WAIT is accepted at p + 1. An ACQUIRE behind it, whose thread
+  // also timed out on that lock, is held at p + 2 by the second WAIT cycle and by its own node,
+  // which the unlinker takes there.
+  task automatic wait_with_own_node();
+    int mutex = 143;
+    int condition = 144;
+    int lock = 145;
+    int backlog = 146;
+    int spare = 147;
+    int thread = 90;
+    int owner = 91;
+    int signaller = 92;
+    int late = 95;
+    int count = 40;
+    sync_time_t deadline;
+    sync_time_t present;
+    sync_time_t signal;
+    bfa_axi_txn wait_txn;
+    bfa_axi_txn acquire_txn;
+    bfa_axi_txn signal_txn;
+    bfa_axi_txn txn;
+    sync.set_condition(condition, mutex);
+    acquire_check(thread, mutex, StatusGranted);
+    acquire_check(owner, lock, StatusGranted);
+    deadline = now() + 250;
+
+    // Raw acquires, so no thread model reads the status after the timeout
+    post_now(thread, SyncAcquire, lock, txn, deadline);
+    finish_txn(txn);
+    post_now(late, SyncAcquire, lock, txn, deadline);
+    finish_txn(txn);
+    unlinker_backlog(backlog, 3, 10, count, deadline);
+    bfa_report::check(now() + 20 < deadline, $sformatf("set-up ran past %0d", deadline - 20));
+
+    present = deadline + 12;
+    drop_hold(thread);
+    fork
+      post_for(present, thread, SyncWait, condition, wait_txn);
+      post_for(present + 2, late, SyncAcquire, spare, acquire_txn);
+    join
+    finish_txn(wait_txn);
+    finish_txn(acquire_txn);
+    expect_accept(wait_txn, present + 1, "WAIT with its own node expired");
+    expect_accept(acquire_txn, present + 3, "ACQUIRE with its own node expired, behind the WAIT");
+    expect_resp(wait_txn, RespOkay, "WAIT");
+    expect_resp(acquire_txn, RespOkay, "ACQUIRE");
+    expect_wake(thread, deadline + 2, "timeout on the other lock");
+    expect_wake(late, deadline + 2, "timeout on the other lock");
+    bfa_report::check(wakes_between(late, deadline + 3, now()) == 0, "ACQUIRE granted at once, but woken");
+    expect_status(thread, StatusWaiting, condition, "WAIT queued");
+    expect_status(late, StatusGranted, spare, "ACQUIRE");
+    release_raw(late, spare);
+    wait_running();
+
+    signal = now() + 10;
+    post_for(signal, signaller, SyncSignal, condition, signal_txn);
+    finish_txn(signal_txn);
+    expect_accept(signal_txn, signal, "SIGNAL");
+    expect_wake(thread, signal + 6, "waiter moved onto the free mutex");
+    expect_status(thread, StatusGranted, mutex, "WAIT, signalled");
+    release_raw(thread, mutex);
+    release_thread(owner);
+    sync.wait_settled();
+  endtask
+
+  virtual task scenario(bfa_env env);
+    int shifts[7] = '{-2, -1, 0, 1, 0, 2, 3};
+    int gaps[7] = '{0, 0, 0, 0, 2, 2, 2};
+    foreach (shifts[index]) requeue_behind_expired(shifts[index], gaps[index]);
+    wait_with_own_node();
+  endtask
+endclass
+
 // Wrong-mode rejections, Busy and BadValue on LockMode writes, and the register fields
 class sync_cv_registers extends sync_cv_test;
   function new();
@@ -1040,6 +1196,10 @@ class sync_cv_tests;
       end
       "sync_cv_registers": begin
         sync_cv_registers test = new();
+        return test;
+      end
+      "sync_cv_unlinker": begin
+        sync_cv_unlinker test = new();
         return test;
       end
       default: return null;
