@@ -515,3 +515,119 @@ A second reviewer then worked the issue-stage change and the parked-snoop rules 
      - The answer queue is defined, the stage table points to the limit, the formal sizes are
        given, and the ack figures are written in terms of ``ack_queue_depth``.
      - No test, text only
+
+Semaphores and condition variables
+----------------------------------
+
+The plan for counting semaphores and condition variables was reviewed before its text went into
+the interface specification, and the five cases CV-01 to CV-05 below come from that review. The
+specification was then given to a fresh reviewer who read only the requirements and the
+specification, and the seven faults found there are CV-06 to CV-12. CV-13 came from the
+verifiers' tests, which found the text silent on which lock a WAIT works on in each S1 cycle.
+
+.. list-table:: Semaphore and condition-variable faults and fixes
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - CV-01
+     - high
+     - A semaphore at count 0 with three expired nodes. A post's walk ends without a grant
+       (count 1), a second post starts a walk over the nodes not yet unlinked, two ACQUIREs queue
+       behind it, the walk grants one, and the other sleeps beside a count of 1.
+     - ACQUIRE on a semaphore is granted whenever S1 sees the count above zero, walk or not, so a
+       node queues only at count zero. A second post is held at S0 while a walk on the lock
+       visits.
+     - ``sync_cv_semaphore`` (posts over expired nodes with ACQUIREs during the walk),
+       ``a_units_no_live_node``, the units property of ``lock_bmc``
+   * - CV-02
+     - high
+     - A thread granted the mutex by a hand-off sends WAIT with its wake-pending bit still set,
+       reads WAITING and returns at once, beside the thread that the WAIT's release handed the
+       mutex to.
+     - The wake-pending rule gains WAIT, and the testbench's thread models follow it.
+     - ``sync_cv_wait`` (WAIT right after a hand-off grant, B held back),
+       ``sync_producer_consumer``
+   * - CV-03
+     - high
+     - WAIT accepted with D two cycles ahead. The first S1 releases the mutex and hands it on, and
+       a second S1 at timebase D refused the WAIT and told the thread it still held the mutex.
+     - The deadline compare is made in the first S1 only. The second always queues, already
+       expired if D has passed, with TIMEOUT at D + 2.
+     - ``sync_cv_wait`` (D zero to four cycles after acceptance on a contended mutex)
+   * - CV-04
+     - high
+     - Three RELEASEs with long expired runs, a SIGNAL not counted by the walker guarantee, then
+       a hand-off started by the unlinker: five walks for four walkers.
+     - A WAIT's first cycle, SIGNAL and BROADCAST count in S1 like a RELEASE and are held at S0
+       under the same rule.
+     - ``sync_cv_review`` (walkers full with a SIGNAL and an unlinker start, every wake checked),
+       ``lock_engine``
+   * - CV-05
+     - medium
+     - WAIT then ARRIVE from one thread on another AXI ID. The ARRIVE is accepted before the
+       WAIT's status makes the thread waiting, so the thread waits on both and gets two wakes.
+     - The barrier unit holds an ARRIVE while a WAIT of the same thread was accepted in either of
+       the two cycles before, and then rejects it as from a waiting thread.
+     - ``sync_cv_review`` (WAIT then ARRIVE one and two cycles apart)
+   * - CV-06
+     - medium
+     - A rejected ARRIVE accepted in the cycle in which S0 takes a moved node of the same thread,
+       and that node's requeue, write the thread's status in the same cycle.
+     - In a cycle in which S0 takes a moved node the sync lane hands on no command, to the lock
+       engine or the barrier unit.
+     - ``sync_cv_wait`` (BROADCAST onto a held mutex with an ARRIVE behind it)
+   * - CV-07
+     - high
+     - A LockMode write to a condition variable in the cycle in which S0 takes its last moved
+       node was taken, so the requeue could go to another lock than the one WAIT had checked.
+     - A moved node is unlinked at its visit and never an unlinker candidate in the requeue slot.
+       The condition variable and its mutex stay busy while a moved node is at S0 or S1.
+     - ``sync_cv_registers`` (mutex and condition-variable writes in every cycle around a
+       SIGNAL, its move, requeue and grant)
+   * - CV-08
+     - high
+     - The unlinker removed the expired tail of a mutex in the cycle in which a moved node was
+       linked behind it at S1, leaving the moved node hanging from a removed node.
+     - For the unlinker, a moved node in S1 works on its mutex, whose nodes are then no
+       candidates.
+     - ``sync_cv_unlinker`` (the expired tail's removal before, at and after the requeue S1)
+   * - CV-09
+     - medium
+     - The cycle from which a count change is seen by LockCount reads and the Busy check was not
+       given, so a mode write right after a grant could reset the count while a unit was out.
+     - A count change made in cycle s is seen from s + 1, and a mode write sets the count that
+       the first command seeing the new mode sees.
+     - ``sync_cv_semaphore`` (LockCount read in every cycle of the posts), ``sync_cv_registers``
+   * - CV-10
+     - low
+     - A refused WAIT and a WAIT that timed out at once gave the same status word, and only one
+       of them leaves the mutex held.
+     - The wake-pending rule says that TIMEOUT with the bit still clear after a WAIT's B means the
+       WAIT was refused and the mutex is still held.
+     - ``sync_cv_wait`` (WAIT deadlines), ``sync_producer_consumer``
+   * - CV-11
+     - low
+     - The semaphore example gave two ACQUIREs that cannot both have the stated outcome.
+     - The two ACQUIREs are alternatives.
+     - ``sync_cv_semaphore`` (both alternatives of the example)
+   * - CV-12
+     - low
+     - The unlinker preferred only acquires held by the own-node rule, while that rule also holds
+       WAIT, so the acceptance cycle of such a WAIT was not fixed.
+     - The unlinker prefers the node of a thread whose ACQUIRE, ACQUIRE_SHARED or WAIT is held
+       at S0 by the own-node rule.
+     - ``sync_cv_unlinker`` (WAIT held by its own expired node behind 40 other candidates)
+   * - CV-13
+     - medium
+     - The text did not say which lock a WAIT works on in each S1 cycle, for the unlinker and the
+       busy rule. A refused WAIT left its condition variable free in its second cycle.
+     - S1 works on the mutex in the first cycle of a WAIT and of a requeue, and on the condition
+       variable in the second. A WAIT names its condition variable for the busy rule in both
+       cycles, whatever its outcome.
+     - ``sync_cv_review`` (unlinker in a WAIT's cycles), ``sync_wait_busy_cycles``,
+       ``sync_broadcast_waiters``

@@ -633,10 +633,11 @@ takes two to four times as long under heavy load. Each run has a time-out in its
 ``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for
 ``mem_prove``.
 
-Two faults were planted in copies of the RTL to check that the new properties can fail. Each
-was caught by the proof and by the ``formal_lock`` testbench in the simulator.
+Two deliberate test bugs were planted, each in a copy of the RTL and never in the design, to
+check that the new properties can fail. Each was caught by the proof and by the ``formal_lock``
+testbench in the simulator.
 
-.. list-table:: Planted faults
+.. list-table:: Planted faults (deliberate test bugs)
    :header-rows: 1
    :widths: 40 30 30
 

@@ -464,6 +464,77 @@ in the storm and stops at its 50th error. An earlier form of the test, with G th
 3,112 and no limit on errors, also found seven operations past their bound there, and the
 watchdog ended that run after 40,000 cycles.
 
+Semaphores and condition variables
+==================================
+
+The sync reference model (``dv/top/sync_model.svh``) was extended from the interface
+specification by verifiers who did not read the lock engine's RTL. It predicts the semaphore
+count and every LockCount read, the acceptance cycle of each command under the new holds (mutex
+read, moves, the second WAIT cycle, requeues, semaphore posts and the walker count), the exact
+wake cycle of semaphore posts (t + 4 + k), moves and requeue grants (t + 6 + k for a SIGNAL onto
+a free mutex) and of timeouts anywhere along a move, the new error codes, and the LockMode fields
+with their Busy and BadValue rules. The thread models clear their wake-pending bit before WAIT,
+and read TIMEOUT after a WAIT with no wake as a refused WAIT that still holds the mutex.
+
+Directed tests check cycles computed by hand from the specification as well as the model's
+checks.
+
+.. list-table:: Directed tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Cases
+   * - ``sync_cv_semaphore``
+     - Both alternatives of the example in the specification, CV-01 with LockCount read in
+       every cycle, the count at 65,535 and CountOverflow, the count Busy rule
+   * - ``sync_cv_wait``
+     - SIGNAL and BROADCAST onto free and held mutexes, ACQUIRE and ARRIVE held in requeue
+       cycles, the mutex-read and second-WAIT-cycle holds, WAIT right behind its own BROADCAST,
+       CV-02 with and without B held back, CV-03 (D zero to four cycles after acceptance)
+   * - ``sync_cv_deadline``
+     - SIGNAL from D - 5 to D + 3 against the head waiter's deadline, with expiry in the
+       requeue slot
+   * - ``sync_cv_review``
+     - CV-04 (walkers full with a SIGNAL and an unlinker start), the unlinker in a WAIT's first
+       S1 cycle, CV-05 (ARRIVE one and two cycles behind a WAIT)
+   * - ``sync_cv_registers``
+     - Every wrong-mode rejection, the count and condition-variable Busy rules, LockMode writes
+       in every cycle around a move, BadValue, the field layout
+   * - ``sync_wait_busy_cycles``
+     - LockMode writes in each S1 cycle of refused, rejected and queued WAITs
+   * - ``sync_cv_unlinker``
+     - Unlinker candidates around a moved node's requeue S1 (CV-08) and a WAIT held by its own
+       expired node (CV-12)
+
+The scenario and random tests run thread models that follow the wake-pending rule and keep
+their own record of mutex holders and semaphore units.
+
+- ``sync_semaphore_traffic``: a semaphore posted and taken by many threads while all four ports
+  run memory traffic.
+- ``sync_producer_consumer`` (and ``_2`` with another quota): producer and consumer pairs on
+  condition variables over contended mutexes in FIFO and priority mode, with a shared FIFO count
+  that must stay within its bounds.
+- ``sync_broadcast_waiters``: BROADCAST over 127 waiters while further WAITs arrive.
+- ``sync_sleeper_reset``: reset while threads sleep on a condition variable, on a semaphore and
+  in a requeue.
+- ``sync_post_timing``: semaphore posts and SIGNALs with k expired nodes ahead, measured against
+  t + 4 + k and t + 6 + k.
+- ``sync_five_mode_random`` (three seeds and settings): all commands over all five modes with
+  deadlines, priorities, rejected commands and mode writes.
+
+In the runs of these tests, semaphore posts woke their waiters at exactly t + 4 + k for k from 0
+to 5, and SIGNALs at exactly t + 6 + k for k from 0 to 3. Under memory traffic, 529 post
+hand-offs were all on target, but k reached only 1 there. One five-mode run had 1,915
+hand-offs, 670 timeouts and 60 barrier wakes, none off its cycle. These figures come from the
+test logs of the verifiers' runs on the integrated design.
+
+The covergroup ``cv_race_cg`` in ``dv/top/sync_coverage.svh`` has a bin for each race of the new
+commands (a command meeting a walk or a move on its lock, SIGNAL meeting a timeout, a node
+expiring in the requeue slot, WAIT behind a move, a post during a walk, counts 0 and 65,535,
+the Busy cases and resets), and the command and rejection bins of the sync covergroups take the
+three-bit kind and all five modes.
+
 Mutants
 =======
 
@@ -496,7 +567,10 @@ kill, the last with the registers of the response slots matched.
 Results
 -------
 
-The last full run, ``JOBS=3 PROOF_JOBS=3 make mutants``, gave the table below and passed.
+The last full run, ``JOBS=3 PROOF_JOBS=3 make mutants``, gave the table below and passed. It
+was made before semaphores and condition variables. Since then rows m016 and m031 have left the
+table, because the lock engine's split rewrote their lines, so the table holds 28 rows, and
+``make mutants`` in CI runs those.
 
 .. list-table:: Mutant rows
    :header-rows: 1

@@ -17,8 +17,11 @@ threads on hardware locks and barriers, and wakes them on cycles that software c
  APB4 --> bfa_regs (lock modes, pages, barriers, status, error capture) --> irq_o
 ```
 
-This is release 1.0. Every feature of the first release is in the RTL and tested at the top
-level, and each unit in `syn/layouts.txt` has been placed and routed and proved equal to its RTL.
+Release 1.0 had every feature of the first release in the RTL, tested at the top level, and
+each unit in `syn/layouts.txt` placed, routed and proved equal to its RTL. Counting semaphores
+and condition variables have been added since and are tested at the top level, but with them
+the full design misses the clock by 11 ps in `make synth`, and the register block no longer
+fits its layout, so their closure is open (`doc/known_issues.rst`).
 
 The specification is `doc/interface.rst`. Design-review findings and their tests are in
 `doc/design_review.rst`, and open items are in `doc/known_issues.rst`.
@@ -37,6 +40,9 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
   stops them, with a progress bound given in the specification.
 - 256 locks in exclusive FIFO, priority or reader-writer mode, 128 waiter nodes, deadlines with
   mass expiry and background unlinking, and 64 counting or timed barriers.
+- Any lock can instead be a counting semaphore (16-bit count, posts that hand a unit straight to
+  the first live waiter) or a condition variable with WAIT, SIGNAL and BROADCAST, which move
+  waiters onto the queue of an exclusive mutex and wake each one only once it holds the mutex.
 - APB4 registers with one wait state, per-thread status words and error capture, and a C header
   in `sw/bfa_regs.h`.
 
@@ -50,20 +56,22 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Primary misses, 80-cycle home, write-through pages | at least 0.35 per cycle | 0.354 per cycle | `make test` (top_miss_rate_wt) |
 | Release to wake of the next waiter, full traffic on four ports | exactly 4 cycles, 4 + k with k expired nodes ahead | 367 of 367 hand-offs on target, k up to 28 | `make test` (sync_handoff) |
 | Timeout wake | timebase D + 2, all 128 in one cycle | every timeout on target, 128 in one cycle | `make test` (sync_timeout) |
+| Semaphore post to wake of the first live waiter | exactly 4 + k cycles, as a hand-off | every post on target, k from 0 to 5 without traffic, 529 of 529 under traffic on four ports with k up to 1 | `make test` (sync_post_timing, sync_semaphore_traffic) |
+| SIGNAL to wake of the moved waiter, free mutex | exactly 6 + k cycles | every SIGNAL on target, k from 0 to 3 | `make test` (sync_post_timing) |
 | Timed and counting barriers | all participants in one cycle at max(R, a + 3) | 157 of 157 wakes on target, 128 in one cycle | `make test` (sync_barrier) |
 | Progress while the home snoops in every cycle its rules allow | every operation within the bound of the specification | every operation executed, longest wait 172 cycles, at most 0.011 of its bound | `make test` (top_snoop_storm) |
-| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 4.6 ps to spare by the layout estimate of synthesis (742,242 cells) | `make synth` |
-| Clock after layout, WC and BC, ten unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all ten met, worst setup 41.4 ps (WC, `execute`), worst hold 9.9 ps (BC, `axi_port`) | `make pnr` |
+| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | missed by 11.0 ps by the layout estimate of synthesis (818,404 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
+| Clock after layout, WC and BC, ten unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | release 1.0: all ten met, worst setup 41.4 ps (WC, `execute`), worst hold 9.9 ps (BC, `axi_port`); with semaphores and condition variables the register block's layout stops at pin placement (23,046 pins for 20,364 places) and the other nine were not run again | `make pnr` |
 | Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
-| Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines, 100% of branches, all 324 cover bins hit | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each, every cover point | release 1.0: 99.9% of lines, 100% of branches, all 324 cover bins hit | `make coverage` |
 | Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns and no second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 19 memory) | `make formal` |
-| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Equivalence of each routed netlist to its RTL | proved | all ten proved, 382 s | `make equiv` |
-| Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 11 s | `make gates` |
-| Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 8 s | `make gates` |
+| Mutants | 30 rows, each killed or proved equivalent, at most two waived | release 1.0: 25 killed, 3 proved equivalent, 2 waived; 28 rows since two lines were rewritten, and the rows drawn on the new lines are not in the table yet | `make mutants` |
+| Equivalence of each routed netlist to its RTL | proved | release 1.0: all ten proved, 382 s; not run since | `make equiv` |
+| Synthesized full netlist, short top-level test with the scoreboard | passes | release 1.0: passed, 11 s; not run since | `make gates` |
+| Synthesized full netlist started from X, control outputs after reset | known in every cycle | release 1.0: known in all 500 cycles checked, 8 s; not run since | `make gates` |
 
 The full-design clock figure is the synthesis tool's estimate of the layout. The block is about
-740,000 cells, so it is routed unit by unit, each layout under 40,000 cells as synthesized, and
+820,000 cells, so it is routed unit by unit, each layout under 40,000 cells as synthesized, and
 `doc/layout.rst` gives each layout's figures. We lay out at full size the units whose ports are
 registered and that fit: `bfa_axi_port`, `bfa_coh_agent`, `bfa_execute`, `bfa_regs`,
 `bfa_thread_status`, and `bfa_atomic_alu` and `bfa_snoop_intake` as short flow checks. The
