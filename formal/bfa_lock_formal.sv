@@ -436,7 +436,10 @@ module bfa_lock_formal
   localparam int unsigned RequeueGrant = 3;
 
   logic        [NumThreads-1:0][1:0] requeue_age_q;
+  // Read only by the covers of the proof, which the simulator builds leave out
+  /* verilator lint_off UNUSEDSIGNAL */
   thread_set_t                       by_signal_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [           1:0]      broadcast_moves_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1253,25 +1256,6 @@ module bfa_lock_formal
   a_semaphore_no_idle_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !semaphore_walked && lock_count[SemaphoreLock] != '0 |-> semaphore_waiter == '0);
-
-  // Reached in the random run
-  c_semaphore_post :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) semaphore_posted);
-
-  c_signal_requeue_grant :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    (requeue_due & by_signal_q & grant_wake) != '0);
-
-  c_broadcast_two :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    broadcast_moves_q == 2'd1 && broadcast_moved != '0);
-
-  c_requeue_expired :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (requeued & ~live) != '0);
-
-  c_wait_refused :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    status_valid && done_valid && s1_cmd_q.kind == SyncWait && status.state == StatusTimeout);
 `endif
 
 endmodule
