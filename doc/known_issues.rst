@@ -77,6 +77,10 @@ Semaphores and condition variables
   registers left false differences). With no waiver left, these rows would fail ``make
   mutants``, so the draw is kept outside the table until each row is killed or proved, and it
   then joins the table as drawn.
+- The last clean-clone ``.ci/run`` before this list was written passed lint, all 105 tests and
+  elab, and met the coverage figures (99.9% of lines, 100% of branches, 405 cover bins read),
+  but stopped on the lock monitor's cover statements, which have since left the simulator
+  build. ``make formal`` and ``make mutants`` were not run in that clone on the final design.
 - BadValue for a mutex number at or above ``num_locks`` cannot occur with 256 locks and an
   8-bit field, so no top-level test has it.
 - ``rtl/bfa_lock_engine.sv`` holds 645 lines before its assertions, a little over the 600 lines
