@@ -8,11 +8,13 @@ work=build/mutants
 
 all=1
 units=
-while getopts u: option; do
+ids=
+while getopts u:i: option; do
   case $option in
     u) all=0 units=$OPTARG ;;
+    i) all=0 ids=$OPTARG ;;
     *)
-      echo "usage: run.sh [-u 'UNIT...'], where no -u runs every row" >&2
+      echo "usage: run.sh [-u 'UNIT...'] [-i 'ID...'], where neither runs every row" >&2
       exit 1
       ;;
   esac
@@ -20,11 +22,11 @@ done
 
 rows=
 if [ -f "$table" ]; then
-  rows=$(awk -F '\t' -v all=$all -v units=" $units " '
+  rows=$(awk -F '\t' -v all=$all -v units=" $units " -v ids=" $ids " '
     /^#/ || !NF { next }
-    all || index(units, " " $7 " ")
+    all || index(units, " " $7 " ") || index(ids, " " $1 " ")
   ' "$table")
-elif [ $all = 1 ] || [ -n "${units// /}" ]; then
+elif [ $all = 1 ] || [ -n "${units// /}${ids// /}" ]; then
   echo "no mutant table $table" >&2
   exit 1
 fi
