@@ -40,12 +40,21 @@ esac
 
 # QUALIFIED OUTPUTS
 # An output listed as OUTPUT=VALID is compared only while VALID is high, because
-# every consumer of it samples it only then.
+# every consumer of it samples it only then. VALID may join outputs with |, and
+# @NAME stands for output NAME one cycle earlier with no reset since.
 qualified=
 case $top in
   bfa_dispatch)
     qualified="alloc_slot_o=alloc_valid_o alloc_wait_o=alloc_valid_o alloc_wait_slot_o=alloc_valid_o
       answer_kind_o=answer_valid_o snoop_mark_slot_o=snoop_mark_valid_o"
+    ;;
+  bfa_lock_intake)
+    # The lock engine reads the moved node's source only beside the requeue slot's valid
+    # bit, and the second descriptor read only when it selects it. The presented mutex is
+    # read by a WAIT's second step and by a SIGNAL or BROADCAST in S1, which S0 accepted in
+    # the cycle before.
+    qualified="requeue_source_o=requeue_valid_o second_lock_o=second_select_o
+      presented_mutex_o=wait_ready_o|@accept_o"
     ;;
 esac
 
@@ -94,6 +103,20 @@ declarations = ["    output [OBSERVED-1:0] observed"]
 wires = []
 connections = []
 observed = []
+earlier = set()
+
+
+def condition(terms):
+    names = []
+    for term in terms.split("|"):
+        if term.startswith("@"):
+            earlier.add(term[1:])
+            names.append(f"(past_{term[1:]} && rst_ni)")
+        else:
+            names.append(f"dut_{term}")
+    return "(" + " || ".join(names) + ")"
+
+
 for name, port in ports.items():
     width = len(port["bits"])
     bits = f"[{width - 1}:0] " if width > 1 else ""
@@ -103,9 +126,9 @@ for name, port in ports.items():
     else:
         wires.append(f"  wire {bits}dut_{name};")
         value = f"dut_{name}"
-        observed.append(f"dut_{qualified[name]} ? dut_{name} : {width}'d0" if name in qualified else f"dut_{name}")
+        observed.append(f"{condition(qualified[name])} ? dut_{name} : {width}'d0" if name in qualified else f"dut_{name}")
     connections.append(f"      .{name}({value})")
-unknown = set(qualified) - set(ports)
+unknown = (set(qualified) | earlier) - set(ports)
 if unknown:
     sys.exit(f"no outputs {sorted(unknown)}")
 width = sum(len(port["bits"]) for port in ports.values() if port["direction"] != "input")
@@ -115,6 +138,9 @@ print(");")
 print("\n".join(wires))
 print("  reg started = 1'b0;")
 print("  always @(posedge clk_i) started <= 1'b1;")
+for name in sorted(earlier):
+    print(f"  reg past_{name} = 1'b0;")
+    print(f"  always @(posedge clk_i) past_{name} <= dut_{name};")
 print("  dut dut (")
 print(",\n".join(connections))
 print("  );")
@@ -144,8 +170,10 @@ EOF
     echo "gate-nomatch $pattern"
   done
   set +f
-  echo "gold-nomatch started"
-  echo "gate-nomatch started"
+  for pattern in started 'past_*'; do
+    echo "gold-nomatch $pattern"
+    echo "gate-nomatch $pattern"
+  done
   echo
   echo "[collect proof]"
   echo "join *"
