@@ -753,6 +753,62 @@ task automatic moves_with_walkers_full();
   end
 endtask
 
+// ACQUIRE QUEUED WHILE TWO LOCKS HAND OFF
+// Lock 105's release grants its only waiter in the cycle that an ACQUIRE of 105 is in S1, so the
+// new node is linked behind a node that leaves in the same cycle. Lock 106's walk grants its
+// waiter in that cycle too, after skipping k expired nodes that stay linked, so that grant has
+// a node before it. The expired nodes are the highest-numbered of twenty-odd that expire
+// together, so the unlinker leaves them in place until lock 105 is released again.
+task automatic acquire_beside_other_grant();
+  int release_first;
+  int release_second;
+  int late;
+  int id;
+  int plan;
+  set_mode(105, LockFifo);
+  set_mode(106, LockFifo);
+  set_mode(107, LockFifo);
+  for (int k = 1; k <= 3; k++) begin
+    acquire_now(105, 1);
+    acquire_now(106, 2);
+    acquire_now(107, 3);
+    plan = cycle + 40;
+    for (int thread = 40; thread < 60; thread++) begin
+      void'(send(SyncAcquire, 107, thread, time_of(plan + 1)));
+    end
+    for (int node = 0; node < k; node++) begin
+      void'(send(SyncAcquire, 106, 120 + node, time_of(plan + 1)));
+    end
+    void'(send(SyncAcquire, 106, 124));
+    void'(send(SyncAcquire, 105, 125));
+    until_cycle(plan - 1);
+    release_first = send(SyncRelease, 106, 2);
+    until_cycle(plan + k - 1);
+    release_second = send(SyncRelease, 105, 1);
+    late = send(SyncAcquire, 105, 126);
+    await(late);
+    checks++;
+    if (accepted_at[release_first] != plan || accepted_at[release_second] != plan + k ||
+        accepted_at[late] != plan + k + 1) begin
+      fail($sformatf(
+           "releases and acquire accepted at %0d, %0d and %0d, planned %0d, %0d and %0d",
+           accepted_at[release_first],
+           accepted_at[release_second],
+           accepted_at[late],
+           plan,
+           plan + k,
+           plan + k + 1
+           ));
+    end
+    expect_state(late, StatusWaiting, "acquire queued behind a node granted in its S1");
+    expect_handoff(124, release_first, k, "grant after expired nodes beside an insertion");
+    expect_handoff(125, release_second, 0, "grant of the node the insertion follows");
+    id = send(SyncRelease, 105, 125);
+    expect_handoff(126, id, 0, "node inserted beside two grants");
+    release_everything();
+  end
+endtask
+
 // MODE AND HOLDER CHECKS OF THE NEW COMMANDS
 task automatic wait_errors();
   int id;

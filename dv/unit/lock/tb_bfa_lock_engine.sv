@@ -1,7 +1,8 @@
 module tb_bfa_lock_engine;
   import bfa_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 300000;
+  // About two and a half times a passing run, so a hang ends well inside the mutant runs' limit
+  localparam int unsigned WatchdogCycles = 120000;
 
   logic       clk;
   logic [1:0] done;

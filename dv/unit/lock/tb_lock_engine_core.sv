@@ -22,6 +22,7 @@ module tb_lock_engine_core
   localparam longint unsigned TimeStart = 64'h0000_0000_ffff_f000;  // crosses bit 32 early
   localparam int ChecksMin = Directed ? 60000 : 20000;
   localparam int ReportsMax = 20;
+  localparam int StallCycles = 2000;  // longest wait of a presented command
 
   `include "lock_model.svh"
 
@@ -109,10 +110,14 @@ module tb_lock_engine_core
   int                             latency_count [int];
   int                             most_timeouts;
   int                             largest_run;
+  int                             stalled;
+  int                             longest_stall;
 
+  // The run stops after the last report, so a broken design costs little time
   function automatic void fail(string message);
     errors++;
     if (errors <= ReportsMax) $error("%s cycle %0d: %s", Name, cycle, message);
+    if (errors > ReportsMax) $fatal(1, "%s: stopped after %0d errors", Name, errors);
   endfunction
 
   // CYCLE LOOP
@@ -126,6 +131,8 @@ module tb_lock_engine_core
     errors = 0;
     most_timeouts = 0;
     largest_run = 0;
+    stalled = 0;
+    longest_stall = 0;
     waiting = '0;
     reset_request = 1'b1;
     rst_n = 1'b0;
@@ -269,6 +276,13 @@ module tb_lock_engine_core
     if (s1_id >= 0 && model.done_valid) result_of[s1_id] = model.status;
     accepted = rst_n && cmd_valid && cmd_ready;
     s1_id = -1;
+
+    // Stall watchdog
+    stalled = rst_n && cmd_valid && !accepted ? stalled + 1 : 0;
+    if (stalled > longest_stall) longest_stall = stalled;
+    if (stalled >= StallCycles) begin
+      $fatal(1, "%s cycle %0d: command not accepted for %0d cycles", Name, cycle, stalled);
+    end
     if (accepted) begin
       accepted_at[pending_id[0]] = cycle;
       s1_id = pending_id[0];
@@ -503,6 +517,8 @@ module tb_lock_engine_core
       for (int phase = 0; phase < 6; phase++) random_phase(phase, 4000, 4, 24);
       random_phase(6, 4000, 2, 128);
       for (int phase = 7; phase < 11; phase++) random_phase(phase, 3000, 3, 64, 1'b1);
+      note("acquire queued while two locks hand off");
+      acquire_beside_other_grant();
     end else begin
       for (int phase = 0; phase < 8; phase++) random_phase(phase, 3000, NumLocks, NumThreads);
       for (int phase = 8; phase < 12; phase++) begin
@@ -526,6 +542,7 @@ module tb_lock_engine_core
     end
     $display("%s:   most timeout wakes in one cycle: %0d, most grants in one cycle: %0d", Name,
              most_timeouts, largest_run);
+    $display("%s:   longest wait of a presented command: %0d cycles", Name, longest_stall);
     coverage_check();
     passed_o = errors == 0 && checks >= ChecksMin;
     if (checks < ChecksMin)
