@@ -559,18 +559,33 @@ so only the ports are matched and the whole unit is one partition. The response 
 large for that, so there every register is matched except the need-B and busy bits and the B
 requests built from them, which are proved from reset together. An output that its
 consumers sample only under a valid bit is compared only while that bit is high (five data
-outputs of the dispatcher). The proofs run at the formal sizes of the specification, and the
-response read path at 8 slots. A proof that fails or cannot run fails the target. As a check
-of the setup, the same script finds a counterexample for m036, m008 and m038, which the tests
-kill, the last with the registers of the response slots matched.
+outputs of the dispatcher and three of the lock intake). The lock intake's presented mutex is
+compared while a WAIT is ready or when S0 accepted a command in the cycle before with no reset
+since, because a WAIT's second step and a SIGNAL or BROADCAST in S1 are its only readers. The
+proofs run at the formal sizes of the specification, and the response read path at 8 slots. A
+proof that fails or cannot run fails the target. As a check of the setup, the same script
+finds a counterexample for m036, m008, m038 and m045, which the tests kill, the third with the
+registers of the response slots matched.
 
 Results
 -------
 
-The last full run, ``JOBS=3 PROOF_JOBS=3 make mutants``, gave the table below and passed. It
-was made before semaphores and condition variables. Since then rows m016 and m031 have left the
-table, because the lock engine's split rewrote their lines, so the table holds 28 rows, and
-``make mutants`` in CI runs those.
+The table holds 40 rows, and ``make mutants`` in CI runs all of them. The last full run,
+``JOBS=3 PROOF_JOBS=3 make mutants``, was made before semaphores and condition variables and
+passed. Rows m016 and m031 have since left the table, because the lock engine's split rewrote
+their lines, which leaves 28 of those rows. No full run of the 40 rows has been made since.
+
+Rows m039 to m050 were drawn later, with ``-s 39 -c 482504a``, from the lines that semaphores
+and condition variables added or changed since release 1.0 in the lock engine's files, the
+waiter pool, the deadline scheduler, the barrier unit, the registers, the thread status, the
+top and the AXI write path. The lock files map to the lock engine's own bench, ``lock_engine``
+(22 to 48 s on the loaded machine), which compares every output of the engine with its model in
+every cycle. Top-level sync tests take 4 to 41 s, but each reaches fewer cases. The registers
+map to ``sync_cv_registers`` (5 s). The draw fell on the lock
+checks (4 rows), the lock intake (3), the registers (2), the lock engine, the lock table and the
+waiter pool (one each). We ran those twelve rows and m017, the older lock-table row whose test
+changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``. The table below counts the 28 older rows
+as the last full run left them and the rest from that run.
 
 .. list-table:: Mutant rows
    :header-rows: 1
@@ -580,11 +595,12 @@ table, because the lock engine's split rewrote their lines, so the table holds 2
      - Rows
      - Rows by id
    * - Killed by its test
-     - 25
+     - 33
      - every row not listed below
    * - Proved equivalent
-     - 3
-     - m010 (dispatcher), m028 (response slots), m037 (response read path)
+     - 5
+     - m010 (dispatcher), m028 (response slots), m037 (response read path), m044 and m046
+       (lock intake)
    * - Waived
      - 2
      - m013 and m014 (issue stage), with their reasons in the table
@@ -597,6 +613,18 @@ that flop before it is written. m028 (``need_b_q`` all ones at reset) also survi
 bench's check that no B or R beat appears without a transaction behind it, and the top-level
 ``mem_reset`` test with the same check in the protocol checker, because a B is only issued from
 a busy slot. Rows m007 and m012, which survived earlier suites, are now killed by ``mem_pipe``.
+
+m044 and m046 set the lock intake's requeue source and presented lock number to all ones at
+reset. The source is read only beside the requeue slot's valid bit, and the lock number is
+rewritten in every cycle, so neither reset value is read. Both were proved at the lock intake's
+own ports, in 8 s and 2 s. A proof from the lock engine's ports was not tried.
+
+m043 widens the set of cuts that a new node's insertion reads from the visits on its own lock
+to every visit. It survived the lock engine bench's random traffic, because the fault shows
+only when a node is queued behind a node granted in the same cycle while another lock's walk
+grants a node that still has an expired node before it. The bench now has that case
+(``acquire_beside_other_grant``, one to three expired nodes), and the model finds the wrong
+thread woken and the new node never granted.
 
 Cost
 ----
@@ -615,6 +643,12 @@ outstanding, which the ``mem_pipe`` bench's stall check did not count, so the ru
 600,000-cycle watchdog. The stall check now also fails after 6,000 cycles with a snoop open,
 and the bench stops at its 21st error, so the row ends in a failure after about 7,000 cycles
 (``dv/mutants/run.sh -u dispatch``: 4 killed, m010 proved equivalent).
+
+The lock engine bench now stops at its 21st error as well, fails when a presented command waits
+2,000 cycles (the longest wait in a passing run is 30), and has a watchdog of 120,000 cycles,
+about two and a half times a passing run. The new rows and m017 took 123 s together on two jobs
+at a load of about 16, with the baselines of ``lock_engine`` and ``sync_cv_registers`` and the
+two proofs included. Before the bench stopped early the twelve new rows took 331 s.
 
 Gate level and equivalence
 ==========================
