@@ -28,6 +28,7 @@ module bfa_lock_checks
     input bfa_lock_mode_e s1_alt_mode_i,
     input logic s1_alt_held_i,
     input logic s1_alt_holder_i,
+    input bfa_lock_mode_e s1_lookup_mode_i,  // of the queue that S1 may insert into
 
     // Visits of this cycle
     input bfa_walk_t [NumVisitors-1:0] walks_i,
@@ -274,7 +275,7 @@ module bfa_lock_checks
   assign lookup_o.lock = lock;
   assign lookup_o.level = s1_cmd_i.level;
   assign lookup_o.reader = shared;
-  assign lookup_o.mode = lock_mode;
+  assign lookup_o.mode = s1_lookup_mode_i;
 
   // DESCRIPTOR WRITES
   assign visited_o = visited;
@@ -385,6 +386,10 @@ module bfa_lock_checks
 
   a_one_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_handoff && start_move));
+
+  a_lookup_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !insert_valid_o || s1_lookup_mode_i == lock_mode);
 `endif
 
 endmodule

@@ -132,6 +132,7 @@ module bfa_lock_engine
   bfa_lock_mode_e s1_alt_mode_q;
   logic s1_alt_held_q;
   logic s1_alt_holder_q;
+  bfa_lock_mode_e s1_lookup_mode_q;  // of the queue that S1 may insert into
 
   logic [LockIdWidth-1:0] lock;
   logic [ThreadIdWidth-1:0] thread;
@@ -336,6 +337,19 @@ module bfa_lock_engine
     end
   end
 
+  // The mode of the queue that S1 may insert into steers the pool's anchor at every node, so it
+  // has a register of its own. A WAIT's first cycle inserts nothing, and its second keeps the
+  // condition variable's mode.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_lookup_mode_q <= LockFifo;
+    end else if (accept) begin
+      s1_lookup_mode_q <= read_mode;
+    end else if (requeue_valid) begin
+      s1_lookup_mode_q <= second_mode;
+    end
+  end
+
   // S1 CHECKS
   logic             [  NumVisitors-1:0] visited;
   logic                                 reached;
@@ -376,6 +390,7 @@ module bfa_lock_engine
       .s1_alt_mode_i        (s1_alt_mode_q),
       .s1_alt_held_i        (s1_alt_held_q),
       .s1_alt_holder_i      (s1_alt_holder_q),
+      .s1_lookup_mode_i     (s1_lookup_mode_q),
       .walks_i              (walks),
       .writer_grant_i       (writer_grant),
       .reader_grant_i       (reader_grant),
@@ -450,6 +465,7 @@ module bfa_lock_engine
       .second_select_i     (second_select),
       .advance_i           (advance),
       .lookup_i            (lookup),
+      .lookup_hit_i        (s1_thread_q),
       .lookup_match_o      (s1_match),
       .insert_valid_i      (insert_valid),
       .head_valid_o        (pool_head_valid),
@@ -464,7 +480,6 @@ module bfa_lock_engine
       .walk_fresh_o        (walk_fresh),
       .cut_i               (cuts),
       .cut_nodes_i         (cut_nodes),
-      .cut_on_lookup_i     (visited & {NumVisitors{s1_active}}),
       .cut_run_i           (reader_grant),
       .cut_prior_i         (cut_priors),
       .moved_i             (moved_nodes),
@@ -516,7 +531,7 @@ module bfa_lock_engine
       .expired_o           (expired),
       .expiring_o          (expiring),
       .timeout_wake_o      (timeout_wake_o),
-      .busy_nodes_i        (node_walked_q | s1_match & {NumNodes{s1_active}}),
+      .busy_nodes_i        (node_walked_q | s1_match),
       .pause_i             (pause_unlink),
       .first_valid_i       (cmd_valid_i && (is_acquire(cmd_i.kind) || cmd_i.kind == SyncWait)),
       .first_node_i        (cmd_i.thread),

@@ -20,6 +20,7 @@ module bfa_waiter_pool
     input  logic                                    second_select_i,
     input  logic                                    advance_i,
     input  bfa_queue_insert_t                       lookup_i,
+    input  logic              [Cfg.num_threads-1:0] lookup_hit_i,     // lookup_i.node, one-hot
     output logic              [Cfg.num_threads-1:0] lookup_match_o,
     input  logic                                    insert_valid_i,
     output logic                                    head_valid_o,
@@ -35,10 +36,9 @@ module bfa_waiter_pool
     output logic             [Cfg.num_threads-1:0] walk_next_hit_o,
     output bfa_waiter_node_t                       walk_fresh_o,
 
-    // Grants, with the ones on the lock of S1 and those of reader runs marked
+    // Grants, with those of reader runs marked
     input bfa_queue_cut_t [NumCuts-1:0] cut_i,
     input logic [NumCuts-1:0][Cfg.num_threads-1:0] cut_nodes_i,
-    input logic [NumCuts-1:0] cut_on_lookup_i,
     input logic [NumCuts-1:0] cut_run_i,
     input bfa_waiter_node_t [NumCuts-1:0] cut_prior_i,  // node before each cut
 
@@ -101,18 +101,29 @@ module bfa_waiter_pool
   node_set_t last;
   node_set_t removed;
   node_set_t removed_runs;
+  node_set_t cut_prior;  // the node ahead of a cut
+  node_set_t next_removed;  // the node behind goes with a cut
 
+  // A cut takes one node or one whole reader run, so the node behind a node goes exactly when
+  // the node is ahead of the cut or inside a run cut and not its last member.
   always_comb begin
     removed = '0;
     removed_runs = '0;
+    cut_prior = '0;
     for (int unsigned k = 0; k < NumCuts; k++) begin
       removed |= cut_nodes_i[k];
       if (cut_run_i[k]) removed_runs |= cut_nodes_i[k];
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        if (cut_i[k].valid && cut_i[k].prior_valid && cut_i[k].prior == ThreadIdWidth'(n)) begin
+          cut_prior[n] = 1'b1;
+        end
+      end
     end
     for (int unsigned n = 0; n < NumNodes; n++) begin
       linked[n] = node_q[n].linked;
-      first[n]  = !node_q[n].prev_valid;
-      last[n]   = !node_q[n].next_valid;
+      first[n] = !node_q[n].prev_valid;
+      last[n] = !node_q[n].next_valid;
+      next_removed[n] = cut_prior[n] || removed_runs[n] && node_q[n].next_same_run;
     end
   end
 
@@ -140,15 +151,15 @@ module bfa_waiter_pool
   bfa_queue_cut_t   lookup_cut;
 
   // Node lock fields of linked nodes change only by insertion, so the match taken at acceptance
-  // holds in S1. It is empty while S1 is, which keeps S1's valid bit out of the unlinker's
-  // candidates.
+  // holds in S1. It is empty while S1 is, so it needs no S1 valid bit where it keeps the
+  // unlinker off S1's lock.
   node_set_t        match_q;
   node_set_t        match_d;
   node_set_t        second_match;
 
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      if (insert_valid_i && lookup_i.node == ThreadIdWidth'(n)) begin
+      if (insert_valid_i && lookup_hit_i[n]) begin
         match_d[n] = lookup_i.lock == next_lock_i;
         second_match[n] = lookup_i.lock == second_lock_i;
       end else begin
@@ -186,16 +197,19 @@ module bfa_waiter_pool
 
     follow_hit = anchor_valid ? (decode(anchor.next) & {NumNodes{anchor.next_valid}}) : head_hit;
 
+    // The cut on the lookup's lock is the one that takes a node of its queue, so S1's own
+    // flags and lock compares stay out of the select
     lookup_cut = '0;
     lookup_prior = '0;
     for (int unsigned k = 0; k < NumCuts; k++) begin
-      if (cut_on_lookup_i[k]) begin
+      if (|(cut_nodes_i[k] & match)) begin
         lookup_cut |= cut_i[k];
         lookup_prior |= cut_prior_i[k];
       end
     end
     anchor_removed = |(anchor_hit & removed);
-    follow_removed = |(follow_hit & removed);
+    // Whether the node behind the anchor goes is read at the anchor, beside its pointer
+    follow_removed = anchor_valid ? |(anchor_hit & next_removed) : |(head_hit & removed);
 
     // Neighbours taken by a grant in this cycle are bridged by the cut
     prev_hit = anchor_removed ? (decode(lookup_cut.prior) & {NumNodes{lookup_cut.prior_valid}}) :
@@ -222,19 +236,29 @@ module bfa_waiter_pool
   logic             join_run;
 
   always_comb begin
-    join_run = lookup_i.reader && lookup_i.mode == LockReaderWriter && |prev_hit &&
+    fresh = '0;
+    fresh.prev_valid = anchor_removed ? lookup_cut.prior_valid : anchor_valid;
+    fresh.prev = anchor_removed ? lookup_cut.prior & {ThreadIdWidth{lookup_cut.prior_valid}} :
+        encode(anchor_hit);
+    if (follow_removed) begin
+      fresh.next_valid = lookup_cut.following_valid;
+      fresh.next = lookup_cut.following & {ThreadIdWidth{lookup_cut.following_valid}};
+    end else if (anchor_valid) begin
+      fresh.next_valid = anchor.next_valid;
+      fresh.next = anchor.next & {ThreadIdWidth{anchor.next_valid}};
+    end else begin
+      fresh.next_valid = |head_hit;
+      fresh.next = head_o;
+    end
+
+    join_run = lookup_i.reader && lookup_i.mode == LockReaderWriter && fresh.prev_valid &&
         prev_node.reader;
 
-    fresh = '0;
     fresh.linked = 1'b1;
     fresh.lock = lookup_i.lock;
     fresh.level = lookup_i.level;
     fresh.reader = lookup_i.reader;
     fresh.run = join_run ? prev_node.run : lookup_i.node;
-    fresh.prev_valid = |prev_hit;
-    fresh.prev = encode(prev_hit);
-    fresh.next_valid = |next_hit;
-    fresh.next = encode(next_hit);
     if (follow_removed) begin
       fresh.next_level  = lookup_cut.following_level;
       fresh.next_reader = lookup_cut.following_reader;
@@ -391,7 +415,7 @@ module bfa_waiter_pool
         node_d[n].prev_valid = 1'b1;
         node_d[n].prev = lookup_i.node;
       end
-      if (insert_valid_i && lookup_i.node == ThreadIdWidth'(n)) node_d[n] = fresh;
+      if (insert_valid_i && lookup_hit_i[n]) node_d[n] = fresh;
     end
   end
 
@@ -537,6 +561,22 @@ module bfa_waiter_pool
 
   a_prior_by_pointer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) prev_node == pick(node_q, prev_hit));
+
+  a_fresh_by_pointer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fresh.prev_valid == |prev_hit && fresh.prev == encode(
+      prev_hit
+  ) && fresh.next_valid == |next_hit && fresh.next == encode(
+      next_hit
+  ));
+
+  a_follow_removed_by_pointer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) follow_removed == |(follow_hit & removed));
+
+  a_lookup_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !insert_valid_i || lookup_hit_i == decode(
+      lookup_i.node
+  ));
 
   a_moved_cut :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
