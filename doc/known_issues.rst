@@ -9,30 +9,31 @@ Testbench with the fault they show.
 Timing margins
 --------------
 
-- **Full design: 1,667 ps missed by 11 ps.** ``make synth`` of the design with semaphores and
-  condition variables misses the clock at the slow corner by 11.0 ps (818,404 cells), by the
-  synthesis estimate of the layout (wires, clock tree and port buffers). The worst path runs
-  from the lock engine's S1 flags (``s1_valid_q``, ``s1_alt_q``) through the S1 decision into the
-  waiter pool's node update (``u_waiter_pool.node_q``). Two runs on earlier states of the same
-  work met with 13.9 ps and 19.2 ps, so the estimate moves by about 30 ps between runs of
-  similar logic. No RTL change has been tried on this path yet, so this is a first miss and not
-  a miss after two attempts. Before this work the design met with 4.6 ps (742,242 cells) on the
-  path from the sync lane into S1. The lock engine is laid out only at 24 threads and 8 locks
-  (``make pnr-lock``), where its worst full-size paths are far shallower, so the full-size
-  margin is unconfirmed after layout.
+- **Full design: 35 ps of margin by the estimate only.** ``make synth`` of the design with
+  semaphores and condition variables meets the clock at the slow corner with 35.0 ps (814,787
+  cells), by the synthesis estimate of the layout (wires, clock tree and port buffers), on the
+  path from a walker's ``walk_q`` into the waiter pool's node update (``u_waiter_pool.node_q``).
+  Before the lock engine's S1 timing change the same design missed by 11.0 ps (818,404 cells),
+  and two runs on earlier states of that work met with 13.9 ps and 19.2 ps, so the estimate
+  moves by about 30 ps between runs of similar logic. The lock engine is laid out only at 24
+  threads and 8 locks (``make pnr-lock``), where its worst full-size paths are far shallower, so
+  the full-size margin is unconfirmed after layout.
 - Before repair, with ideal clocks and wires by fan-out alone, the worst path misses by a few
   hundred picoseconds, and the figure moves from run to run, because the unrepaired netlist
   drives some high-fan-out nets with weak cells. Three runs before semaphores and condition variables
   gave -313 ps, -488 ps and -586 ps, the worst of them on a lock path (a walker's insertion flag
-  into the waiter pool's node update), and the run with them gave -398 ps (S1 into the waiter
-  pool). No path of the memory pipeline is among the 100 worst endpoints.
+  into the waiter pool's node update). With them the run gave -398 ps (S1 into the waiter pool),
+  and after the S1 timing change -389 ps (a walker's insertion flag into the lock table's reader
+  sets). No path of the memory pipeline is among the 100 worst endpoints.
 - The unit runs carry 0.40 of the period on every port, which is harsher than the units see
   inside the top. ``make synth-unit UNIT=bfa_mem_pipe`` misses by 132 ps (the tracker's line
   through the page attribute to the write-clean take output). Its worst path between registers
   misses by 2 ps by the estimate and by 92 ps with ideal clocks. ``make synth-unit
-  UNIT=bfa_lock_engine`` misses at its ports by construction, because a hold is decided in the
-  acceptance cycle, so ``cmd_ready_o`` is combinational from ``cmd_i``. It was not run again
-  after the lock engine's last changes. The register block, the barrier unit and the
+  UNIT=bfa_lock_engine`` misses at its ports by construction (-414 ps), because a hold is
+  decided in the acceptance cycle, so ``cmd_ready_o`` is combinational from ``cmd_i``. With a
+  port path out of reach, synthesis stops aiming at the clock for the rest of that run, and its
+  worst path between registers then misses by 108 ps, on the path that meets with 35.0 ps in
+  ``make synth``. The register block, the barrier unit and the
   thread-status unit meet in their own runs by 2 ps, 17 ps and 7 ps.
 - An earlier form of the issue layout's wrapper (``bfa_issue`` and ``bfa_mem_tables`` behind
   input registers), synthesized at the full configuration, missed by 87.3 ps between registers
@@ -56,9 +57,9 @@ Timing margins
 Semaphores and condition variables
 ----------------------------------
 
-- The full-design clock is missed by 11 ps (see Timing margins), and the register block's
-  layout no longer fits its pins (see Checks not yet built), so the closure of this feature is
-  open.
+- The register block's layout no longer fits its pins (see Checks not yet built), so the
+  closure of this feature is open. The full-design clock is met by the estimate only (see Timing
+  margins).
 - Under memory traffic on four ports (``sync_semaphore_traffic``) the semaphore post walks pass
   at most one expired node. Longer walks (k up to 5) are checked only without memory traffic
   (``sync_post_timing``).

@@ -2,7 +2,7 @@
 Layout
 ======
 
-The whole block is about 740,000 cells, so we place and route it unit by unit, and each unit
+The whole block is about 815,000 cells, so we place and route it unit by unit, and each unit
 layout stays under 40,000 cells as synthesized. ``make pnr`` runs every layout named in
 ``syn/layouts.txt``, one after another, and ``make pnr-unit LAYOUT=NAME`` runs one of them.
 ``make -k pnr`` goes on past a layout that fails. Which tool runs each step is given in
@@ -93,10 +93,12 @@ ones over 40,000 cells, are covered by the reduced layouts of the lock engine an
 Results
 -------
 
-Slacks are in picoseconds and area is the standard-cell area. Every row comes from one ``make
--k pnr`` of all ten layouts, one after another on three cores, which took 46 minutes on a
-machine that ran the CI checks beside it. Every layout ends with every net routed, no DRC
-violation and no negative slack at either corner.
+Slacks are in picoseconds and area is the standard-cell area. Every row but ``lock`` comes from
+one ``make -k pnr`` of all ten layouts at release 1.0, one after another on three cores, which
+took 46 minutes on a machine that ran the CI checks beside it. The ``lock`` row comes from ``make
+pnr-unit LAYOUT=lock`` on two cores, after semaphores, condition variables and the S1 timing
+change of the lock engine. Every layout ends with every net routed, no DRC violation and no
+negative slack at either corner.
 
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
@@ -109,7 +111,7 @@ Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC
 ``coh_agent``               34,093        50,830      6,414    385.9    26.6    654.9    17.7   0        0     3.3
 ``axi_port``                39,207        47,374      6,379    108.9    43.8    579.9     9.9   0        0     3.8
 ``barrier_half``            38,471        51,555      7,093     92.8    42.8    214.3    30.9   0        0     5.1
-``lock``                    31,227        37,396      4,739     94.1    46.2    218.1    25.4   0        0     5.7
+``lock``                    37,605        46,319      5,745     68.2    45.7    226.3    24.1   0        0     5.1
 ``issue``                   26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     8.9
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
@@ -119,23 +121,28 @@ buffers, tie cells and taps, which take five of the layouts past 40,000 cells.
 Units not laid out
 ------------------
 
-The figures are from ``make synth-unit UNIT=NAME``, the synthesis estimate of the layout.
+The figures are from ``make synth-unit UNIT=NAME``, the synthesis estimate of the layout. The
+rows of the lock engine, its visitors, walker and waiter pool were measured after the lock
+engine's S1 timing change, and the others at release 1.0. Once a port path is out of reach,
+synthesis stops aiming at the clock for the rest of the unit, so other paths can miss as well.
+In its own run the lock engine also misses by 108 ps between registers (a walker's ``walk_q`` to
+``u_waiter_pool.node_q``), a path that meets with 35.0 ps in ``make synth`` of the whole block.
 
 ========================= ======= ==================================================================================
 Unit                        Cells Reason
 ========================= ======= ==================================================================================
-``bfa_lock_engine``       329,395 Over 40,000 cells, and ``cmd_ready_o`` follows ``cmd_i`` (-398 ps). See ``lock``.
+``bfa_lock_engine``       370,573 Over 40,000 cells, and ``cmd_ready_o`` follows ``cmd_i`` (-414 ps). See ``lock``.
 ``bfa_lock_table``        165,614 Over 40,000 cells, with port-to-port paths (-781 ps).
 ``bfa_mem_pipe``           95,838 Over 40,000 cells (-134 ps to ``write_clean_take_o``).
+``bfa_lock_visitors``      75,367 Over 40,000 cells, with port-to-port paths (-289 ps).
 ``bfa_barrier``            75,351 Over 40,000 cells. Laid out with 32 barriers instead.
-``bfa_lock_visitors``      75,208 Over 40,000 cells, with port-to-port paths (-281 ps).
-``bfa_waiter_pool``        60,265 Over 40,000 cells, with port-to-port paths (-446 ps).
+``bfa_waiter_pool``        62,879 Over 40,000 cells, with port-to-port paths (-561 ps).
 ``bfa_mem_tables``         46,250 Over 40,000 cells, with port-to-port paths (-155 ps). See ``issue``.
 ``bfa_deadline_sched``     39,703 ``linked_i`` to ``unlink_lowest_node_o`` (-156 ps).
 ``bfa_issue``              24,512 ``tracker_line_i`` to ``replay_issue_o`` (-536 ps). See ``issue``.
 ``bfa_op_table``           18,525 ``read_entry_i`` to ``read_control_o`` (-150 ps).
 ``bfa_line_store``         16,261 ``inflight_i`` to ``victim_slot_o`` (-60 ps).
-``bfa_lock_walker``        14,315 ``inserted_fresh_expired_i`` to ``cut_prior_o`` (-317 ps).
+``bfa_lock_walker``        14,554 ``inserted_insert_i`` to ``next_walk_o`` (-320 ps).
 ``bfa_line_tracker``       10,823 ``join_tracker_i`` to ``link_from_o`` (-10 ps).
 ``bfa_dispatch``            6,201 ``req_i`` to ``req_ready_o`` (-47 ps).
 ``bfa_resp_read_return``    4,329 ``done_i`` to ``read_pop_slot_o`` (-77 ps).
@@ -164,7 +171,7 @@ unit does not read keep their default values.
    * - ``BfaLayoutLockCfg``
      - ``syn/bfa_layout_lock.sv``
      - ``num_threads`` 24, ``num_locks`` 8
-     - 31,227 (``make pnr-lock``)
+     - 37,605 (``make pnr-lock``)
    * - ``BfaLayoutIssueCfg``
      - ``syn/bfa_layout_issue.sv``
      - ``num_ops`` 16, ``num_lines`` 16, ``num_pages`` 16
@@ -232,22 +239,24 @@ limit. Keeping the locks instead does not fit either: the present wrapper
 synthesized to 42,312 cells at 8 threads and 256 locks, and to 41,560 at 16 threads and 128
 locks, because every lock has its own descriptor update from each visitor.
 
-At 24 threads the two worst paths of the full-size synthesis are far shallower, so the layout
-does not confirm their margin:
+At 24 threads the worst paths of the full-size synthesis are far shallower, so the layout does
+not confirm their margin:
 
+- A walker's visit picks the members of a reader run by comparing run numbers at every waiter
+  node, and its cut reaches the update of every node, 128 at full size and 24 here.
+- A walker's insertion flags drive the update of every waiter node, so that fan-out tree is a
+  level or two shallower here.
 - The S1 reader flag reads a row of the reader sets (256 locks by 128 threads at full size) and
   reduces it against the command's thread. At 8 locks and 24 threads the row select is five
   levels shorter and the reduction two.
-- A walker's insertion flags drive the update of every waiter node, 128 at full size and 24 here,
-  so the fan-out tree is a level or two shallower.
 
-The deadline compare (``u_deadline_sched.time_q`` to ``reached_q``) does not depend on the
-thread count and is the worst path between registers in the reduced layout. The full-block
-figures below come from ``make synth`` of the design before the snoop fairness change, which gave
-736,674 cells and 15.1 ps to spare. ``make synth`` of the released design gives 742,242 cells and
-4.6 ps to spare, on the path from the sync lane's command register to
-``u_lock_engine.s1_others_q``. The routed figures by endpoint were read from a layout of the same
-lock engine, which that change does not touch.
+The deadline compare (``u_deadline_sched.time_q`` to ``reached_q`` and ``close_q``) does not
+depend on the thread count and is the worst path between registers in the reduced synthesis.
+The figures below come from the lock engine with semaphores, condition variables and its S1
+timing change. ``make synth`` of the whole block gives 814,787 cells and 35.0 ps to spare, on
+the path from a walker's ``walk_q`` to ``u_lock_engine.u_waiter_pool.node_q``, and the reduced
+columns come from one ``make pnr-lock`` of the same RTL. Release 1.0 met with 4.6 ps (742,242
+cells), on the path from the sync lane's command register to ``u_lock_engine.s1_others_q``.
 
 .. list-table:: Lock engine paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -258,26 +267,26 @@ lock engine, which that change does not touch.
      - Reduced, synthesis estimate
      - Reduced, routed
    * - ``u_lock_engine.s1_reader_q``
-     - 15.1, from the sync lane's command register
-     - not among the four worst, so above 60.6
-     - 740.9, from the command register
+     - not among the four worst, so above 44.9
+     - not among the four worst, so above 70.9
+     - 516.4, from the command register
    * - ``u_lock_engine.u_waiter_pool.node_q``
-     - 68.2, from a walker's ``walk_q``
-     - 50.4 from the command register, 60.0 from a walker
-     - 356.0 from ``s1_cmd_q``, 417.1 from a walker
-   * - ``u_deadline_sched.reached_q``
+     - 35.0, from a walker's ``walk_q``
+     - 70.5, from a walker
+     - 110.5, from a walker
+   * - ``u_deadline_sched.reached_q`` and ``close_q``
      - not among the four worst
-     - 52.5, from ``time_q``
-     - 296.9, from ``time_q``
+     - 66.8 to ``close_q``, from ``time_q``
+     - 156.1 to ``reached_q`` and 277.0 to ``close_q``, from ``time_q``
    * - ``cmd_ready_o`` (output)
      - inside the top
-     - 36.9, from the command register
-     - 94.1
+     - 42.7, from the command register
+     - 127.2
 
 ``make pnr`` prints only the worst slack of each corner. The routed slacks by endpoint were read
-by hand from the routed database of ``make pnr-lock``, timed in the router from registers alone.
-On every path that both list, routing gave more
-slack than the synthesis estimate, by 57 ps to 357 ps.
+by hand from the routed database of ``make pnr-lock`` with the slow-corner cells and the
+extracted parasitics, timed in the router from registers alone. On every path that both list,
+routing gave more slack than the synthesis estimate, by 40 ps to 210 ps.
 
 Issue stage
 -----------

@@ -19,9 +19,9 @@ threads on hardware locks and barriers, and wakes them on cycles that software c
 
 Release 1.0 had every feature of the first release in the RTL, tested at the top level, and
 each unit in `syn/layouts.txt` placed, routed and proved equal to its RTL. Counting semaphores
-and condition variables have been added since and are tested at the top level, but with them
-the full design misses the clock by 11 ps in `make synth`, and the register block no longer
-fits its layout, so their closure is open (`doc/known_issues.rst`).
+and condition variables have been added since and are tested at the top level. With them the
+full design meets the clock in `make synth`, but the register block no longer fits its layout,
+so their closure is open (`doc/known_issues.rst`).
 
 The specification is `doc/interface.rst`. Design-review findings and their tests are in
 `doc/design_review.rst`, and open items are in `doc/known_issues.rst`.
@@ -60,18 +60,18 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | SIGNAL to wake of the moved waiter, free mutex | exactly 6 + k cycles | every SIGNAL on target, k from 0 to 3 | `make test` (sync_post_timing) |
 | Timed and counting barriers | all participants in one cycle at max(R, a + 3) | 157 of 157 wakes on target, 128 in one cycle | `make test` (sync_barrier) |
 | Progress while the home snoops in every cycle its rules allow | every operation within the bound of the specification | every operation executed, longest wait 172 cycles, at most 0.011 of its bound | `make test` (top_snoop_storm) |
-| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | missed by 11.0 ps by the layout estimate of synthesis (818,404 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
-| Clock after layout, WC and BC, ten unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | release 1.0: all ten met, worst setup 41.4 ps (WC, `execute`), worst hold 9.9 ps (BC, `axi_port`); with semaphores and condition variables the register block's layout stops at pin placement (23,046 pins for 20,364 places) and the other nine were not run again | `make pnr` |
+| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 35.0 ps by the layout estimate of synthesis (814,787 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
+| Clock after layout, WC and BC, ten unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | release 1.0: all ten met, worst setup 41.4 ps (WC, `execute`), worst hold 9.9 ps (BC, `axi_port`); with semaphores and condition variables the register block's layout stops at pin placement (23,046 pins for 20,364 places), `lock` meets (68.2 ps WC setup, 24.1 ps BC hold, `make pnr-unit LAYOUT=lock`) and the other eight were not run again | `make pnr` |
 | Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
 | Line and branch coverage of `rtl/` | at least 90% each, every cover point | release 1.0: 99.9% of lines, 100% of branches, all 324 cover bins hit | `make coverage` |
 | Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns and no second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 19 memory) | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | release 1.0: 25 killed, 3 proved equivalent, 2 waived; 28 rows since two lines were rewritten, and the rows drawn on the new lines are not in the table yet | `make mutants` |
-| Equivalence of each routed netlist to its RTL | proved | release 1.0: all ten proved, 382 s; not run since | `make equiv` |
+| Equivalence of each routed netlist to its RTL | proved | release 1.0: all ten proved, 382 s; since then only `lock`, proved again in 60 s (`make equiv-lock`) | `make equiv` |
 | Synthesized full netlist, short top-level test with the scoreboard | passes | release 1.0: passed, 11 s; not run since | `make gates` |
 | Synthesized full netlist started from X, control outputs after reset | known in every cycle | release 1.0: known in all 500 cycles checked, 8 s; not run since | `make gates` |
 
 The full-design clock figure is the synthesis tool's estimate of the layout. The block is about
-820,000 cells, so it is routed unit by unit, each layout under 40,000 cells as synthesized, and
+815,000 cells, so it is routed unit by unit, each layout under 40,000 cells as synthesized, and
 `doc/layout.rst` gives each layout's figures. We lay out at full size the units whose ports are
 registered and that fit: `bfa_axi_port`, `bfa_coh_agent`, `bfa_execute`, `bfa_regs`,
 `bfa_thread_status`, and `bfa_atomic_alu` and `bfa_snoop_intake` as short flow checks. The
