@@ -570,10 +570,12 @@ registers of the response slots matched.
 Results
 -------
 
-The table holds 40 rows, and ``make mutants`` in CI runs all of them. The last full run,
+The table holds 39 rows, and ``make mutants`` in CI runs all of them. The last full run,
 ``JOBS=3 PROOF_JOBS=3 make mutants``, was made before semaphores and condition variables and
 passed. Rows m016 and m031 have since left the table, because the lock engine's split rewrote
-their lines, which leaves 28 of those rows. No full run of the 40 rows has been made since.
+their lines, which leaves 28 of those rows. Row m043 left it after its run, because the S1
+timing change removed its line (the unlinker no longer masks S1's match with the S1 valid
+bits).
 
 Rows m039 to m050 were drawn later, with ``-s 39 -c 482504a``, from the lines that semaphores
 and condition variables added or changed since release 1.0 in the lock engine's files, the
@@ -595,7 +597,7 @@ as the last full run left them and the rest from that run.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 33
+     - 32
      - every row not listed below
    * - Proved equivalent
      - 5
@@ -619,8 +621,8 @@ reset. The source is read only beside the requeue slot's valid bit, and the lock
 rewritten in every cycle, so neither reset value is read. Both were proved at the lock intake's
 own ports, in 8 s and 2 s. A proof from the lock engine's ports was not tried.
 
-m043 widens the set of cuts that a new node's insertion reads from the visits on its own lock
-to every visit. It survived the lock engine bench's random traffic, because the fault shows
+m043, which has since left the table, widened the set of cuts that a new node's insertion
+reads from the visits on its own lock to every visit. It survived the lock engine bench's random traffic, because the fault shows
 only when a node is queued behind a node granted in the same cycle while another lock's walk
 grants a node that still has an expired node before it. The bench now has that case
 (``acquire_beside_other_grant``, one to three expired nodes), and the model finds the wrong
