@@ -51,7 +51,9 @@ typedef enum int {
   RaceModeWriteBusyMove,
   RaceResetOnCondition,
   RaceResetOnSemaphore,
-  RaceResetDuringRequeue
+  RaceResetDuringRequeue,
+  RaceSemaphorePostAtHeadDeadline,
+  RaceMovedExpiredOnMutexQueue
 } sync_cv_race_e;
 
 class sync_coverage;
@@ -260,6 +262,8 @@ class sync_coverage;
       bins reset_with_threads_on_condition = {RaceResetOnCondition};
       bins reset_with_threads_on_semaphore = {RaceResetOnSemaphore};
       bins reset_during_requeue = {RaceResetDuringRequeue};
+      bins semaphore_post_at_head_deadline = {RaceSemaphorePostAtHeadDeadline};
+      bins moved_expired_on_mutex_queue = {RaceMovedExpiredOnMutexQueue};
     }
   endgroup
 
@@ -403,6 +407,8 @@ class sync_coverage;
       "reset_with_threads_on_condition": cv_race_index = int'(RaceResetOnCondition);
       "reset_with_threads_on_semaphore": cv_race_index = int'(RaceResetOnSemaphore);
       "reset_during_requeue": cv_race_index = int'(RaceResetDuringRequeue);
+      "semaphore_post_at_head_deadline": cv_race_index = int'(RaceSemaphorePostAtHeadDeadline);
+      "moved_expired_on_mutex_queue": cv_race_index = int'(RaceMovedExpiredOnMutexQueue);
       default: return 0;
     endcase
     cv_race_cg.sample();

@@ -516,6 +516,8 @@ class sync_model;
                   node_lock[thread]);
         count_outcome("timeout");
         if (node_moved[thread]) race("moved_timeout_on_mutex");
+        // Queued live at its requeue S1, so it expired on the mutex's queue
+        if (node_moved[thread] && linked_from[thread] <= node_deadline[thread]) race("moved_expired_on_mutex_queue");
       end
     end
     if (timeouts == int'(cfg.num_threads)) race("expire_all_threads");
@@ -879,6 +881,7 @@ class sync_model;
         if (command.mode == LockSemaphore) begin
           if (queue[lock].size() != 0) begin
             start_walk(lock, command.accept_time, 0);
+            if (node_deadline[queue[lock][0]] == now + 1) race("semaphore_post_at_head_deadline");
           end else begin
             sem_count[lock]++;
             if (sem_count[lock] == int'(SemCountMax)) race("semaphore_count_max");
