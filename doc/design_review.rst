@@ -580,15 +580,18 @@ verifiers' tests, which found the text silent on which lock a WAIT works on in e
        and that node's requeue, write the thread's status in the same cycle.
      - In a cycle in which S0 takes a moved node the sync lane hands on no command, to the lock
        engine or the barrier unit.
-     - ``sync_cv_wait`` (BROADCAST onto a held mutex with an ARRIVE behind it)
+     - ``sync_cv_wait`` (BROADCAST onto a held mutex with an ARRIVE behind it),
+       ``sync_cv_timeout_edges`` (the moved thread's own ARRIVE two to four cycles after the
+       SIGNAL, onto a free and a held mutex)
    * - CV-07
      - high
      - A LockMode write to a condition variable in the cycle in which S0 takes its last moved
        node was taken, so the requeue could go to another lock than the one WAIT had checked.
      - A moved node is unlinked at its visit and never an unlinker candidate in the requeue slot.
        The condition variable and its mutex stay busy while a moved node is at S0 or S1.
-     - ``sync_cv_registers`` (mutex and condition-variable writes in every cycle around a
-       SIGNAL, its move, requeue and grant)
+     - ``sync_cv_registers`` (mutex writes in every cycle around a SIGNAL, its move, requeue and
+       grant), ``sync_cv_busy_capture`` (condition-variable writes from the SIGNAL to the cycle
+       after the requeue S1)
    * - CV-08
      - high
      - The unlinker removed the expired tail of a mutex in the cycle in which a moved node was
@@ -602,7 +605,9 @@ verifiers' tests, which found the text silent on which lock a WAIT works on in e
        given, so a mode write right after a grant could reset the count while a unit was out.
      - A count change made in cycle s is seen from s + 1, and a mode write sets the count that
        the first command seeing the new mode sees.
-     - ``sync_cv_semaphore`` (LockCount read in every cycle of the posts), ``sync_cv_registers``
+     - ``sync_cv_semaphore`` (LockCount read in every cycle of the posts), ``sync_cv_registers``,
+       ``sync_cv_busy_capture`` (mode writes from the cycle before an ACQUIRE to the first cycle
+       that sees its count)
    * - CV-10
      - low
      - A refused WAIT and a WAIT that timed out at once gave the same status word, and only one
@@ -629,5 +634,5 @@ verifiers' tests, which found the text silent on which lock a WAIT works on in e
      - S1 works on the mutex in the first cycle of a WAIT and of a requeue, and on the condition
        variable in the second. A WAIT names its condition variable for the busy rule in both
        cycles, whatever its outcome.
-     - ``sync_cv_review`` (unlinker in a WAIT's cycles), ``sync_wait_busy_cycles``,
-       ``sync_broadcast_waiters``
+     - ``sync_cv_review`` (unlinker in a WAIT's first S1 cycle), ``sync_cv_timeout_edges``
+       (unlinker in its second), ``sync_wait_busy_cycles``, ``sync_broadcast_waiters``

@@ -506,6 +506,29 @@ checks.
    * - ``sync_cv_unlinker``
      - Unlinker candidates around a moved node's requeue S1 (CV-08) and a WAIT held by its own
        expired node (CV-12)
+   * - ``sync_cv_reject_capture``
+     - Every wrong-mode and not-holder rejection of the error table and CountOverflow, each
+       checked for SLVERR, status ERROR and the error capture (class, code, source, address,
+       ErrStatus and ErrCount), which is cleared after each
+   * - ``sync_cv_busy_capture``
+     - LockMode writes refused with PSLVERR and a CONFIG capture for a semaphore count off its
+       initial value, a condition variable with a waiter and its free mutex, and in each cycle
+       where the Busy rule starts or ends: a semaphore post's walk (busy to t + 2), a SIGNAL's
+       move and requeue (CV-07, busy to s + 4) and an ACQUIRE's count change (CV-09)
+   * - ``sync_cv_timeout_edges``
+     - A semaphore post from D - 4 to D + 2 against its head waiter's deadline, a moved node
+       that expires on the queue of a held FIFO or priority mutex with the holder's RELEASE from
+       D - 4 to D + 60, the moved thread's own ARRIVE two to four cycles after the SIGNAL (CV-06),
+       and the unlinker in a WAIT's second S1 cycle (CV-13)
+   * - ``sync_cv_broadcast_arrivals``
+     - BROADCAST over 127 waiters onto a free mutex, with the first moved thread's second WAIT
+       and the broadcaster's WAIT on another condition variable held to s + 130 and s + 132, and
+       the 126 grants in FIFO order
+   * - ``sync_cv_reset_first_cycle``
+     - Three resets with threads asleep on a condition variable, on a semaphore and in a
+       BROADCAST's requeues. In the first cycle after each, a command or status read on every
+       port and an APB transfer (a status read, a LockMode write, an ErrInfo read). ``wake_o``
+       is all ones in that cycle and zero in the next, and every status word reads RESET.
 
 The scenario and random tests run thread models that follow the wake-pending rule and keep
 their own record of mutex holders and semaphore units.
@@ -530,10 +553,11 @@ hand-offs, 670 timeouts and 60 barrier wakes, none off its cycle. These figures 
 test logs of the verifiers' runs on the integrated design.
 
 The covergroup ``cv_race_cg`` in ``dv/top/sync_coverage.svh`` has a bin for each race of the new
-commands (a command meeting a walk or a move on its lock, SIGNAL meeting a timeout, a node
-expiring in the requeue slot, WAIT behind a move, a post during a walk, counts 0 and 65,535,
-the Busy cases and resets), and the command and rejection bins of the sync covergroups take the
-three-bit kind and all five modes.
+commands (a command meeting a walk or a move on its lock, SIGNAL meeting a timeout, a semaphore
+post whose first visit falls on the head waiter's deadline, a node expiring in the requeue slot
+or on the mutex's queue after it was queued live, WAIT behind a move, a post during a walk,
+counts 0 and 65,535, the Busy cases and resets), and the command and rejection bins of the sync
+covergroups take the three-bit kind and all five modes.
 
 Mutants
 =======
