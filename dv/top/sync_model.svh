@@ -517,7 +517,8 @@ class sync_model;
         count_outcome("timeout");
         if (node_moved[thread]) race("moved_timeout_on_mutex");
         // Queued live at its requeue S1, so it expired on the mutex's queue
-        if (node_moved[thread] && linked_from[thread] <= node_deadline[thread]) race("moved_expired_on_mutex_queue");
+        if (node_moved[thread] && linked_from[thread] <= node_deadline[thread])
+          race("moved_expired_on_mutex_queue");
       end
     end
     if (timeouts == int'(cfg.num_threads)) race("expire_all_threads");
