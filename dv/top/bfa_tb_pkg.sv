@@ -49,5 +49,6 @@ package bfa_tb_pkg;
   `include "sync_cv_tests.svh"
   `include "bfa_storm_tests.svh"
   `include "sync_cv_random_tests.svh"
+  `include "sync_traffic_walk_tests.svh"
 
 endpackage

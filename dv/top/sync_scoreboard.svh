@@ -27,7 +27,7 @@ class sync_scoreboard;
 
   // WAKE LINES
 
-  function void record_handoff(sync_wake wake, sync_time_t seen);
+  virtual function void record_handoff(sync_wake wake, sync_time_t seen);
     longint delay = longint'(seen - wake.origin);
     longint expected = longint'(wake.skips) + (wake.by_unlinker ? 3 : wake.by_move ? 6 : 4);
     string origin = choose(wake.by_unlinker, "unlinker", choose(wake.by_move, "move", "release"));

@@ -198,6 +198,7 @@ module tb_top;
     if (test == null) test = sync_cv_tests::create(name);
     if (test == null) test = bfa_storm_tests::create(name);
     if (test == null) test = sync_cv_random_tests::create(name);
+    if (test == null) test = sync_traffic_walk_tests::create(name);
     if (test == null) begin
       $error("no test named %s", name);
       $finish;
