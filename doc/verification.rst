@@ -527,13 +527,117 @@ In the runs of these tests, semaphore posts woke their waiters at exactly t + 4 
 to 5, and SIGNALs at exactly t + 6 + k for k from 0 to 3. Under memory traffic, 529 post
 hand-offs were all on target, but k reached only 1 there. One five-mode run had 1,915
 hand-offs, 670 timeouts and 60 barrier wakes, none off its cycle. These figures come from the
-test logs of the verifiers' runs on the integrated design.
+test logs of the verifiers' runs on the integrated design. Longer walks under traffic are
+measured by ``sync_traffic_walks`` (see Long walks under memory traffic).
 
 The covergroup ``cv_race_cg`` in ``dv/top/sync_coverage.svh`` has a bin for each race of the new
 commands (a command meeting a walk or a move on its lock, SIGNAL meeting a timeout, a node
 expiring in the requeue slot, WAIT behind a move, a post during a walk, counts 0 and 65,535,
 the Busy cases and resets), and the command and rejection bins of the sync covergroups take the
 three-bit kind and all five modes.
+
+Long walks under memory traffic
+-------------------------------
+
+``sync_traffic_walks`` measures walks over several expired nodes while all four ports carry
+the memory traffic of ``sync_handoff`` (eight transactions outstanding on each port, plain
+accesses and atomics, four in five of them to 12 hot lines and the rest to 120 cold lines that
+miss), and the commands that start the walks use the same ports. Each of its 20 rounds takes fresh locks and lets the expired
+nodes of every case expire within two cycles of one cycle D:
+
+- a FIFO lock and a priority lock, each held by one thread, with 4 to 7 expired nodes ahead of
+  two live waiters (on the priority lock the expired nodes are at levels 1 to 3 and the live
+  ones at 0 or 1)
+- a reader-writer lock held by a writer, with 2 to 5 expired writers ahead of a run of two live
+  readers, which in about three rounds of four also holds an expired reader
+- a semaphore at count 0 with 5 to 8 expired nodes ahead of two live ones, posted twice from
+  one port, the second post up to three cycles after the first so that it is held while the
+  first walk visits
+- a condition variable on a free FIFO mutex with 3 to 6 expired waiters ahead of two live ones,
+  signalled twice
+- a condition variable on a free priority mutex with 3 to 5 expired waiters ahead of three live
+  ones, broadcast once
+
+The expired nodes are queued before the live ones, and each walk is started by a command sent
+between D - 8 and D, so most are accepted after D and visit every expired node, and a few meet
+the head's deadline. The unlinker would remove the expired nodes before late commands arrive,
+so 64 threads with lower numbers queue on another lock with deadline D - 2, and the unlinker,
+which takes the lowest-numbered candidate, spends its first 64 cycles on them.
+
+A sync command queued behind writes whose beats the unit holds back can take over a hundred
+cycles to reach the lock engine. The test therefore sends each walk's command on a port with
+no request waiting for its AW or W handshake when one turns up within 12 cycles, and
+otherwise on the port with the fewest. The memory traffic keeps its eight transactions per
+port throughout. In the runs below the commands took 39 and 40 cycles on average and at most
+117 and 182 from their port to acceptance, and about two of three were sent behind a queue.
+
+The scoreboard checks the cycle of every wake against the reference model, and the status
+that each thread reads after its wake against the model's status word. The test sorts every
+hand-off that the scoreboard timed by kind and prints, for each kind, how many woke on target
+and the range of k. It fails when a kind reaches its k fewer than three times (k of 5 for posts
+and for FIFO and priority hand-offs, and 3 for reader runs and for SIGNAL and BROADCAST moves).
+A move counts when the moved node is granted at its requeue (t + 6 + k). The node of the
+second SIGNAL and the other nodes of a BROADCAST queue on the held mutex and count as mutex
+hand-offs (t + 4 + k). The second hand-off on the FIFO and priority locks comes after the
+unlinker has removed the expired nodes, so half of their hand-offs have k = 0.
+
+.. list-table:: Figures of ``sync_traffic_walks`` (``make test``)
+   :header-rows: 1
+   :widths: 22 14 32 32
+
+   * - Kind
+     - Required
+     - Simulator
+     - Verilator
+   * - Semaphore posts
+     - k of 5 or more, three times
+     - 40 of 40 on target, k 0 to 8, k of 5 or more in 33
+     - 40 of 40 on target, k 0 to 8, k of 5 or more in 34
+   * - FIFO hand-offs
+     - k of 5 or more, three times
+     - 40 of 40 on target, k 0 to 7, k of 5 or more in 10
+     - 40 of 40 on target, k 0 to 7, k of 5 or more in 12
+   * - Priority hand-offs
+     - k of 5 or more, three times
+     - 40 of 40 on target, k 0 to 7, k of 5 or more in 14
+     - 40 of 40 on target, k 0 to 7, k of 5 or more in 13
+   * - Reader runs (one wake per reader)
+     - k of 3 or more, three times
+     - 40 of 40 on target, k 0 to 5, k of 3 or more in 26
+     - 40 of 40 on target, k 0 to 5, k of 3 or more in 22
+   * - SIGNAL moves
+     - k of 3 or more, three times
+     - 21 of 21 on target, k 0 to 6, k of 3 or more in 18
+     - 22 of 22 on target, k 0 to 6, k of 3 or more in 19
+   * - BROADCAST moves
+     - k of 3 or more, three times
+     - 20 of 20 on target, k 0 to 5, k of 3 or more in 16
+     - 20 of 20 on target, k 0 to 5, k of 3 or more in 13
+   * - Mutex hand-offs
+     - no k
+     - 168 of 168 on target, k 0
+     - 178 of 178 on target, k 0 to 1
+
+Across the run the scoreboard checked 2,269 wakes in the simulator and 2,293 in Verilator,
+1,899 and 1,913 of them timeouts, alongside about 13,000 memory transactions. The simulator
+run also timed one writer hand-off on the reader-writer lock, on target. No hand-off was started
+by the unlinker. On a shared machine at a load of about 13, a run took 16 s in the simulator,
+compile included, and 30 s in Verilator once the bench was built.
+
+We checked that the test fails on planted faults, each in a copy of the repository, with
+``dv/run_test.sh sim sync_traffic_walks``:
+
+- A model that expects every hand-off grant one cycle later fails at the first grant and stops
+  at its 50th error.
+- A model that expects a post one cycle later only when its walk made five or more visits
+  before the grant fails at the first such post. ``sync_semaphore_traffic`` passes on the same
+  copy, because its posts never pass more than one expired node.
+- A model that expects a move grant one cycle later only after three or more visits fails at
+  the first such SIGNAL.
+- A bench whose nodes expire 2,000 cycles after D fails on the k of every kind and on the
+  missed case ``move_skipped_expired``.
+
+No fault was planted in the RTL, because the test was written without reading it.
 
 Mutants
 =======
