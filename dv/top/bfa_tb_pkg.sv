@@ -50,5 +50,6 @@ package bfa_tb_pkg;
   `include "bfa_storm_tests.svh"
   `include "sync_cv_random_tests.svh"
   `include "sync_cv_edge_tests.svh"
+  `include "sync_traffic_walk_tests.svh"
 
 endpackage
