@@ -28,12 +28,16 @@ formal_TOP := $(FORMAL_TOP)
 formal_FILES := $(FORMAL_FILES)
 endif
 
-# The layout wrappers hold reduced configurations and are linted as builds of their own
-BUILDS += layout_lock layout_issue
+# The layout wrappers hold reduced configurations and are linted as builds of their own.
+# A build's own waiver file, with a reason for each waiver, is read after the design's.
+BUILDS += layout_lock layout_issue layout_regs
 layout_lock_TOP := bfa_layout_lock
 layout_lock_FILES := $(DESIGN) syn/bfa_layout_lock.sv
 layout_issue_TOP := bfa_layout_issue
 layout_issue_FILES := $(DESIGN) syn/bfa_layout_issue.sv
+layout_regs_TOP := bfa_layout_regs
+layout_regs_FILES := $(DESIGN) syn/bfa_layout_regs.sv
+layout_regs_WAIVERS := syn/bfa_layout_regs.vlt
 
 # SYNTHESIS
 # Units are read from the packages with every module file and layout wrapper as a
@@ -65,7 +69,7 @@ export SIM VERILATOR JOBS TEST_TIMEOUT BUILD_TIMEOUT
 lint: $(BUILDS:%=lint-%)
 
 $(BUILDS:%=lint-%): lint-%:
-	$(VERILATOR) --lint-only -Wall $(WAIVERS) --top-module $($*_TOP) -f $($*_FILES) $(MACRO_MODELS)
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) $($*_WAIVERS) --top-module $($*_TOP) -f $($*_FILES) $(MACRO_MODELS)
 	$(SLANG) -q -Werror --top $($*_TOP) $(SLANG_WAIVERS:%=-f %) -f $($*_FILES) $(MACRO_MODELS:%=-v %)
 
 test:
