@@ -1,16 +1,16 @@
-// Register block with half of its locks and barriers, laid out on its own.
+// Register block with every lock and 8 of its barriers, laid out on its own.
 module bfa_layout_regs
   import bfa_pkg::*;
 #(
-    // Default configuration with num_locks 128 and num_barriers 32
+    // Default configuration with num_barriers 8
     parameter bfa_cfg_t Cfg = '{
         num_ports: 4,
         num_trackers: 32,
         num_ops: 128,
         num_lines: 64,
-        num_locks: 128,
+        num_locks: 256,
         num_threads: 128,
-        num_barriers: 32,
+        num_barriers: 8,
         num_walkers: 4,
         num_pages: 256,
         resp_slots: 64,
