@@ -38,10 +38,12 @@ Setting              Value                 Reason
 ==================== ===================== ==================================================
 ``CORE_UTILIZATION`` 45%
 ``PLACE_DENSITY``    0.60
-Pin layers           M4 and M6, M5 and M7  ``bfa_execute`` has 4,267 ports and ``bfa_regs``
-                                           11,245. With pins on one layer each way and two
-                                           tracks apart they did not fit the die's edge, and
-                                           the pin placer stopped.
+Pin layers           M4 and M6, M5 and M7  ``bfa_execute`` has 4,267 ports, and ``bfa_regs``
+                                           had 11,245 when it was laid out at full size. With
+                                           pins on one layer each way and two tracks apart
+                                           they did not fit the die's edge, and the pin
+                                           placer stopped. ``bfa_layout_regs`` has 14,702
+                                           ports for 16,616 pin places.
 Pin spacing          one track
 ==================== ===================== ==================================================
 
@@ -76,13 +78,19 @@ construction, although the same path sits inside the top's timed paths. Those un
 ones over 40,000 cells, are covered by the reduced layouts of the lock engine and the issue stage
 (see Reduced configurations). No configuration brings the whole top under 40,000 cells.
 
-- ``bfa_axi_port``, ``bfa_coh_agent``, ``bfa_execute``, ``bfa_regs`` and ``bfa_thread_status``
-  are the largest units with registered ports. Together they hold about 136,000 of the
-  synthesized cells.
+- ``bfa_axi_port``, ``bfa_coh_agent``, ``bfa_execute`` and ``bfa_thread_status`` are the largest
+  units with registered ports. Together they hold about 112,000 of the synthesized cells.
+- ``bfa_regs`` meets at its ports but has 53,830 cells and 23,046 ports, so it is laid out with
+  all 256 locks and 8 of its 64 barriers (``regs_all_locks``, the wrapper ``bfa_layout_regs``),
+  which gives 36,482 cells and 14,702 ports. It was laid out at full size until the LockMode
+  fields and LockCount registers of semaphores and condition variables were added. Since then
+  its full-size layout stops at pin placement (PPL-0024, 23,046 ports for the 20,364 pin places
+  on the edge of a die sized for its cells), and it is over the 40,000-cell limit. See Register
+  block.
 - ``bfa_atomic_alu`` and ``bfa_snoop_intake`` lie inside ``bfa_execute`` and ``bfa_coh_agent``.
   We keep them in the list as short runs (about two minutes each) that check the flow itself.
 - ``bfa_barrier`` meets at its ports but has 75,351 cells, so it is laid out with 32 of its 64
-  barriers (``barrier_half``, the wrapper ``bfa_layout_barrier``), which gives 38,471 cells.
+  barriers (``barrier_half``, the wrapper ``bfa_layout_barrier``), which gives 38,573 cells.
   Every barrier has the same logic, and only the barrier number's decode is narrower. The
   wrapper is outside ``make lint``, and Verilator warns at this size that 6-bit barrier numbers
   index 32-entry vectors.
@@ -94,27 +102,32 @@ Results
 -------
 
 Slacks are in picoseconds and area is the standard-cell area. Every row comes from one ``make
--k pnr`` of all ten layouts, one after another on three cores, which took 46 minutes on a
-machine that ran the CI checks beside it. Every layout ends with every net routed, no DRC
-violation and no negative slack at either corner.
+-k pnr`` of all ten layouts, one after another on three cores, which took 22 minutes on a machine
+shared with other jobs. Every layout ends with every net routed, no DRC violation and no negative
+slack at either corner.
 
-================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
-Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
-================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
-``atomic_alu``               6,634         7,965        988     73.3    16.1    540.5    27.6   0        0     2.7
-``snoop_intake``             2,542         3,203        440    273.3    23.1    647.5    27.7   0        0     2.2
-``thread_status``           16,488        23,895      3,039     54.5    15.0    528.1    24.7   0        0     4.5
-``execute``                 21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     6.2
-``regs``                    24,193        40,179      5,160    262.9    54.5    300.2    29.6   0        0     3.7
-``coh_agent``               34,093        50,830      6,414    385.9    26.6    654.9    17.7   0        0     3.3
-``axi_port``                39,207        47,374      6,379    108.9    43.8    579.9     9.9   0        0     3.8
-``barrier_half``            38,471        51,555      7,093     92.8    42.8    214.3    30.9   0        0     5.1
-``lock``                    31,227        37,396      4,739     94.1    46.2    218.1    25.4   0        0     5.7
-``issue``                   26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     8.9
-================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
+================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
+Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
+================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
+``atomic_alu``                6,634         7,965        988     73.3    16.1    540.5    27.6   0        0     0.9
+``snoop_intake``              2,542         3,203        440    273.3    23.1    647.5    27.7   0        0     0.7
+``thread_status``            16,488        23,895      3,039     54.5    15.0    528.1    24.7   0        0     2.2
+``execute``                  21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     1.8
+``regs_all_locks``           36,482        58,106      7,378    123.6    92.2    239.1    43.5   0        0     3.0
+``coh_agent``                34,093        50,830      6,414    385.9    26.6    654.9    17.7   0        0     2.6
+``axi_port``                 39,320        47,102      6,368    109.5    45.0    579.3    13.6   0        0     2.2
+``barrier_half``             38,573        51,958      7,144     33.2    42.7    182.2    28.9   0        0     2.4
+``lock``                     37,903        45,696      5,700     60.8    55.0    256.4    23.5   0        0     3.1
+``issue``                    26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     2.5
+================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
 The 40,000-cell limit is applied to the synthesized count. The layout adds port buffers, hold
 buffers, tie cells and taps, which take five of the layouts past 40,000 cells.
+
+``make -k equiv`` proved all ten routed netlists of this run equal to their RTL (Verification,
+Gate level and equivalence). The routed slacks by endpoint in Lock engine and Issue stage below
+come from earlier runs and were not read again from this one. The full-size register block was
+synthesized (``make synth-unit UNIT=bfa_regs``) but not taken through the flow again.
 
 Units not laid out
 ------------------
@@ -130,6 +143,7 @@ Unit                        Cells Reason
 ``bfa_barrier``            75,351 Over 40,000 cells. Laid out with 32 barriers instead.
 ``bfa_lock_visitors``      75,208 Over 40,000 cells, with port-to-port paths (-281 ps).
 ``bfa_waiter_pool``        60,265 Over 40,000 cells, with port-to-port paths (-446 ps).
+``bfa_regs``               53,830 Over 40,000 cells, with 23,046 ports. Laid out with 8 barriers instead.
 ``bfa_mem_tables``         46,250 Over 40,000 cells, with port-to-port paths (-155 ps). See ``issue``.
 ``bfa_deadline_sched``     39,703 ``linked_i`` to ``unlink_lowest_node_o`` (-156 ps).
 ``bfa_issue``              24,512 ``tracker_line_i`` to ``replay_issue_o`` (-536 ps). See ``issue``.
@@ -150,8 +164,9 @@ Unit                        Cells Reason
 Reduced configurations
 ======================
 
-The reduced configurations are localparams of ``bfa_pkg`` beside ``BfaDefaultCfg``. Fields that a
-unit does not read keep their default values.
+The reduced configurations are localparams of ``bfa_pkg`` beside ``BfaDefaultCfg``, except the
+register block's, which is the default value of its wrapper's parameter. Fields that a unit does
+not read keep their default values.
 
 .. list-table:: Reduced configurations
    :header-rows: 1
@@ -164,7 +179,7 @@ unit does not read keep their default values.
    * - ``BfaLayoutLockCfg``
      - ``syn/bfa_layout_lock.sv``
      - ``num_threads`` 24, ``num_locks`` 8
-     - 31,227 (``make pnr-lock``)
+     - 37,903 (``make pnr-lock``)
    * - ``BfaLayoutIssueCfg``
      - ``syn/bfa_layout_issue.sv``
      - ``num_ops`` 16, ``num_lines`` 16, ``num_pages`` 16
@@ -172,7 +187,11 @@ unit does not read keep their default values.
    * - ``BfaLayoutBarrierCfg``
      - ``syn/bfa_layout_barrier.sv``
      - ``num_barriers`` 32
-     - 38,471 (``make pnr-barrier_half``)
+     - 38,573 (``make pnr-barrier_half``)
+   * - ``Cfg`` of ``bfa_layout_regs``
+     - ``syn/bfa_layout_regs.sv``
+     - ``num_barriers`` 8
+     - 36,482 (``make pnr-regs_all_locks``)
    * - ``BfaLayoutTopCfg``
      - ``syn/bfa_layout_top.sv``
      - ``num_ports`` 1, ``num_trackers`` 16, ``num_ops`` 16, ``num_lines`` 16, ``num_locks`` 4,
@@ -326,3 +345,77 @@ slow corner (see Results).
      - -110.9, from ``u_issue.page_write_through_q``
      - 25.2, from ``u_line_store.evicting_q``
      - 63.5
+
+Register block
+--------------
+
+The register block grows with the lock and barrier counts. Each lock has a 27-bit LockMode
+register and 49 port bits (its mode, busy bit and count), and each barrier has 74 bits of
+configuration and 149 port bits (its configuration, state, busy bit and release time). The read
+selects grow with both. At full size the block has 53,830 cells and 23,046 ports (``make
+synth-unit UNIT=bfa_regs``).
+
+We keep every lock and cut the barriers to 8, because the worst paths of the block run through
+the lock registers:
+
+- The busy check of a LockMode write is the worst path between registers, at full size (22.0 ps
+  by the estimate) and in the reduced synthesis (9.6 ps). The registered lock number selects the
+  lock's mode and count, the count is compared with its initial count, and every stored mutex
+  number is compared with the lock number, so that the busy bits of the lock engine pass through
+  one AND-OR tree. The result decides the refusal, and the commit enables every configuration
+  register. With all 256 locks the lock select, the mutex tree and the fan-out to the LockMode
+  registers are the same as at full size.
+- The error capture (ErrCount and the error record) does not depend on the configuration.
+- The 256 page attributes and the status-word read of 128 threads keep their full size.
+
+Only the barrier select is shallower, by three levels (8 barriers against 64). It feeds the
+barrier reads and the busy check of a barrier write, and at full size neither path is among the
+four worst of its kind in the estimate. The barrier unit's side of these paths is laid out in
+``barrier_half``. With 16 barriers the wrapper synthesized to 38,804 cells, which leaves little
+margin under the limit. Half of each (128 locks and 32 barriers) gave 27,812 cells and 12,006 ports and was laid
+out with 114.7 ps of setup slack at WC, but its lock select and mutex tree are a level shallower.
+These figures come from the same scripts as ``make synth-unit`` and ``make pnr-unit``, with the
+wrapper's configuration edited.
+
+The wrapper passes every port straight through, as the barrier's does, because the unit meets
+its port budgets at full size. The die sized for 36,482 cells has 16,616 pin places for the
+14,702 ports, so the pin settings are those of every other layout. The Verilator lint build
+``layout_regs`` reads one waiver of its own (``syn/bfa_layout_regs.vlt``), for the 6-bit barrier
+number that indexes the 8-entry busy vector in one of the block's assertions.
+
+The routed slacks below were read by hand from the routed database of ``make pnr-unit
+LAYOUT=regs_all_locks``, timed in the router with the extracted parasitics at WC. The two
+synthesis estimates differ by up to 64 ps on paths that do not depend on the configuration
+(``release_write_valid_o``), so they do not rank the two sizes.
+
+.. list-table:: Register block paths by endpoint (setup slack in ps, slow corner)
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Endpoint
+     - Full size, ``make synth-unit UNIT=bfa_regs`` estimate
+     - Reduced, synthesis estimate
+     - Reduced, routed
+   * - ``u_regs.lock_cfg_q``
+     - 22.0, from ``address_q``
+     - 9.6, from ``address_q``
+     - 187.0 from ``address_q``, 161.5 from ``lock_count_i``
+   * - ``u_regs.record_q``
+     - not among the four worst
+     - not among the four worst
+     - 127.7, from ``lock_count_i``
+   * - ``u_regs.count_q``
+     - 38.5, from ``error_valid_i``
+     - 1.9, from ``error_valid_i``
+     - 123.6, from ``error_valid_i``
+   * - ``release_write_valid_o`` (output)
+     - 145.2, from ``address_q``
+     - 81.6, from ``address_q``
+     - 277.7
+   * - ``status_read_thread_o`` (output)
+     - 219.9, from ``apb_req_i``
+     - 230.2, from ``apb_req_i``
+     - 127.7
+
+The error record's worst routed path starts at a lock count, because the commit of a write also
+clears the record, and the count compare decides the commit.

@@ -637,9 +637,9 @@ netlist is not the one compared, so a layout whose RTL has since changed in func
 ``EQUIV_WALL`` seconds (1,800 by default), and a run out of time counts as a failure.
 
 We ran ``make -k equiv`` on the routed netlists of the ``make pnr`` run given in Layout,
-Results, against the same RTL. All ten layouts were proved, in 382 s together. The times are
-wall times of each ``make equiv-NAME``, synthesis for the hints included, on a machine that ran
-the CI checks beside it. The cells are the instances of the routed netlist. The references of
+Results, against the same RTL. All ten layouts were proved, in 284 s together. The times are
+wall times of each ``make equiv-NAME``, synthesis for the hints included, on a machine shared
+with other jobs. The cells are the instances of the routed netlist. The references of
 ``coh_agent``, ``axi_port`` and ``barrier_half`` hold one or two unknown values, the unreached
 defaults of FIFO counters' if-else chains, and the netlists were proved to match whatever these
 hold.
@@ -659,65 +659,65 @@ hold.
      - 7,552
      - 0
      - proved
-     - 12 s
+     - 7 s
    * - ``snoop_intake``
      - ``bfa_snoop_intake``
      - 2,927
      - 0
      - proved
-     - 3 s
+     - 2 s
    * - ``thread_status``
      - ``bfa_thread_status``
      - 23,065
      - 0
      - proved
-     - 17 s
+     - 15 s
    * - ``execute``
      - ``bfa_execute``
      - 30,716
      - 0
      - proved
-     - 17 s
-   * - ``regs``
-     - ``bfa_regs``
-     - 38,958
+     - 14 s
+   * - ``regs_all_locks``
+     - ``bfa_layout_regs``
+     - 56,422
      - 0
      - proved
-     - 29 s
+     - 52 s
    * - ``coh_agent``
      - ``bfa_coh_agent``
      - 48,976
      - 8
      - proved
-     - 24 s
+     - 17 s
    * - ``axi_port``
      - ``bfa_axi_port``
-     - 45,446
+     - 45,166
      - 2
      - proved
-     - 76 s
+     - 71 s
    * - ``barrier_half``
      - ``bfa_layout_barrier``
-     - 49,823
+     - 50,222
      - 0
      - proved
-     - 40 s
+     - 29 s
    * - ``lock``
      - ``bfa_layout_lock``
-     - 36,133
+     - 44,112
      - 0
      - proved
-     - 65 s
+     - 45 s
    * - ``issue``
      - ``bfa_layout_issue``
      - 36,131
      - 13
      - proved
-     - 99 s
+     - 32 s
 
 As a check of the setup, a copy of the routed ``atomic_alu`` netlist with one AND gate changed
 to an OR gate failed ``make equiv-atomic_alu`` (with ``PNR_DIR`` naming a folder that held the
-copy) as not equivalent.
+copy) as not equivalent. That check was not repeated on the netlists above.
 
 Netlist in the testbench
 ------------------------
