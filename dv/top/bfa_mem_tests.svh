@@ -475,13 +475,8 @@ class bfa_mem_atomics extends bfa_mem_test;
       int flipped = $urandom_range(15);
       if (!match) memory_value[8*flipped+:8] ^= 8'h01;
       env.axi[0].write(addr, '{memory_value}, resp);
-      txn = env.axi[0].make_atomic(
-          AtopCompare,
-          addr,
-          3'd4,
-          '{compare_value, swap_value},
-          upper ? BurstWrap : BurstIncr
-      );
+      txn = env.axi[0].make_atomic(AtopCompare, addr, 3'd4, '{compare_value, swap_value},
+                                   upper ? BurstWrap : BurstIncr);
       env.axi[0].run(txn);
       bfa_report::check(txn.rdata.size() == 1 && txn.rdata[0] == memory_value, $sformatf(
                         "32-byte compare at %011h returned %032h, memory held %032h",

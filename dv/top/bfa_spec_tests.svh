@@ -4,7 +4,9 @@ class bfa_spec_shapes;
   static bfa_cfg_t cfg = BfaDefaultCfg;
 
   static function beat_strb_t any_strobe();
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return '0;
       1: return '1;
       default: return beat_strb_t'($urandom);
@@ -46,7 +48,9 @@ class bfa_spec_shapes;
   endfunction
 
   static function bit [5:0] any_atomic();
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return {AtopStore, 1'($urandom), 3'($urandom)};
       1: return {AtopLoad, 1'($urandom), 3'($urandom)};
       2: return AtopSwap;
@@ -55,28 +59,67 @@ class bfa_spec_shapes;
   endfunction
 
   static function int pick(int values[$]);
-    return values[$urandom_range(values.size() - 1)];
+    return values[$urandom_range(values.size()-1)];
   endfunction
 
   // PLAIN BURSTS THAT BREAK A CHECKED RULE
 
   static function bfa_axi_txn bad_burst(bit [AddrWidth-1:0] line_addr, bit write);
-    case ($urandom_range(3))
-      0: return make(write, block(line_addr), $urandom_range(3), 3'($urandom_range(7, 5)), BurstIncr);
-      1: return make(write, block(line_addr) + AddrWidth'($urandom_range(3) * 16), $urandom_range(3),
-                     3'($urandom_range(4)), 2'd3);
+    case ($urandom_range(
+        3
+    ))
+      0:
+      return make(write, block(line_addr), $urandom_range(3), 3'($urandom_range(7, 5)), BurstIncr);
+      1:
+      return make(
+          write,
+          block(
+              line_addr
+          ) + AddrWidth'($urandom_range(
+              3
+          ) * 16),
+          $urandom_range(
+              3
+          ),
+          3'($urandom_range(
+              4
+          )),
+          2'd3
+      );
       2: begin
         // WRAP of a length other than 2, 4, 8 or 16 beats
         bit [2:0] size = 3'($urandom_range(4));
-        return make(write, block(line_addr) + AddrWidth'(16 * $urandom_range(3)), pick('{0, 2, 4, 5, 6, 9, 12, 14}), size,
-                    BurstWrap);
+        return make(
+            write,
+            block(
+                line_addr
+            ) + AddrWidth'(16 * $urandom_range(
+                3
+            )),
+            pick(
+                '{0, 2, 4, 5, 6, 9, 12, 14}
+            ),
+            size,
+            BurstWrap
+        );
       end
       default: begin
         // WRAP not aligned to its size
         bit [2:0] size = 3'($urandom_range(4, 1));
         int skew = $urandom_range((1 << size) - 1, 1);
-        return make(write, block(line_addr) + AddrWidth'(16 * $urandom_range(3) + skew), pick('{1, 3, 7, 15}), size,
-                    BurstWrap);
+        return make(
+            write,
+            block(
+                line_addr
+            ) + AddrWidth'(16 * $urandom_range(
+                3
+            ) + skew),
+            pick(
+                '{1, 3, 7, 15}
+            ),
+            size,
+            BurstWrap
+        );
       end
     endcase
   endfunction
@@ -84,35 +127,81 @@ class bfa_spec_shapes;
   // ATOMICS THAT BREAK A RULE, ONE OF EACH CODE
 
   static function bfa_axi_txn bad_atomic(bit [AddrWidth-1:0] line_addr);
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: begin
         // Reserved type
         bit [2:0] size = 3'($urandom_range(3));
-        return make(1, line_addr + AddrWidth'(8 * $urandom_range(7)), 0, size, BurstIncr,
-                    {2'b11, 4'($urandom_range(15, 2))});
+        return make(
+            1,
+            line_addr + AddrWidth'(8 * $urandom_range(
+                7
+            )),
+            0,
+            size,
+            BurstIncr,
+            {
+              2'b11, 4'($urandom_range(15, 2))
+            }
+        );
       end
       1: return make(1, block(line_addr), 0, 3'($urandom_range(7, 4)), BurstIncr, store_or_load());
-      2: return make(1, line_addr, $urandom_range(3, 1), 3'($urandom_range(3)), BurstIncr, store_or_load());
+      2:
+      return make(
+          1, line_addr, $urandom_range(3, 1), 3'($urandom_range(3)), BurstIncr, store_or_load()
+      );
       3: begin
         bit [2:0] size = 3'($urandom_range(3, 1));
-        return make(1, line_addr + AddrWidth'($urandom_range((1 << size) - 1, 1)), 0, size, BurstIncr,
-                    ($urandom_range(2) == 0) ? AtopSwap : store_or_load());
+        return make(
+            1,
+            line_addr + AddrWidth'($urandom_range(
+                (1 << size) - 1, 1
+            )),
+            0,
+            size,
+            BurstIncr,
+            ($urandom_range(
+                2) == 0) ? AtopSwap : store_or_load()
+        );
       end
-      4: return make(1, line_addr + AddrWidth'(8 * $urandom_range(7)), 0, 3'($urandom_range(3)),
-                     2'(pick('{int'(BurstFixed), int'(BurstWrap), 3})), ($urandom_range(2) == 0) ? AtopSwap : store_or_load());
+      4:
+      return make(
+          1,
+          line_addr + AddrWidth'(8 * $urandom_range(
+              7
+          )),
+          0,
+          3'($urandom_range(
+              3
+          )),
+          2'(pick(
+              '{int'(BurstFixed), int'(BurstWrap), 3}
+          )),
+          ($urandom_range(
+              2) == 0) ? AtopSwap : store_or_load()
+      );
       5: begin
         // AtomicCompare sizes: 1 byte, two narrow beats, or three or four beats
-        case ($urandom_range(3))
-          0: return make(1, line_addr + AddrWidth'($urandom_range(63)), 0, 3'd0, BurstIncr, AtopCompare);
+        case ($urandom_range(
+            3
+        ))
+          0:
+          return make(
+              1, line_addr + AddrWidth'($urandom_range(63)), 0, 3'd0, BurstIncr, AtopCompare
+          );
           1: return make(1, line_addr, 1, 3'($urandom_range(3)), BurstIncr, AtopCompare);
           2: return make(1, line_addr, $urandom_range(3, 2), 3'd4, BurstIncr, AtopCompare);
-          default: return make(1, block(line_addr), 0, 3'($urandom_range(7, 5)), BurstIncr, AtopCompare);
+          default:
+          return make(1, block(line_addr), 0, 3'($urandom_range(7, 5)), BurstIncr, AtopCompare);
         endcase
       end
       6: begin
         // AtomicCompare not aligned to half its size
         if ($urandom_range(1) == 1)
-          return make(1, line_addr + AddrWidth'(pick('{4, 8, 20, 24})), 1, 3'd4, BurstIncr, AtopCompare);
+          return make(
+              1, line_addr + AddrWidth'(pick('{4, 8, 20, 24})), 1, 3'd4, BurstIncr, AtopCompare
+          );
         return make(1, line_addr + AddrWidth'(pick('{1, 3, 5})), 0, 3'd2, BurstIncr, AtopCompare);
       end
       7: begin
@@ -121,14 +210,27 @@ class bfa_spec_shapes;
         int total = 1 << size;
         bit upper = 1'($urandom);
         int place = int'($urandom_range(63)) / total * total + (upper ? total / 2 : 0);
-        return make(1, line_addr + AddrWidth'(place), 0, size, upper ? BurstIncr : BurstWrap, AtopCompare);
+        return make(
+            1, line_addr + AddrWidth'(place), 0, size, upper ? BurstIncr : BurstWrap, AtopCompare
+        );
       end
       8: begin
         bit upper = 1'($urandom);
-        return make(1, line_addr + AddrWidth'(32 * $urandom_range(1) + (upper ? 16 : 0)), 1, 3'd4,
-                    ($urandom_range(1) == 1) ? BurstFixed : (upper ? BurstIncr : BurstWrap), AtopCompare);
+        return make(
+            1,
+            line_addr + AddrWidth'(32 * $urandom_range(
+                1
+            ) + (upper ? 16 : 0)),
+            1,
+            3'd4,
+            ($urandom_range(
+                1
+            ) == 1) ? BurstFixed : (upper ? BurstIncr : BurstWrap),
+            AtopCompare
+        );
       end
-      default: return make(1, line_addr + AddrWidth'(16 * $urandom_range(3)), 0, 3'd4, BurstIncr, AtopSwap);
+      default:
+      return make(1, line_addr + AddrWidth'(16 * $urandom_range(3)), 0, 3'd4, BurstIncr, AtopSwap);
     endcase
   endfunction
 
@@ -140,14 +242,26 @@ class bfa_spec_shapes;
 
   static function bfa_axi_txn bad_sync();
     bfa_axi_txn txn;
-    case ($urandom_range(8))
+    case ($urandom_range(
+        8
+    ))
       0: return make(1, sync_address(), 0, 3'($urandom_range(3)), BurstIncr, any_atomic());
-      1: return make(1, sync_address(), pick('{1, 3}), 3'd4, BurstIncr, {AtopLoad, 1'($urandom), 3'($urandom)});
+      1:
+      return make(
+          1, sync_address(), pick('{1, 3}), 3'd4, BurstIncr, {AtopLoad, 1'($urandom), 3'($urandom)}
+      );
       2: return make(1, sync_address(), 1, 3'd4, BurstIncr, AtopCompare);
       3: begin
         // Offset bit 15 set or kind 7, a command in every other respect
-        txn = make(1, sync_address() + AddrWidth'(16'h4000 * $urandom_range(3, 1) + 16'h3000), 0, 3'd4,
-                   BurstIncr);
+        txn = make(
+            1,
+            sync_address() + AddrWidth'(16'h4000 * $urandom_range(
+                3, 1
+            ) + 16'h3000),
+            0,
+            3'd4,
+            BurstIncr
+        );
         txn.wstrb[0] = '1;
         return txn;
       end
@@ -172,8 +286,19 @@ class bfa_spec_shapes;
         return txn;
       end
       default: begin
-        if ($urandom_range(1) == 1) return make(0, sync_address(), $urandom_range(15, 1), 3'($urandom_range(4)), BurstIncr);
-        return make(0, sync_address() + AddrWidth'($urandom_range(15)), 0, 3'(pick('{0, 1, 5, 6, 7})), BurstIncr);
+        if ($urandom_range(1) == 1)
+          return make(0, sync_address(), $urandom_range(15, 1), 3'($urandom_range(4)), BurstIncr);
+        return make(
+            0,
+            sync_address() + AddrWidth'($urandom_range(
+                15
+            )),
+            0,
+            3'(pick(
+                '{0, 1, 5, 6, 7}
+            )),
+            BurstIncr
+        );
       end
     endcase
   endfunction
@@ -193,11 +318,16 @@ class bfa_spec_shapes;
 
   static function bfa_axi_txn unmapped();
     bit [AddrWidth-1:0] addr = unmapped_address();
-    case ($urandom_range(4))
+    case ($urandom_range(
+        4
+    ))
       0: return make(0, addr, $urandom_range(15), 3'($urandom_range(4)), BurstIncr);
       1: return make(1, addr, $urandom_range(7), 3'($urandom_range(4)), BurstIncr);
       2: return make(1, addr, 0, 3'($urandom_range(3)), BurstIncr, any_atomic());
-      3: return make(1, addr, $urandom_range(3, 1), 3'd3, BurstIncr, {AtopLoad, 1'($urandom), 3'($urandom)});
+      3:
+      return make(
+          1, addr, $urandom_range(3, 1), 3'd3, BurstIncr, {AtopLoad, 1'($urandom), 3'($urandom)}
+      );
       default: return make(1, addr, 1, 3'd4, BurstIncr, AtopCompare);
     endcase
   endfunction
@@ -206,8 +336,20 @@ class bfa_spec_shapes;
 
   // A plain write whose AWATOP[3:0] is not zero, which the unit must treat as a plain write
   static function bfa_axi_txn atop_low_write(bit [AddrWidth-1:0] line_addr);
-    bfa_axi_txn txn = make(1, line_addr + AddrWidth'(16 * $urandom_range(3)), $urandom_range(3), 3'd4, BurstIncr,
-                           {2'b00, 4'($urandom_range(15, 1))});
+    bfa_axi_txn txn = make(
+        1,
+        line_addr + AddrWidth'(16 * $urandom_range(
+            3
+        )),
+        $urandom_range(
+            3
+        ),
+        3'd4,
+        BurstIncr,
+        {
+          2'b00, 4'($urandom_range(15, 1))
+        }
+    );
     if (int'(txn.addr[5:4]) + int'(txn.len) > 3) txn.len = 8'(3 - int'(txn.addr[5:4]));
     while (txn.wdata.size() > int'(txn.len) + 1) begin
       void'(txn.wdata.pop_back());
@@ -238,9 +380,18 @@ class bfa_spec_test extends bfa_directed_test;
   // A response class of each transaction, to show that every kind was answered
   function string answer_name(bfa_axi_txn txn);
     bench.model.decode(txn);
-    return $sformatf("%s %s", choose(txn.write, choose(txn.is_atomic(), "atomic", "write"), "read"),
-                     choose(txn.expected_resp == RespOkay, "okay", choose(txn.expected_resp == RespSlverr, "slverr",
-                                                                          "decerr")));
+    return $sformatf(
+        "%s %s",
+        choose(
+            txn.write, choose(txn.is_atomic(), "atomic", "write"), "read"
+        ),
+        choose(
+            txn.expected_resp == RespOkay,
+            "okay",
+            choose(
+                txn.expected_resp == RespSlverr, "slverr", "decerr")
+        )
+    );
   endfunction
 endclass
 
@@ -251,8 +402,17 @@ class bfa_refused_access extends bfa_spec_test;
 
   function new();
     min_checks = 1500;
-    required_cases = '{"read slverr", "write slverr", "atomic slverr", "read decerr", "write decerr",
-                       "atomic decerr", "atomic okay", "write okay", "read okay"};
+    required_cases = '{
+        "read slverr",
+        "write slverr",
+        "atomic slverr",
+        "read decerr",
+        "write decerr",
+        "atomic decerr",
+        "atomic okay",
+        "write okay",
+        "read okay"
+    };
   endfunction
 
   task automatic port_traffic(int port, bfa_traffic traffic);
@@ -262,7 +422,9 @@ class bfa_refused_access extends bfa_spec_test;
         for (int index = 0; index < count_per_port; index++) begin
           bfa_axi_txn txn;
           bit [AddrWidth-1:0] line_addr = traffic.pick_line_address();
-          case ($urandom_range(11))
+          case ($urandom_range(
+              11
+          ))
             0: txn = bfa_spec_shapes::bad_burst(line_addr, 1'($urandom));
             1, 2: txn = bfa_spec_shapes::bad_atomic(line_addr);
             3: txn = bfa_spec_shapes::bad_sync();
@@ -305,7 +467,11 @@ endclass
 class bfa_long_bursts extends bfa_spec_test;
   function new();
     min_checks = 3000;
-    required_cases = '{"read of more beats than slots", "write of more beats than slots", "refused long burst"};
+    required_cases = '{
+        "read of more beats than slots",
+        "write of more beats than slots",
+        "refused long burst"
+    };
   endfunction
 
   task automatic port_traffic(int port, int rounds);
@@ -326,24 +492,35 @@ class bfa_long_bursts extends bfa_spec_test;
           int offset = int'($urandom_range(1023)) >> size << size;
           bit [AddrWidth-1:0] start = page_addr + AddrWidth'(offset);
           room = (4096 - int'(start % 4096)) >> size;
-          len = $urandom_range(room > 256 ? 255 : room - 1, 16);
+          len  = $urandom_range(room > 256 ? 255 : room - 1, 16);
           if ($urandom_range(3) == 0) begin
             // The same burst refused, outside both apertures, in the sync aperture or with the
             // reserved burst type
-            case ($urandom_range(2))
+            case ($urandom_range(
+                2
+            ))
               0: start = 44'h000_8000_0000 + (start & AddrWidth'(4095));
-              1: start = cfg.sync_base + AddrWidth'(4096 * $urandom_range(15)) + (start & AddrWidth'(4095));
+              1:
+              start = cfg.sync_base + AddrWidth'(4096 * $urandom_range(15)) +
+                  (start & AddrWidth'(4095));
               default: ;
             endcase
-            txn = bfa_spec_shapes::make(write, start, len, size, (start == page_addr + (start & AddrWidth'(4095))) ?
-                                        2'd3 : BurstIncr);
+            txn = bfa_spec_shapes::make(
+                write,
+                start,
+                len,
+                size,
+                (start == page_addr + (start & AddrWidth'(4095))) ? 2'd3 : BurstIncr
+            );
             reach("refused long burst");
           end else begin
             txn = bfa_spec_shapes::make(write, start, len, size, BurstIncr);
           end
           if (write) foreach (txn.wstrb[beat]) if ($urandom_range(3) != 0) txn.wstrb[beat] = '1;
-          foreach (txn.data_delay[beat]) txn.data_delay[beat] = ($urandom_range(7) == 0) ? $urandom_range(3) : 0;
-          if (len + 1 > 64) reach(choose(write, "write of more beats than slots", "read of more beats than slots"));
+          foreach (txn.data_delay[beat])
+          txn.data_delay[beat] = ($urandom_range(7) == 0) ? $urandom_range(3) : 0;
+          if (len + 1 > 64)
+            reach(choose(write, "write of more beats than slots", "read of more beats than slots"));
           issue(port, txn, 4);
           for (int extra = 0; extra < 3; extra++) begin
             bfa_axi_txn other = traffic.next();
@@ -375,14 +552,25 @@ class bfa_id_order extends bfa_spec_test;
 
   function new();
     min_checks = 1500;
-    required_cases = '{"read okay", "write okay", "read slverr", "write slverr", "read decerr", "write decerr",
-                       "atomic okay", "sync command", "status read"};
+    required_cases = '{
+        "read okay",
+        "write okay",
+        "read slverr",
+        "write slverr",
+        "read decerr",
+        "write decerr",
+        "atomic okay",
+        "sync command",
+        "status read"
+    };
   endfunction
 
   function bfa_axi_txn next_txn(int port, bfa_traffic traffic, output string kind);
     bfa_axi_txn txn;
     bit [AddrWidth-1:0] line_addr = traffic.pick_line_address();
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: txn = bfa_spec_shapes::bad_burst(line_addr, 1'($urandom));
       1: txn = bfa_spec_shapes::unmapped();
       2: txn = bfa_spec_shapes::bad_sync();
@@ -401,8 +589,17 @@ class bfa_id_order extends bfa_spec_test;
         return txn;
       end
       4: begin
-        txn = bfa_spec_shapes::make(0, cfg.sync_base + AddrWidth'($urandom_range(32'hFFFF)), 0, 3'($urandom_range(4, 2)),
-                                    2'($urandom));
+        txn = bfa_spec_shapes::make(
+            0,
+            cfg.sync_base + AddrWidth'($urandom_range(
+                32'hFFFF
+            )),
+            0,
+            3'($urandom_range(
+                4, 2
+            )),
+            2'($urandom)
+        );
         kind = "status read";
         return txn;
       end
@@ -530,14 +727,19 @@ class bfa_word_storm extends bfa_spec_test;
     bfa_axi_txn txn;
     bit [2:0] size = 3'($urandom_range(3));
     int offset = int'($urandom_range(15)) >> size << size;
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0, 1: begin
-        bit [5:0] atop = {($urandom_range(1) == 1) ? AtopLoad : AtopStore, 1'($urandom), 3'($urandom)};
+        bit [5:0] atop = {
+          ($urandom_range(1) == 1) ? AtopLoad : AtopStore, 1'($urandom), 3'($urandom)
+        };
         txn = bfa_spec_shapes::make(1, word_addr + AddrWidth'(offset), 0, size, BurstIncr, atop);
         reach(choose(atop[5:4] == AtopLoad, "load", "store"));
       end
       2: begin
-        txn = bfa_spec_shapes::make(1, word_addr + AddrWidth'(offset), 0, size, BurstIncr, AtopSwap);
+        txn =
+            bfa_spec_shapes::make(1, word_addr + AddrWidth'(offset), 0, size, BurstIncr, AtopSwap);
         reach("swap");
       end
       3, 4: begin
@@ -545,16 +747,26 @@ class bfa_word_storm extends bfa_spec_test;
         bit upper = 1'($urandom);
         int place = int'($urandom_range(15)) / total * total + (upper ? total / 2 : 0);
         beat_data_t now_word = current(word_addr);
-        txn = bfa_spec_shapes::make(1, word_addr + AddrWidth'(place), 0, 3'($clog2(total)), upper ? BurstWrap : BurstIncr,
-                                    AtopCompare);
+        txn = bfa_spec_shapes::make(
+            1,
+            word_addr + AddrWidth'(place),
+            0,
+            3'($clog2(
+                total
+            )),
+            upper ? BurstWrap : BurstIncr,
+            AtopCompare
+        );
         if ($urandom_range(99) < 60)
-          for (int index = 0; index < total / 2; index++) txn.wdata[0][(place+index)*8+:8] = now_word[(place+index)*8+:8];
+          for (int index = 0; index < total / 2; index++)
+          txn.wdata[0][(place+index)*8+:8] = now_word[(place+index)*8+:8];
         reach("compare");
       end
       5: begin
         // The 32-byte form, with AWADDR on this word so that beat 0 compares it
         bit upper = word_addr[4];
-        txn = bfa_spec_shapes::make(1, word_addr, 1, 3'd4, upper ? BurstWrap : BurstIncr, AtopCompare);
+        txn = bfa_spec_shapes::make(1, word_addr, 1, 3'd4, upper ? BurstWrap : BurstIncr,
+                                    AtopCompare);
         if ($urandom_range(99) < 60) txn.wdata[0] = current(word_addr);
         reach("wide compare");
       end
@@ -581,7 +793,8 @@ class bfa_word_storm extends bfa_spec_test;
     running++;
     fork
       begin
-        for (int index = 0; index < count_per_port; index++) issue(port, storm_op(words[$urandom_range(1)]), 6);
+        for (int index = 0; index < count_per_port; index++)
+        issue(port, storm_op(words[$urandom_range(1)]), 6);
         running--;
       end
     join_none
@@ -635,15 +848,16 @@ class bfa_protocol_errors extends bfa_spec_test;
     int found = -1;
     bench.home.ack_ready_percent = 0;
     for (int index = 0; index < 120; index++) begin
-      bfa_axi_txn txn = bench.axi[index % 4].make_read(atomic_address('h4_0000 + 64 * index), 1);
+      bfa_axi_txn txn = bench.axi[index%4].make_read(atomic_address('h4_0000 + 64 * index), 1);
       issue(index % 4, txn, 32);
       reads.push_back(txn);
     end
     sync.wait_cycles(400);
     foreach (reads[index]) begin
       line_addr_t line = line_of(reads[index].addr);
-      if (found < 0 && !reads[index].done && bench.home.data_cycle.exists(line) &&
-          bench.home.data_cycle[line] + 200 < bench.cycle)
+      if (found < 0 && !reads[index].done && bench.home.data_cycle.exists(
+              line
+          ) && bench.home.data_cycle[line] + 200 < bench.cycle)
         found = index;
     end
     if (found >= 0) begin
@@ -663,7 +877,8 @@ class bfa_protocol_errors extends bfa_spec_test;
   endtask
 
   // Logs each injected message with the sync model's error capture at its handshake
-  task automatic watch_injected(bfa_coh_rsp_t data_message, bfa_coh_snp_t snoop_message, bit is_snoop);
+  task automatic watch_injected(bfa_coh_rsp_t data_message, bfa_coh_snp_t snoop_message,
+                                bit is_snoop);
     virtual bfa_coh_bus coh = bench.home.vif;
     int waited = 0;
     forever begin
@@ -674,14 +889,15 @@ class bfa_protocol_errors extends bfa_spec_test;
         return;
       end
       if (!is_snoop && coh.rsp_valid && coh.rsp_ready && coh.rsp == data_message) begin
-        sync.model.log_error(ErrClassProtocol, duplicate ? ProtocolErrDataDuplicate : ProtocolErrDataNotAcquiring,
-                             8'(data_message.tracker), '0, sync.probe.timebase, sync.probe.timebase);
+        sync.model.log_error(
+            ErrClassProtocol, duplicate ? ProtocolErrDataDuplicate : ProtocolErrDataNotAcquiring,
+            8'(data_message.tracker), '0, sync.probe.timebase, sync.probe.timebase);
         injected_at = sync.probe.timebase;
         return;
       end
       if (is_snoop && coh.snp_valid && coh.snp_ready && coh.snp == snoop_message) begin
-        sync.model.log_error(ErrClassProtocol, ProtocolErrSecondSnoop, 8'(snoop_message.snoop),
-                             {snoop_message.line, 6'b0}, sync.probe.timebase, sync.probe.timebase);
+        sync.model.log_error(ErrClassProtocol, ProtocolErrSecondSnoop, 8'(snoop_message.snoop), {
+                             snoop_message.line, 6'b0}, sync.probe.timebase, sync.probe.timebase);
         injected_at = sync.probe.timebase;
         return;
       end
@@ -689,7 +905,13 @@ class bfa_protocol_errors extends bfa_spec_test;
   endtask
 
   task automatic read_errors();
-    bit [15:0] registers[5] = '{RegErrStatus, RegErrCount, RegErrInfo, RegErrAddrLow, RegErrAddrHigh};
+    bit [15:0] registers[5] = '{
+        RegErrStatus,
+        RegErrCount,
+        RegErrInfo,
+        RegErrAddrLow,
+        RegErrAddrHigh
+    };
     bit [31:0] data;
     bit error;
     sync.wait_cycles(8);
@@ -702,7 +924,10 @@ class bfa_protocol_errors extends bfa_spec_test;
     bfa_axi_txn txns[$];
     for (int port = 0; port < 4; port++) begin
       bfa_axi_txn txn;
-      if (port % 2 == 0) txn = bench.axi[port].make_write(line_addr + AddrWidth'(16 * port), '{bfa_traffic::random_beat()});
+      if (port % 2 == 0)
+        txn = bench.axi[port].make_write(
+            line_addr + AddrWidth'(16 * port), '{bfa_traffic::random_beat()}
+        );
       else txn = bench.axi[port].make_read(line_addr, 4);
       bench.axi[port].send(txn);
       txns.push_back(txn);
@@ -758,10 +983,12 @@ class bfa_protocol_errors extends bfa_spec_test;
 
       // DATA_UNIQUE for another tracker while one acquire waits at the home
       quiet();
-      miss = env.axi[round % 4].make_read(other_addr, 1);
-      env.axi[round % 4].send(miss);
+      miss = env.axi[round%4].make_read(other_addr, 1);
+      env.axi[round%4].send(miss);
       waited = 0;
-      while (!env.home.open_acquire.exists(line_of(other_addr)) && waited < 500) begin
+      while (!env.home.open_acquire.exists(
+          line_of(other_addr)
+      ) && waited < 500) begin
         @(posedge env.unit.clk);
         waited++;
       end
@@ -774,7 +1001,7 @@ class bfa_protocol_errors extends bfa_spec_test;
       end else begin
         bfa_report::fail($sformatf("the miss to %011h sent no ACQUIRE_UNIQUE", other_addr));
       end
-      env.axi[round % 4].wait_done(miss);
+      env.axi[round%4].wait_done(miss);
       read_errors();
 
       if (snoop_cases) second_snoop(line_addr);
@@ -790,7 +1017,8 @@ class bfa_protocol_errors extends bfa_spec_test;
     int waited = 0;
     quiet();
     bench.home.ack_ready_percent = 0;
-    first = bench.home.request_snoop(line_of(line_addr), ($urandom_range(1) == 1) ? SnpShared : SnpInvalidate);
+    first = bench.home.request_snoop(line_of(line_addr),
+                                     ($urandom_range(1) == 1) ? SnpShared : SnpInvalidate);
     while (!first.sent && waited < 500) begin
       @(posedge bench.unit.clk);
       waited++;
@@ -801,9 +1029,14 @@ class bfa_protocol_errors extends bfa_spec_test;
     snoop_message.line = line_of(line_addr);
     bench.home.injected_snoops.push_back(snoop_message);
     watch_injected(no_data, snoop_message, 1);
-    bfa_report::note($sformatf("second snoop %0d of line %010h (%s after %s) taken %0d cycles after the first",
-                               snoop_message.snoop, snoop_message.line, snoop_message.kind.name(), first.kind.name(),
-                               injected_at - first_taken));
+    bfa_report::note($sformatf(
+                     "second snoop %0d of line %010h (%s after %s) taken %0d cycles after the first",
+                     snoop_message.snoop,
+                     snoop_message.line,
+                     snoop_message.kind.name(),
+                     first.kind.name(),
+                     injected_at - first_taken
+                     ));
     reach("second snoop");
     sync.wait_cycles(20);
     bench.home.ack_ready_percent = 100;
@@ -836,7 +1069,9 @@ class bfa_all_pressure extends bfa_spec_test;
           int lock = $urandom_range(255);
           int barrier = $urandom_range(63);
           bit [15:0] addr;
-          case ($urandom_range(9))
+          case ($urandom_range(
+              9
+          ))
             0: bench.apb.read(16'($urandom_range(32'h17FC) & 16'hFFFC), data, error);
             1: bench.apb.write(pick_read_only(), $urandom, error);
             2: begin
@@ -844,18 +1079,22 @@ class bfa_all_pressure extends bfa_spec_test;
               strobes = 4'($urandom_range(14));
               bench.apb.transfer(1, addr, $urandom, data, error, aborted, strobes);
             end
-            3: bench.apb.write(16'(RegLockModeBase + 4 * lock),
-                               (lock < 200) ? sync.model.lock_config(lock) : pick_mode(), error);
-            4: bench.apb.write(sync.barrier_reg(barrier, RegBarrierConfig),
-                               (barrier < 40) ? sync_env::barrier_config(sync.model.bar_enable[barrier],
-                                                                        sync.model.bar_timed[barrier],
-                                                                        int'(sync.model.bar_participants[barrier])) :
-                                                sync_env::barrier_config(1, 1'($urandom), pick_count()), error);
+            3:
+            bench.apb.write(16'(RegLockModeBase + 4 * lock), (lock < 200) ? sync.model.lock_config(
+                            lock) : pick_mode(), error);
+            4:
+            bench.apb.write(sync.barrier_reg(barrier, RegBarrierConfig),
+                            (barrier < 40) ? sync_env::barrier_config(
+                            sync.model.bar_enable[barrier],
+                            sync.model.bar_timed[barrier],
+                            int'(sync.model.bar_participants[barrier])
+                            ) : sync_env::barrier_config(1, 1'($urandom), pick_count()), error);
             5: bench.apb.write(16'(RegErrStatus + 4 * $urandom_range(2)), $urandom, error);
             6: bench.apb.write(RegErrInfo, $urandom, error);
             7: bench.apb.read(16'(RegStatusBase + 4 * $urandom_range(127)), data, error);
             8: bench.apb.write(16'($urandom_range(32'hFFFF) | 16'h0001), $urandom, error);
-            default: bench.apb.read(sync.barrier_reg(barrier, 5'(4 * $urandom_range(7))), data, error);
+            default:
+            bench.apb.read(sync.barrier_reg(barrier, 5'(4 * $urandom_range(7))), data, error);
           endcase
           reach(choose(error, "apb refused", "apb done"));
         end
@@ -865,7 +1104,9 @@ class bfa_all_pressure extends bfa_spec_test;
   endtask
 
   function bit [15:0] pick_read_only();
-    case ($urandom_range(4))
+    case ($urandom_range(
+        4
+    ))
       0: return RegId;
       1: return RegErrAddrLow;
       2: return RegErrAddrHigh;
@@ -881,7 +1122,9 @@ class bfa_all_pressure extends bfa_spec_test;
   endfunction
 
   function int pick_count();
-    case ($urandom_range(2))
+    case ($urandom_range(
+        2
+    ))
       0: return 0;
       1: return $urandom_range(255, 129);
       default: return $urandom_range(128, 1);
@@ -899,10 +1142,18 @@ class bfa_all_pressure extends bfa_spec_test;
         bit lost;
         for (int index = 0; index < count; index++) begin
           repeat ($urandom_range(40, 5)) @(posedge sync.probe.clk);
-          case ($urandom_range(2))
-            0: sync.threads[thread].command(SyncArrive, $urandom_range(255, 64), NoDeadline, 0, 1'($urandom), resp, lost);
-            1: sync.threads[thread].command(SyncAcquireShared, 64 + $urandom_range(63), NoDeadline, 0, 0, resp, lost);
-            default: sync.threads[thread].command(SyncRelease, 64 + $urandom_range(63), NoDeadline, 0, 0, resp, lost);
+          case ($urandom_range(
+              2
+          ))
+            0:
+            sync.threads[thread].command(SyncArrive, $urandom_range(255, 64), NoDeadline, 0,
+                                         1'($urandom), resp, lost);
+            1:
+            sync.threads[thread].command(SyncAcquireShared, 64 + $urandom_range(63), NoDeadline, 0,
+                                         0, resp, lost);
+            default:
+            sync.threads[thread].command(SyncRelease, 64 + $urandom_range(63), NoDeadline, 0, 0,
+                                         resp, lost);
           endcase
           reach("bad sync command");
         end
@@ -944,7 +1195,8 @@ class bfa_all_pressure extends bfa_spec_test;
     sync.set_barrier(1, 1, 1, 4, now() + 300, 53);
 
     start_traffic(env, 3, 6);
-    for (int thread = 0; thread < 40; thread++) lock_worker(thread, locks, iterations, 20, 30, 16, 4);
+    for (int thread = 0; thread < 40; thread++)
+      lock_worker(thread, locks, iterations, 20, 30, 16, 4);
     for (int thread = 40; thread < 46; thread++) barrier_worker(thread, 0, iterations / 2, 30);
     for (int thread = 46; thread < 50; thread++) barrier_worker(thread, 1, iterations / 2, 30);
     for (int thread = 120; thread < 124; thread++) stray_commands(thread, iterations);
@@ -989,11 +1241,12 @@ class bfa_stalled_port extends bfa_spec_test;
       foreach (env.axi[other]) begin
         int unsigned done = env.axi[other].finished - at_stall[other];
         if (other == port) continue;
-        bfa_report::check(done >= 40, $sformatf("port %0d finished %0d transactions while port %0d was stalled",
-                                                other, done, port));
+        bfa_report::check(
+            done >= 40, $sformatf(
+            "port %0d finished %0d transactions while port %0d was stalled", other, done, port));
       end
-      bfa_report::check(env.axi[port].finished - at_stall[port] <= 2,
-                        $sformatf("port %0d finished transactions without BREADY or RREADY", port));
+      bfa_report::check(env.axi[port].finished - at_stall[port] <= 2, $sformatf(
+                        "port %0d finished transactions without BREADY or RREADY", port));
       env.axi[port].b_ready_percent = 90;
       env.axi[port].r_ready_percent = 90;
       reach($sformatf("port %0d stalled", port));
@@ -1057,8 +1310,8 @@ class bfa_dirty_evictions extends bfa_spec_test;
 
   function void expect_case(string name, bit [AddrWidth-1:0] addr, bit dirty);
     dirty_case_t item;
-    item.name = name;
-    item.addr = addr;
+    item.name  = name;
+    item.addr  = addr;
     item.dirty = dirty;
     cases.push_back(item);
     required_cases.push_back({"evicted: ", name});
@@ -1115,7 +1368,7 @@ class bfa_dirty_evictions extends bfa_spec_test;
 
     // Misses to 256 other lines take every slot
     for (int index = 0; index < 256; index++) begin
-      bfa_axi_txn txn = env.axi[index % 4].make_read(page_line(80 + index / 64, index % 64), 1);
+      bfa_axi_txn txn = env.axi[index%4].make_read(page_line(80 + index / 64, index % 64), 1);
       issue(index % 4, txn, 16);
       churn.push_back(txn);
     end
@@ -1125,11 +1378,19 @@ class bfa_dirty_evictions extends bfa_spec_test;
       line_addr_t line = line_of(cases[index].addr);
       foreach (req_seen[position]) begin
         bfa_coh_req_t message = req_seen[position].message;
-        if (message.kind != CohAcquireUnique || !message.evict_valid || message.evict_line != line) continue;
-        bfa_report::check(message.evict_dirty == cases[index].dirty,
-                          $sformatf("%s: line %010h evicted %s, expected %s", cases[index].name, line,
-                                    choose(message.evict_dirty, "dirty", "clean"),
-                                    choose(cases[index].dirty, "dirty", "clean")));
+        if (message.kind != CohAcquireUnique || !message.evict_valid || message.evict_line != line)
+          continue;
+        bfa_report::check(message.evict_dirty == cases[index].dirty, $sformatf(
+                          "%s: line %010h evicted %s, expected %s",
+                          cases[index].name,
+                          line,
+                          choose(
+                              message.evict_dirty, "dirty", "clean"
+                          ),
+                          choose(
+                              cases[index].dirty, "dirty", "clean"
+                          )
+                          ));
         reach({"evicted: ", cases[index].name});
         break;
       end
@@ -1152,14 +1413,36 @@ class bfa_page_flip_edge extends bfa_spec_test;
     bfa_axi_txn txn;
     bit [2:0] size = 3'($urandom_range(3));
     int offset = int'($urandom_range(63)) >> size << size;
-    case ($urandom_range(3))
-      0: txn = bfa_spec_shapes::make(1, line_addr + AddrWidth'(offset), 0, size, BurstIncr,
-                                     {AtopStore, 1'($urandom), 3'($urandom_range(7, 4))});
-      1: txn = bfa_spec_shapes::make(1, line_addr + AddrWidth'(offset), 0, size, BurstIncr,
-                                     {AtopLoad, 1'($urandom), 3'($urandom)});
-      2: txn = bfa_spec_shapes::make(1, line_addr + AddrWidth'(offset), 0, size, BurstIncr, AtopSwap);
+    case ($urandom_range(
+        3
+    ))
+      0:
+      txn = bfa_spec_shapes::make(
+          1,
+          line_addr + AddrWidth'(offset),
+          0,
+          size,
+          BurstIncr,
+          {
+            AtopStore, 1'($urandom), 3'($urandom_range(7, 4))
+          }
+      );
+      1:
+      txn = bfa_spec_shapes::make(
+          1,
+          line_addr + AddrWidth'(offset),
+          0,
+          size,
+          BurstIncr,
+          {
+            AtopLoad, 1'($urandom), 3'($urandom)
+          }
+      );
+      2:
+      txn = bfa_spec_shapes::make(1, line_addr + AddrWidth'(offset), 0, size, BurstIncr, AtopSwap);
       default: begin
-        txn = bfa_spec_shapes::make(1, line_addr + AddrWidth'(16 * $urandom_range(3)), 0, 3'd4, BurstIncr);
+        txn = bfa_spec_shapes::make(1, line_addr + AddrWidth'(16 * $urandom_range(3)), 0, 3'd4,
+                                    BurstIncr);
         txn.wstrb[0] = '1;
       end
     endcase
@@ -1179,7 +1462,9 @@ class bfa_page_flip_edge extends bfa_spec_test;
       begin
         int index = 0;
         while (!stop_misses) begin
-          bit [AddrWidth-1:0] addr = atomic_address(4096 * (32 + 8 * port + (index / 64) % 8) + 64 * (index % 64));
+          bit [AddrWidth-1:0] addr = atomic_address(
+              4096 * (32 + 8 * port + (index / 64) % 8) + 64 * (index % 64)
+          );
           bfa_axi_txn txn;
           if (index % 3 == 0) txn = bfa_spec_shapes::make(1, addr, 0, 3'd4, BurstIncr);
           else txn = bfa_spec_shapes::make(0, addr, 0, 3'd4, BurstIncr);

@@ -102,10 +102,10 @@ module bfa_tb_checker
   // The address and coherence READYs are registered, so they are low in the first cycle after
   // reset and high in the second. Every APB access phase lasts exactly two cycles. These checks
   // are procedural because the simulators differ on sequence operators.
-  int unsigned  cycles_up;  // edges with rst_ni high since the last reset
-  int unsigned  apb_waits;
-  logic         any_ready;
-  logic         all_ready;
+  int unsigned cycles_up;  // edges with rst_ni high since the last reset
+  int unsigned apb_waits;
+  logic        any_ready;
+  logic        all_ready;
 
   always_comb begin
     any_ready = coh_rsp_ready_i || coh_snp_ready_i;
@@ -122,15 +122,20 @@ module bfa_tb_checker
       apb_waits <= 0;
     end else begin
       if (cycles_up == 0 && any_ready)
-        bfa_report::fail("AWREADY, ARREADY or a coherence rsp or snp READY high in the first cycle after reset");
+        bfa_report::fail(
+            "AWREADY, ARREADY or a coherence rsp or snp READY high in the first cycle after reset");
       if (cycles_up == 1 && !all_ready)
-        bfa_report::fail("AWREADY, ARREADY and the coherence rsp and snp READYs not all high in the second cycle after reset");
-      if (cycles_up == 2 && !coh_rsp_ready_i) bfa_report::fail("coh_rsp_ready_o low after the second cycle after reset");
+        bfa_report::fail(
+            "AWREADY, ARREADY and the coherence rsp and snp READYs not all high in the second cycle after reset");
+      if (cycles_up == 2 && !coh_rsp_ready_i)
+        bfa_report::fail("coh_rsp_ready_o low after the second cycle after reset");
       if (cycles_up < 2) cycles_up <= cycles_up + 1;
 
       if (apb_req_i.psel && apb_req_i.penable) begin
-        if (apb_waits == 0 && apb_rsp_i.pready) bfa_report::fail("APB transfer completed without its wait state");
-        if (apb_waits != 0 && !apb_rsp_i.pready) bfa_report::fail("APB access phase with more than one wait state");
+        if (apb_waits == 0 && apb_rsp_i.pready)
+          bfa_report::fail("APB transfer completed without its wait state");
+        if (apb_waits != 0 && !apb_rsp_i.pready)
+          bfa_report::fail("APB access phase with more than one wait state");
         apb_waits <= apb_rsp_i.pready ? 0 : apb_waits + 1;
       end else begin
         apb_waits <= 0;
@@ -143,7 +148,7 @@ module bfa_tb_checker
   // atomic with read data. The check is on VALID, so a response held by a low READY is caught
   // too, and it runs from the first cycle after reset.
   int unsigned writes_open[4][256];
-  int unsigned reads_open [4][256];
+  int unsigned reads_open[4][256];
   logic [3:0] b_held;
   logic [3:0] r_held;
 
@@ -168,9 +173,11 @@ module bfa_tb_checker
 
         // Checks, against the transactions taken before this cycle
         if (rsp.b_valid && !b_held[port] && writes_open[port][rsp.b.id] == 0)
-          bfa_report::fail($sformatf("port %0d: B with ID %02h and no write outstanding", port, rsp.b.id));
+          bfa_report::fail($sformatf(
+                           "port %0d: B with ID %02h and no write outstanding", port, rsp.b.id));
         if (rsp.r_valid && !r_held[port] && reads_open[port][rsp.r.id] == 0)
-          bfa_report::fail($sformatf("port %0d: R with ID %02h and no read outstanding", port, rsp.r.id));
+          bfa_report::fail($sformatf(
+                           "port %0d: R with ID %02h and no read outstanding", port, rsp.r.id));
         b_held[port] <= rsp.b_valid && !req.b_ready;
         r_held[port] <= rsp.r_valid && !req.r_ready;
 
@@ -212,7 +219,8 @@ module bfa_tb_checker
           w_offer_cover.sample();
         end
         if (axi_req_i[port].w_valid && axi_rsp_i[port].w_ready) begin
-          if (beats_owed[port] == 0) bfa_report::fail($sformatf("port %0d: W beat taken before its AW", port));
+          if (beats_owed[port] == 0)
+            bfa_report::fail($sformatf("port %0d: W beat taken before its AW", port));
           else beats_owed[port]--;
         end
         if (axi_req_i[port].aw_valid && axi_rsp_i[port].aw_ready)

@@ -485,8 +485,9 @@ class bfa_home;
       bfa_home_snoop snoop;
       if (choose_storm_snoop(snoop)) present_snoop(snoop);
       else storm_starved++;
-    end else if (snoop_presented == null && !injected_snoop_presented &&
-                 $urandom_range(999) < snoop_per_mille) begin
+    end else if (snoop_presented == null && !injected_snoop_presented && $urandom_range(
+            999
+        ) < snoop_per_mille) begin
       bfa_home_snoop snoop;
       if (choose_own_snoop(snoop)) present_snoop(snoop);
     end
@@ -528,7 +529,7 @@ class bfa_home;
     answer_presented = null;
     injected_rsps.delete();
     injected_snoops.delete();
-    injected_rsp_presented = 0;
+    injected_rsp_presented   = 0;
     injected_snoop_presented = 0;
     idle();
   endfunction

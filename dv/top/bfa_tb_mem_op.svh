@@ -8,25 +8,25 @@ typedef enum int {
 
 // One beat operation on one 16-byte word
 class bfa_mem_op;
-  bfa_mem_kind_e  kind;
+  bfa_mem_kind_e kind;
   bfa_atomic_op_e atomic_op;
-  bit             big_endian;
-  int             bytes;  // operand bytes of an atomic
-  line_addr_t     line;
-  int             word;
-  int             offset;  // first byte of the target in the word
-  beat_strb_t     target;
-  beat_strb_t     strb;  // bytes written by a plain write
-  beat_data_t     data;  // write data, operand or swap value on the target lanes
-  beat_data_t     compare;
-  longint         stamp;
-  int             port;
-  int             beat;
-  bfa_axi_txn     txn;
-  int             index;  // place in its line's execution order
-  bit             executed;
-  bit             through;  // on a write-through page when its data completed
-  longint         answer_cycle = -1;  // first B or R that shows it executed
+  bit big_endian;
+  int bytes;  // operand bytes of an atomic
+  line_addr_t line;
+  int word;
+  int offset;  // first byte of the target in the word
+  beat_strb_t target;
+  beat_strb_t strb;  // bytes written by a plain write
+  beat_data_t data;  // write data, operand or swap value on the target lanes
+  beat_data_t compare;
+  longint stamp;
+  int port;
+  int beat;
+  bfa_axi_txn txn;
+  int index;  // place in its line's execution order
+  bit executed;
+  bit through;  // on a write-through page when its data completed
+  longint answer_cycle = -1;  // first B or R that shows it executed
 
   function void answered(longint cycle);
     if (answer_cycle < 0) answer_cycle = cycle;
@@ -40,14 +40,14 @@ class bfa_mem_op;
   function bit writes_bytes(line_data_t prior);
     beat_data_t word_value = prior[word*128+:128];
     case (kind)
-      MemRead: return 0;
+      MemRead:  return 0;
       MemWrite: return |(strb & target);
       MemAtomicCompare: begin
         for (int lane = 0; lane < 16; lane++)
         if (target[lane] && word_value[lane*8+:8] != compare[lane*8+:8]) return 0;
         return 1;
       end
-      default: return |target;
+      default:  return |target;
     endcase
   endfunction
 

@@ -320,8 +320,14 @@ class bfa_mem_model extends bfa_axi_observer;
     page_changed[page] = cycle;
     page_history[page].push_back(cycle);
     if (bfa_report::verbosity > 1)
-      bfa_report::note($sformatf("page %0d set to %s in cycle %0d", page, choose(through, "write-through", "write-back"),
-                                 cycle));
+      bfa_report::note($sformatf(
+                       "page %0d set to %s in cycle %0d",
+                       page,
+                       choose(
+                           through, "write-through", "write-back"
+                       ),
+                       cycle
+                       ));
   endfunction
 
   // An operation stamped before a change of its page's attribute may issue on either side of
@@ -351,7 +357,8 @@ class bfa_mem_model extends bfa_axi_observer;
     in_any = 0;
     foreach (record_of_line.universes[universe]) begin
       bit wrote = record_of_line.ops[index].writes_bytes(
-          record_of_line.universes[universe].pre[index]);
+          record_of_line.universes[universe].pre[index]
+      );
       in_all &= wrote;
       in_any |= wrote;
     end
@@ -364,7 +371,8 @@ class bfa_mem_model extends bfa_axi_observer;
   function void write_clean(line_addr_t line, line_mask_t mask, line_data_t data);
     bfa_line_record record_of_line = record(line);
     if (bfa_report::verbosity > 1)
-      bfa_report::note($sformatf("WRITE_CLEAN line %010h mask %016h in cycle %0d", line, mask, now));
+      bfa_report::note($sformatf("WRITE_CLEAN line %010h mask %016h in cycle %0d", line, mask, now
+                       ));
     for (int index = record_of_line.clean_cursor; index < record_of_line.ops.size(); index++) begin
       bfa_mem_op op = record_of_line.ops[index];
       bit unsure = mode_unsure(op);

@@ -23,24 +23,25 @@ class sync_cv_test extends sync_test;
       @(posedge sync.probe.clk);
       if (!sync.probe.rst_n) continue;
       for (int thread = 0; thread < 128; thread++)
-        if (sync.probe.wake[thread]) wake_log[thread].push_back(sync.probe.timebase);
+      if (sync.probe.wake[thread]) wake_log[thread].push_back(sync.probe.timebase);
     end
   endtask
 
   // STIMULUS
 
   // Posts a command so that, with nothing ahead of it and no hold, it is accepted in `cycle`
-  task automatic post_for(sync_time_t cycle, int thread, bfa_sync_kind_e kind, int index, output bfa_axi_txn txn,
-                          input sync_time_t deadline = NoDeadline, bit [1:0] level = 0, bit sense_value = 0,
-                          int port = -1);
+  task automatic post_for(sync_time_t cycle, int thread, bfa_sync_kind_e kind, int index,
+                          output bfa_axi_txn txn, input sync_time_t deadline = NoDeadline,
+                          bit [1:0] level = 0, bit sense_value = 0, int port = -1);
     wait_for_cycle(cycle - sync_time_t'(latency));
-    bfa_report::check(now() == cycle - sync_time_t'(latency),
-                      $sformatf("stimulus for %0d late: posted at %0d", cycle, now()));
+    bfa_report::check(now() == cycle - sync_time_t'(latency), $sformatf(
+                      "stimulus for %0d late: posted at %0d", cycle, now()));
     txn = sync.post(thread, kind, index, deadline, level, sense_value, port);
   endtask
 
   task automatic post_now(int thread, bfa_sync_kind_e kind, int index, output bfa_axi_txn txn,
-                          input sync_time_t deadline = NoDeadline, bit [1:0] level = 0, int port = -1);
+                          input sync_time_t deadline = NoDeadline, bit [1:0] level = 0,
+                          int port = -1);
     @(negedge sync.probe.clk);
     txn = sync.post(thread, kind, index, deadline, level, 0, port);
   endtask
@@ -50,7 +51,8 @@ class sync_cv_test extends sync_test;
   endtask
 
   // Thread takes the mutex, then waits on the condition variable in the background
-  task automatic waiter_on(int thread, int condition, int mutex, sync_time_t deadline, bit [1:0] level, int hold);
+  task automatic waiter_on(int thread, int condition, int mutex, sync_time_t deadline,
+                           bit [1:0] level, int hold);
     acquire_check(thread, mutex, StatusGranted);
     running++;
     fork
@@ -72,7 +74,8 @@ class sync_cv_test extends sync_test;
 
   // Gives up a hold that a raw command will release
   function void drop_hold(int thread);
-    if (sync.threads[thread].held_lock >= 0) sync.board.unclaim(thread, sync.threads[thread].held_lock);
+    if (sync.threads[thread].held_lock >= 0)
+      sync.board.unclaim(thread, sync.threads[thread].held_lock);
     sync.threads[thread].held_lock = -1;
   endfunction
 
@@ -80,17 +83,20 @@ class sync_cv_test extends sync_test;
 
   function sync_time_t accepted_at(bfa_axi_txn txn);
     foreach (sync.model.accepted_log[index])
-      if (sync.model.accepted_log[index].txn == txn) return sync.model.accepted_log[index].accept_time;
+    if (sync.model.accepted_log[index].txn == txn)
+      return sync.model.accepted_log[index].accept_time;
     return '1;
   endfunction
 
   function void expect_accept(bfa_axi_txn txn, sync_time_t cycle, string what);
     sync_time_t seen = accepted_at(txn);
-    bfa_report::check(seen == cycle, $sformatf("%s: accepted at %0d, expected %0d", what, seen, cycle));
+    bfa_report::check(seen == cycle, $sformatf(
+                      "%s: accepted at %0d, expected %0d", what, seen, cycle));
   endfunction
 
   function void expect_resp(bfa_axi_txn txn, bit [1:0] resp, string what);
-    bfa_report::check(txn.bresp == resp, $sformatf("%s: BRESP %0d, expected %0d", what, txn.bresp, resp));
+    bfa_report::check(txn.bresp == resp, $sformatf(
+                      "%s: BRESP %0d, expected %0d", what, txn.bresp, resp));
   endfunction
 
   function bit woke_at(int thread, sync_time_t cycle);
@@ -113,36 +119,46 @@ class sync_cv_test extends sync_test;
     while (now() <= cycle) @(posedge sync.probe.clk);
     cycles = wake_log[thread];
     foreach (cycles[index]) seen = {seen, $sformatf(" %0d", cycles[index])};
-    bfa_report::check(woke_at(thread, cycle), $sformatf("%s: thread %0d not woken at %0d (wakes at%s)", what, thread,
-                                                        cycle, seen));
+    bfa_report::check(woke_at(thread, cycle), $sformatf(
+                      "%s: thread %0d not woken at %0d (wakes at%s)", what, thread, cycle, seen));
   endtask
 
   task automatic expect_no_wake(int thread, sync_time_t first, sync_time_t last, string what);
     while (now() <= last) @(posedge sync.probe.clk);
-    bfa_report::check(wakes_between(thread, first, last) == 0,
-                      $sformatf("%s: thread %0d woken between %0d and %0d", what, thread, first, last));
+    bfa_report::check(wakes_between(thread, first, last) == 0, $sformatf(
+                      "%s: thread %0d woken between %0d and %0d", what, thread, first, last));
   endtask
 
   // Status over APB, which the model checks too
   task automatic expect_status(int thread, bfa_status_state_e state, int index, string what,
-                               bfa_sync_error_e error = SyncErrNone, bit barrier = 0, bit shared = 0);
+                               bfa_sync_error_e error = SyncErrNone, bit barrier = 0,
+                               bit shared = 0);
     bfa_status_t value;
     bfa_status_t expected = sync_model::make_status(state, index, shared, barrier, error);
     sync.read_status_reg(thread, value);
-    bfa_report::check(value == expected, $sformatf("%s: thread %0d status %s, expected %s", what, thread,
-                                                   sync_model::status_text(value),
-                                                   sync_model::status_text(expected)));
+    bfa_report::check(value == expected, $sformatf(
+                      "%s: thread %0d status %s, expected %s",
+                      what,
+                      thread,
+                      sync_model::status_text(
+                          value
+                      ),
+                      sync_model::status_text(
+                          expected
+                      )
+                      ));
   endtask
 
   task automatic expect_count(int lock, int count, string what);
     int seen;
     sync.read_lock_count(lock, seen);
-    bfa_report::check(seen == count, $sformatf("%s: LockCount %0d reads %0d, expected %0d", what, lock, seen, count));
+    bfa_report::check(seen == count, $sformatf(
+                      "%s: LockCount %0d reads %0d, expected %0d", what, lock, seen, count));
   endtask
 
   // A raw command answered with SLVERR and status ERROR with that code
-  task automatic expect_rejected(int thread, bfa_sync_kind_e kind, int index, bfa_sync_error_e error,
-                                 bit [1:0] level = 0);
+  task automatic expect_rejected(int thread, bfa_sync_kind_e kind, int index,
+                                 bfa_sync_error_e error, bit [1:0] level = 0);
     bfa_axi_txn txn;
     string what = $sformatf("thread %0d %s %0d", thread, kind.name(), index);
     post_now(thread, kind, index, txn, NoDeadline, level);
@@ -166,15 +182,17 @@ class sync_cv_test extends sync_test;
   task automatic lock_mode_write(int lock, bit [31:0] value, bit refused, string what);
     bit error;
     sync.apb_write(16'(RegLockModeBase + 4 * lock), value, error);
-    bfa_report::check(error == refused, $sformatf("%s: LockMode %0d write of %08h %s", what, lock, value,
-                                                  choose(error, "refused", "taken")));
+    bfa_report::check(
+        error == refused, $sformatf(
+        "%s: LockMode %0d write of %08h %s", what, lock, value, choose(error, "refused", "taken")));
   endtask
 
   task automatic expect_lock_mode(int lock, bit [31:0] value, string what);
     bit [31:0] data;
     bit error;
     sync.apb_read(16'(RegLockModeBase + 4 * lock), data, error);
-    bfa_report::check(data == value, $sformatf("%s: LockMode %0d reads %08h, expected %08h", what, lock, data, value));
+    bfa_report::check(data == value, $sformatf(
+                      "%s: LockMode %0d reads %08h, expected %08h", what, lock, data, value));
   endtask
 endclass
 
@@ -182,9 +200,14 @@ endclass
 class sync_cv_semaphore extends sync_cv_test;
   function new();
     min_checks = 150;
-    required_races = '{"semaphore_walk_ended_without_grant", "semaphore_acquire_as_walk_ended",
-                       "semaphore_acquire_during_walk", "held at S0 (semaphore post)", "semaphore_count_max",
-                       "semaphore_granted_by_walk"};
+    required_races = '{
+        "semaphore_walk_ended_without_grant",
+        "semaphore_acquire_as_walk_ended",
+        "semaphore_acquire_during_walk",
+        "held at S0 (semaphore post)",
+        "semaphore_count_max",
+        "semaphore_granted_by_walk"
+    };
   endfunction
 
   // Expired nodes of the threads from `first` on, kept linked while the unlinker works on a
@@ -251,7 +274,7 @@ class sync_cv_semaphore extends sync_cv_test;
     bfa_axi_txn takers[2];
     sync.set_semaphore(lock, 0);
     expired_nodes(lock, 120, 3, deadline);
-    first = deadline + 4;
+    first  = deadline + 4;
     second = first + 5;
     count_poller(lock, second + 20);
     fork
@@ -263,7 +286,8 @@ class sync_cv_semaphore extends sync_cv_test;
     foreach (posts[index]) finish_txn(posts[index]);
     foreach (takers[index]) finish_txn(takers[index]);
     expect_accept(posts[0], first, "first post");
-    expect_accept(posts[1], second, "second post, held until the cycle after the walk's last visit");
+    expect_accept(posts[1], second,
+                  "second post, held until the cycle after the walk's last visit");
     expect_accept(takers[0], second + 1, "first ACQUIRE");
     expect_accept(takers[1], second + 2, "second ACQUIRE");
     expect_no_wake(62, second, second + 20, "first ACQUIRE granted at once");
@@ -280,7 +304,8 @@ class sync_cv_semaphore extends sync_cv_test;
     finish_txn(posts[1]);
     sync.wait_settled();
     expect_count(lock, 2, "both units back");
-    lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 0, 0), 1, "count 2 against initial count 0");
+    lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 0, 0), 1,
+                    "count 2 against initial count 0");
   endtask
 
   // The count stops at 65,535, and RELEASE there is rejected
@@ -294,12 +319,14 @@ class sync_cv_semaphore extends sync_cv_test;
     expect_resp(txn, RespOkay, "post to 65,535");
     expect_status(6, StatusIdle, lock, "post to 65,535");
     expect_count(lock, 65535, "count at its limit");
-    lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 0, 65535), 1, "count differs from initial count");
+    lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 0, 65535), 1,
+                    "count differs from initial count");
     expect_rejected(7, SyncRelease, lock, SyncErrCountOverflow);
     expect_count(lock, 65535, "after the refused post");
     acquire_check(8, lock, StatusGranted);
     expect_count(lock, 65534, "after an ACQUIRE");
-    lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 0, 65534), 0, "count equals initial count");
+    lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 0, 65534), 0,
+                    "count equals initial count");
     expect_count(lock, 65534, "rewritten");
 
     // One thread may take several units, and each ACQUIRE is granted at once
@@ -323,9 +350,17 @@ endclass
 class sync_cv_wait extends sync_cv_test;
   function new();
     min_checks = 250;
-    required_races = '{"held at S0 (mutex read)", "held at S0 (requeue)", "moved_granted_at_requeue",
-                       "moved_queued_on_mutex", "wait_released_into_handoff", "wait_expired_between_cycles",
-                       "signal_without_waiter", "held at S0 (move)", "held at S0 (second WAIT cycle)"};
+    required_races = '{
+        "held at S0 (mutex read)",
+        "held at S0 (requeue)",
+        "moved_granted_at_requeue",
+        "moved_queued_on_mutex",
+        "wait_released_into_handoff",
+        "wait_expired_between_cycles",
+        "signal_without_waiter",
+        "held at S0 (move)",
+        "held at S0 (second WAIT cycle)"
+    };
   endfunction
 
   task automatic release_raw(int thread, int lock);
@@ -345,7 +380,8 @@ class sync_cv_wait extends sync_cv_test;
     bfa_axi_txn txn;
     bfa_axi_txn behind;
     sync.set_condition(condition, mutex);
-    expect_lock_mode(condition, sync_env::lock_config(LockCondition, mutex, 0), "condition variable");
+    expect_lock_mode(condition, sync_env::lock_config(LockCondition, mutex, 0),
+                     "condition variable");
 
     post_now(21, SyncSignal, condition, txn);
     finish_txn(txn);
@@ -413,7 +449,8 @@ class sync_cv_wait extends sync_cv_test;
     int holder = 36;
     sync_time_t broadcast;
     bfa_axi_txn txns[2];
-    for (int thread = 33; thread <= 35; thread++) waiter_on(thread, condition, mutex, NoDeadline, 0, 2);
+    for (int thread = 33; thread <= 35; thread++)
+      waiter_on(thread, condition, mutex, NoDeadline, 0, 2);
     acquire_check(holder, mutex, StatusGranted);
     drop_hold(holder);
     broadcast = now() + 10;
@@ -459,14 +496,16 @@ class sync_cv_wait extends sync_cv_test;
     broadcast = now() + 10;
     fork
       post_for(broadcast, 24, SyncBroadcast, condition, txn);
-      if (arrive) post_for(broadcast + 3, 25, SyncArrive, barrier, acquire, NoDeadline, 0, sync.threads[25].sense[barrier]);
+      if (arrive)
+        post_for(broadcast + 3, 25, SyncArrive, barrier, acquire, NoDeadline, 0,
+                 sync.threads[25].sense[barrier]);
       else post_for(broadcast + 3, 25, SyncAcquire, other, acquire);
     join
     finish_txn(txn);
     finish_txn(acquire);
     expect_accept(txn, broadcast, "BROADCAST");
-    expect_accept(acquire, broadcast + 5, $sformatf("%s held while S0 takes two moved nodes", choose(arrive, "ARRIVE",
-                                                                                                    "ACQUIRE")));
+    expect_accept(acquire, broadcast + 5, $sformatf(
+                  "%s held while S0 takes two moved nodes", choose(arrive, "ARRIVE", "ACQUIRE")));
     expect_status(24, StatusIdle, condition, "BROADCAST");
     expect_status(22, StatusWaiting, mutex, "moved onto the held mutex");
     expect_status(23, StatusWaiting, mutex, "moved onto the held mutex");
@@ -507,8 +546,8 @@ class sync_cv_wait extends sync_cv_test;
         bfa_status_t value;
         bit lost;
         sync.threads[second].acquire(mutex, 0, NoDeadline, 0, value, lost);
-        bfa_report::check(value.state == StatusGranted && int'(value.index) == mutex,
-                          $sformatf("second thread's ACQUIRE: %s", sync_model::status_text(value)));
+        bfa_report::check(value.state == StatusGranted && int'(value.index) == mutex, $sformatf(
+                          "second thread's ACQUIRE: %s", sync_model::status_text(value)));
         wakes_before = sync.threads[second].wakes;
         sync.env.axi[port].b_ready_percent = hold_wait ? 0 : 100;
         sync.threads[second].wait_on(condition, NoDeadline, 0, second_value, lost);
@@ -542,12 +581,15 @@ class sync_cv_wait extends sync_cv_test;
     sync.env.axi[port].b_ready_percent = 100;
     while (!done) @(posedge sync.probe.clk);
     bfa_report::check(second_value.state == StatusGranted && int'(second_value.index) == mutex,
-                      $sformatf("second thread's WAIT returned %s", sync_model::status_text(second_value)));
-    bfa_report::check(returned > signals[1] + 6, $sformatf("second thread's WAIT returned at %0d, before its wake at %0d",
-                                                          returned, signals[1] + 6));
-    bfa_report::check(sync.threads[second].wakes == wakes_before + 1,
-                      $sformatf("second thread woken %0d times during its WAIT",
-                                sync.threads[second].wakes - wakes_before));
+                      $sformatf(
+                      "second thread's WAIT returned %s", sync_model::status_text(second_value)));
+    bfa_report::check(
+        returned > signals[1] + 6, $sformatf(
+        "second thread's WAIT returned at %0d, before its wake at %0d", returned, signals[1] + 6));
+    bfa_report::check(
+        sync.threads[second].wakes == wakes_before + 1, $sformatf(
+        "second thread woken %0d times during its WAIT", sync.threads[second].wakes - wakes_before
+        ));
     sync.wait_settled();
   endtask
 
@@ -566,7 +608,7 @@ class sync_cv_wait extends sync_cv_test;
     acquire_check(thread, mutex, StatusGranted);
     waiter(waiting, mutex, 0, NoDeadline, 0, 2);
     drop_hold(thread);
-    accept = now() + 10;
+    accept   = now() + 10;
     deadline = accept + sync_time_t'(ahead);
     post_for(accept - 1, thread, SyncWait, condition, txn, deadline);
     finish_txn(txn);
@@ -606,8 +648,14 @@ endclass
 class sync_cv_deadline extends sync_cv_test;
   function new();
     min_checks = 300;
-    required_races = '{"signal_skipped_expiring_head", "moved_expired_in_requeue", "moved_timeout_on_mutex",
-                       "moved_granted_at_requeue", "move_skipped_expired", "moved_expiring_before_requeue"};
+    required_races = '{
+        "signal_skipped_expiring_head",
+        "moved_expired_in_requeue",
+        "moved_timeout_on_mutex",
+        "moved_granted_at_requeue",
+        "move_skipped_expired",
+        "moved_expiring_before_requeue"
+    };
   endfunction
 
   task automatic signal_case(int offset);
@@ -629,7 +677,7 @@ class sync_cv_deadline extends sync_cv_test;
     unlinker_backlog(123, 2, 10, 40, deadline - 1);
 
     signal = deadline + sync_time_t'(offset);
-    visit = signal + 2;
+    visit  = signal + 2;
     post_for(signal, signaller, SyncSignal, condition, txn);
     finish_txn(txn);
     expect_accept(txn, signal, "SIGNAL");
@@ -659,9 +707,12 @@ class sync_cv_deadline extends sync_cv_test;
       expect_wake(behind, second + 6, "second SIGNAL");
     end
     wait_running();
-    bfa_report::check(outcomes.exists(head) && outcomes[head].state == (visit + 2 < deadline ? StatusGranted : StatusTimeout),
-                      $sformatf("SIGNAL at D%0d: head thread returned %s", offset,
-                                sync_model::status_text(outcomes[head])));
+    bfa_report::check(
+        outcomes.exists(head
+        ) && outcomes[head].state == (visit + 2 < deadline ? StatusGranted : StatusTimeout),
+        $sformatf(
+        "SIGNAL at D%0d: head thread returned %s", offset, sync_model::status_text(outcomes[head])
+        ));
     sync.wait_settled();
   endtask
 
@@ -674,8 +725,14 @@ endclass
 class sync_cv_review extends sync_cv_test;
   function new();
     min_checks = 400;
-    required_races = '{"walkers_counted_with_move", "unlinker_stopped_by_walkers", "unlinker_started_handoff",
-                       "held at S0 (walkers)", "held at S0 (own WAIT)", "held at S0 (requeue)"};
+    required_races = '{
+        "walkers_counted_with_move",
+        "unlinker_stopped_by_walkers",
+        "unlinker_started_handoff",
+        "held at S0 (walkers)",
+        "held at S0 (own WAIT)",
+        "held at S0 (requeue)"
+    };
   endfunction
 
   // CV-04. RELEASEs at D - 2 and D - 1 start walks over 20 expired nodes each. At D the
@@ -702,7 +759,7 @@ class sync_cv_review extends sync_cv_test;
     waiter(4, reader_lock, 0, deadline, 0, 0);
     waiter(5, reader_lock, 1, NoDeadline, 0, 2);
     for (int thread = 10; thread < 50; thread++) begin
-      waiter_async(thread, locks[thread % 2], 0, deadline, 0, 0);
+      waiter_async(thread, locks[thread%2], 0, deadline, 0, 0);
       members.push_back(thread);
     end
     for (int thread = 60; thread < 70; thread++) begin
@@ -713,7 +770,8 @@ class sync_cv_review extends sync_cv_test;
     waiter(100, locks[0], 0, NoDeadline, 0, 2);
     waiter(101, locks[1], 0, NoDeadline, 0, 2);
     waiter(103, spare, 0, NoDeadline, 0, 2);
-    for (int thread = 50; thread < 60; thread++) waiter_on(thread, condition, mutex, deadline, 0, 0);
+    for (int thread = 50; thread < 60; thread++)
+      waiter_on(thread, condition, mutex, deadline, 0, 0);
     waiter_on(102, condition, mutex, NoDeadline, 0, 2);
     bfa_report::check(now() + 10 < deadline, $sformatf("set-up ran past %0d", deadline - 10));
 
@@ -816,21 +874,25 @@ class sync_cv_review extends sync_cv_test;
       begin
         // Presented in arrive_cycle, once the lane is free of the WAIT
         wait_for_cycle(arrive_cycle - sync_time_t'(latency));
-        arrive_txn = sync.post(thread, SyncArrive, barrier, NoDeadline, 0, sync.threads[thread].sense[barrier], 1);
+        arrive_txn = sync.post(thread, SyncArrive, barrier, NoDeadline, 0,
+                               sync.threads[thread].sense[barrier], 1);
       end
     join
     finish_txn(wait_txn);
     finish_txn(arrive_txn);
     expect_accept(wait_txn, accept, "WAIT");
-    expect_accept(arrive_txn, accept + 3, $sformatf("ARRIVE presented %0d cycles after the WAIT", gap));
+    expect_accept(arrive_txn, accept + 3, $sformatf(
+                  "ARRIVE presented %0d cycles after the WAIT", gap));
     case (wait_kind)
       0: begin
         expect_resp(arrive_txn, RespSlverr, "ARRIVE of a waiting thread");
-        expect_status(thread, StatusError, barrier, "ARRIVE of a waiting thread", SyncErrThreadWaiting, 1);
+        expect_status(thread, StatusError, barrier, "ARRIVE of a waiting thread",
+                      SyncErrThreadWaiting, 1);
         post_now(signaller, SyncSignal, condition, txn);
         finish_txn(txn);
         sync.wait_cycles(10);
-        bfa_report::check(wakes_between(thread, accept, now()) == 1, "thread woken other than once");
+        bfa_report::check(wakes_between(thread, accept, now()) == 1,
+                          "thread woken other than once");
         expect_status(thread, StatusGranted, mutex, "waiter after the SIGNAL");
         post_now(thread, SyncRelease, mutex, txn);
         finish_txn(txn);
@@ -865,8 +927,13 @@ endclass
 class sync_cv_unlinker extends sync_cv_test;
   function new();
     min_checks = 150;
-    required_races = '{"moved_queued_on_mutex", "unlinker_took_held_acquire_node", "unlinker_with_several_candidates",
-                       "held at S0 (mutex read)", "held at S0 (second WAIT cycle)"};
+    required_races = '{
+        "moved_queued_on_mutex",
+        "unlinker_took_held_acquire_node",
+        "unlinker_with_several_candidates",
+        "held at S0 (mutex read)",
+        "held at S0 (second WAIT cycle)"
+    };
   endfunction
 
   task automatic release_raw(int thread, int lock);
@@ -928,15 +995,19 @@ class sync_cv_unlinker extends sync_cv_test;
     expect_accept(release_txn, release_at, {what, ": RELEASE"});
     expect_resp(release_txn, RespOkay, {what, ": RELEASE"});
     expect_wake(expired, deadline + 2, {what, ": expired node behind the holder"});
-    expect_wake(moved, release_at + 4 + sync_time_t'(skips), {what, ": moved node granted by the RELEASE"});
+    expect_wake(moved, release_at + 4 + sync_time_t'(skips), {
+                what, ": moved node granted by the RELEASE"});
     wait_running();
-    bfa_report::check(wakes_between(expired, start, now()) == 1,
-                      $sformatf("%s: thread %0d woken %0d times", what, expired, wakes_between(expired, start, now())));
-    bfa_report::check(wakes_between(moved, signal, now()) == 1,
-                      $sformatf("%s: thread %0d woken %0d times", what, moved, wakes_between(moved, signal, now())));
-    bfa_report::check(outcomes.exists(moved) && outcomes[moved].state == StatusGranted &&
-                      int'(outcomes[moved].index) == mutex,
-                      $sformatf("%s: moved thread returned %s", what, sync_model::status_text(outcomes[moved])));
+    bfa_report::check(
+        wakes_between(expired, start, now()) == 1, $sformatf(
+        "%s: thread %0d woken %0d times", what, expired, wakes_between(expired, start, now())));
+    bfa_report::check(
+        wakes_between(moved, signal, now()) == 1, $sformatf(
+        "%s: thread %0d woken %0d times", what, moved, wakes_between(moved, signal, now())));
+    bfa_report::check(
+        outcomes.exists(moved
+        ) && outcomes[moved].state == StatusGranted && int'(outcomes[moved].index) == mutex,
+        $sformatf("%s: moved thread returned %s", what, sync_model::status_text(outcomes[moved])));
     expect_status(expired, StatusTimeout, mutex, {what, ": expired node"});
     sync.wait_settled();
   endtask
@@ -992,7 +1063,8 @@ class sync_cv_unlinker extends sync_cv_test;
     expect_resp(acquire_txn, RespOkay, "ACQUIRE");
     expect_wake(thread, deadline + 2, "timeout on the other lock");
     expect_wake(late, deadline + 2, "timeout on the other lock");
-    bfa_report::check(wakes_between(late, deadline + 3, now()) == 0, "ACQUIRE granted at once, but woken");
+    bfa_report::check(wakes_between(late, deadline + 3, now()) == 0,
+                      "ACQUIRE granted at once, but woken");
     expect_status(thread, StatusWaiting, condition, "WAIT queued");
     expect_status(late, StatusGranted, spare, "ACQUIRE");
     release_raw(late, spare);
@@ -1011,7 +1083,7 @@ class sync_cv_unlinker extends sync_cv_test;
 
   virtual task scenario(bfa_env env);
     int shifts[7] = '{-2, -1, 0, 1, 0, 2, 3};
-    int gaps[7] = '{0, 0, 0, 0, 2, 2, 2};
+    int gaps  [7] = '{0, 0, 0, 0, 2, 2, 2};
     foreach (shifts[index]) requeue_behind_expired(shifts[index], gaps[index]);
     wait_with_own_node();
   endtask
@@ -1021,7 +1093,11 @@ endclass
 class sync_cv_registers extends sync_cv_test;
   function new();
     min_checks = 250;
-    required_races = '{"lock_mode_write_busy_count", "lock_mode_write_busy_mutex", "lock_mode_write_busy_move"};
+    required_races = '{
+        "lock_mode_write_busy_count",
+        "lock_mode_write_busy_mutex",
+        "lock_mode_write_busy_move"
+    };
   endfunction
 
   task automatic wrong_modes();
@@ -1053,7 +1129,9 @@ class sync_cv_registers extends sync_cv_test;
     expect_rejected(95, SyncAcquireShared, semaphore, SyncErrSharedExclusive);
 
     // Condition-variable commands on every other mode
-    foreach (others[index]) foreach (condition_kinds[kind]) expect_rejected(95, condition_kinds[kind], others[index], SyncErrWrongMode);
+    foreach (others[index])
+      foreach (condition_kinds[kind])
+        expect_rejected(95, condition_kinds[kind], others[index], SyncErrWrongMode);
 
     // WAIT whose mutex is not exclusive comes before the holder check
     acquire_check(95, reader_lock, StatusGranted);
@@ -1076,7 +1154,8 @@ class sync_cv_registers extends sync_cv_test;
     finish_txn(txn);
     wait_running();
     bfa_report::check(outcomes[96].state == StatusGranted && int'(outcomes[96].index) == fifo,
-                      $sformatf("waiter after the rejections: %s", sync_model::status_text(outcomes[96])));
+                      $sformatf(
+                      "waiter after the rejections: %s", sync_model::status_text(outcomes[96])));
 
     // No holder checks on a semaphore: any thread posts, one thread takes several units
     post_now(95, SyncRelease, semaphore, txn);
@@ -1101,23 +1180,30 @@ class sync_cv_registers extends sync_cv_test;
     sync.set_semaphore(semaphore, 2);
     acquire_check(98, semaphore, StatusGranted);
     expect_count(semaphore, 1, "one unit taken");
-    lock_mode_write(semaphore, sync_env::lock_config(LockSemaphore, 0, 2), 1, "count 1, initial count 2");
-    expect_lock_mode(semaphore, sync_env::lock_config(LockSemaphore, 0, 2), "after the refused write");
+    lock_mode_write(semaphore, sync_env::lock_config(LockSemaphore, 0, 2), 1,
+                    "count 1, initial count 2");
+    expect_lock_mode(semaphore, sync_env::lock_config(LockSemaphore, 0, 2),
+                     "after the refused write");
     sync.threads[98].post_semaphore(semaphore, resp, lost);
-    lock_mode_write(semaphore, sync_env::lock_config(LockSemaphore, 0, 2), 0, "count back at its initial value");
+    lock_mode_write(semaphore, sync_env::lock_config(LockSemaphore, 0, 2), 0,
+                    "count back at its initial value");
 
     // The mutex of a condition variable with a waiter, though the mutex itself is free
     sync.set_condition(condition, mutex);
     waiter_on(99, condition, mutex, NoDeadline, 0, 2);
-    lock_mode_write(mutex, sync_env::lock_config(LockFifo), 1, "mutex of a condition variable with a waiter");
-    lock_mode_write(condition, sync_env::lock_config(LockCondition, mutex), 1, "condition variable with a waiter");
+    lock_mode_write(mutex, sync_env::lock_config(LockFifo), 1,
+                    "mutex of a condition variable with a waiter");
+    lock_mode_write(condition, sync_env::lock_config(LockCondition, mutex), 1,
+                    "condition variable with a waiter");
     lock_mode_write(mutex + 2, sync_env::lock_config(LockPriority), 0, "unrelated lock");
     post_now(97, SyncSignal, condition, txn);
     finish_txn(txn);
     wait_running();
     sync.wait_settled();
-    lock_mode_write(mutex, sync_env::lock_config(LockFifo), 0, "mutex with its condition variable idle");
-    lock_mode_write(condition, sync_env::lock_config(LockCondition, mutex), 0, "idle condition variable");
+    lock_mode_write(mutex, sync_env::lock_config(LockFifo), 0,
+                    "mutex with its condition variable idle");
+    lock_mode_write(condition, sync_env::lock_config(LockCondition, mutex), 0,
+                    "idle condition variable");
 
     // Writes of the mutex in every cycle around a SIGNAL, its move, requeue and grant
     for (int offset = -4; offset <= 8; offset++) begin
@@ -1145,17 +1231,20 @@ class sync_cv_registers extends sync_cv_test;
   task automatic bad_values();
     int lock = 155;
     bit error;
-    lock_mode_write(lock, sync_env::lock_config(LockFifo, 'h12, 'h3456), 0, "fields kept in FIFO mode");
+    lock_mode_write(lock, sync_env::lock_config(LockFifo, 'h12, 'h3456), 0,
+                    "fields kept in FIFO mode");
     expect_lock_mode(lock, 32'h3456_1200, "fields kept in FIFO mode");
     expect_count(lock, 0, "count outside semaphore mode");
     for (int mode = 5; mode <= 7; mode++) begin
       lock_mode_write(lock, {16'h0001, 8'h02, 5'b0, 3'(mode)}, 1, "reserved mode");
       expect_lock_mode(lock, 32'h3456_1200, "after a reserved mode");
     end
-    lock_mode_write(lock, sync_env::lock_config(LockCondition, lock), 1, "condition variable naming itself");
+    lock_mode_write(lock, sync_env::lock_config(LockCondition, lock), 1,
+                    "condition variable naming itself");
     lock_mode_write(lock, 32'h0000_00F9, 0, "reserved bits set");
     expect_lock_mode(lock, 32'h0000_0001, "reserved bits read as zero");
-    sync.apb_write_strobes(16'(RegLockModeBase + 4 * lock), sync_env::lock_config(LockSemaphore, 0, 5), 4'b0111, error);
+    sync.apb_write_strobes(16'(RegLockModeBase + 4 * lock), sync_env::lock_config(
+                           LockSemaphore, 0, 5), 4'b0111, error);
     bfa_report::check(error, "LockMode write with partial strobes taken");
     lock_mode_write(lock, sync_env::lock_config(LockSemaphore, 'h77, 5), 0, "semaphore");
     expect_lock_mode(lock, 32'h0005_7703, "semaphore");

@@ -47,8 +47,10 @@ class sync_env extends bfa_axi_observer;
 
   function bit is_command(bfa_axi_txn txn);
     bit [AddrWidth-1:0] offset = txn.addr - cfg.sync_base;
-    return txn.write && in_sync(txn.addr) && txn.len == 0 && txn.size == 4 && txn.addr[3:0] == 0 &&
-        txn.atop[5:4] == AtopNone && txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && !offset[15] &&
+    return txn.write && in_sync(
+        txn.addr
+    ) && txn.len == 0 && txn.size == 4 && txn.addr[3:0] == 0 && txn.atop[5:4] == AtopNone &&
+        txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && !offset[15] &&
         offset[SyncKindLsb+:SyncKindWidth] != '1;
   endfunction
 
@@ -200,7 +202,8 @@ class sync_env extends bfa_axi_observer;
       @(posedge probe.clk);
       waited++;
     end
-    bfa_report::check(model.settled(), $sformatf("sync side still busy after %0d cycles", settle_limit));
+    bfa_report::check(model.settled(), $sformatf(
+                      "sync side still busy after %0d cycles", settle_limit));
     wait_cycles(2);
   endtask
 
@@ -213,17 +216,20 @@ class sync_env extends bfa_axi_observer;
   endtask
 
   // A write with its own strobes, which the driver otherwise sets all
-  task automatic apb_write_strobes(bit [15:0] addr, bit [31:0] data, bit [3:0] strobes, output bit error);
+  task automatic apb_write_strobes(bit [15:0] addr, bit [31:0] data, bit [3:0] strobes,
+                                   output bit error);
     bit [31:0] unused;
     bit aborted;
     env.apb.transfer(1, addr, data, unused, error, aborted, strobes);
   endtask
 
-  static function bit [31:0] lock_config(bfa_lock_mode_e mode, int mutex = 0, int initial_count = 0);
+  static function bit [31:0] lock_config(bfa_lock_mode_e mode, int mutex = 0,
+                                         int initial_count = 0);
     return {16'(initial_count), 8'(mutex), 5'b0, mode};
   endfunction
 
-  task automatic set_lock_mode(int lock, bfa_lock_mode_e mode, int mutex = 0, int initial_count = 0);
+  task automatic set_lock_mode(int lock, bfa_lock_mode_e mode, int mutex = 0,
+                               int initial_count = 0);
     bit error;
     apb_write(16'(RegLockModeBase + 4 * lock), lock_config(mode, mutex, initial_count), error);
     bfa_report::check(!error, $sformatf("lock %0d: mode write refused", lock));
@@ -253,8 +259,8 @@ class sync_env extends bfa_axi_observer;
     return {enable, timed, 22'b0, 8'(participants)};
   endfunction
 
-  task automatic set_barrier(int barrier, bit enable, bit timed, int participants, sync_time_t release_time = 0,
-                             sync_time_t period = 0);
+  task automatic set_barrier(int barrier, bit enable, bit timed, int participants,
+                             sync_time_t release_time = 0, sync_time_t period = 0);
     bit error;
     bit any_error = 0;
     apb_write(barrier_reg(barrier, RegBarrierReleaseLow), release_time[31:0], error);
@@ -265,7 +271,8 @@ class sync_env extends bfa_axi_observer;
     any_error |= error;
     apb_write(barrier_reg(barrier, RegBarrierPeriodHigh), period[63:32], error);
     any_error |= error;
-    apb_write(barrier_reg(barrier, RegBarrierConfig), barrier_config(enable, timed, participants), error);
+    apb_write(barrier_reg(barrier, RegBarrierConfig), barrier_config(enable, timed, participants),
+              error);
     any_error |= error;
     bfa_report::check(!any_error, $sformatf("barrier %0d: configuration refused", barrier));
   endtask
@@ -278,21 +285,24 @@ class sync_env extends bfa_axi_observer;
   endtask
 
   // A sync command sent as it is, without the thread's wake handling
-  task automatic raw_command(int thread, bfa_sync_kind_e kind, int index, sync_time_t deadline = NoDeadline,
-                             bit [1:0] level = 0, bit sense_value = 0);
+  task automatic raw_command(int thread, bfa_sync_kind_e kind, int index,
+                             sync_time_t deadline = NoDeadline, bit [1:0] level = 0,
+                             bit sense_value = 0);
     bit [1:0] resp;
     bit lost;
     threads[thread].command(kind, index, deadline, level, sense_value, resp, lost);
   endtask
 
   // Issues a command without waiting for it
-  function bfa_axi_txn post(int thread, bfa_sync_kind_e kind, int index, sync_time_t deadline = NoDeadline,
-                            bit [1:0] level = 0, bit sense_value = 0, int port = -1);
+  function bfa_axi_txn post(int thread, bfa_sync_kind_e kind, int index,
+                            sync_time_t deadline = NoDeadline, bit [1:0] level = 0,
+                            bit sense_value = 0, int port = -1);
     bfa_axi_txn txn = threads[thread].command_txn(kind, index, deadline, level, sense_value);
     txn.addr_delay = 0;
     txn.data_delay[0] = 0;
     if (port < 0) port = threads[thread].port;
-    if (!env.axi[port].try_issue(txn)) bfa_report::fail($sformatf("port %0d: no free ID for thread %0d", port, thread));
+    if (!env.axi[port].try_issue(txn))
+      bfa_report::fail($sformatf("port %0d: no free ID for thread %0d", port, thread));
     return txn;
   endfunction
 
@@ -310,7 +320,14 @@ class sync_env extends bfa_axi_observer;
   // Reads every error register once the last error has had time to show, and fails when the
   // model could not check one of them
   task automatic check_error_registers();
-    bit [15:0] registers[6] = '{RegErrStatus, RegErrEnable, RegErrCount, RegErrInfo, RegErrAddrLow, RegErrAddrHigh};
+    bit [15:0] registers[6] = '{
+        RegErrStatus,
+        RegErrEnable,
+        RegErrCount,
+        RegErrInfo,
+        RegErrAddrLow,
+        RegErrAddrHigh
+    };
     int unsigned checked = model.error_reads_checked;
     int waited = 0;
     if (!probe.rst_n) begin
@@ -328,11 +345,17 @@ class sync_env extends bfa_axi_observer;
       apb_read(registers[index], data, error);
     end
     wait_cycles(2);
-    bfa_report::check(model.error_reads_checked == checked + 6,
-                      $sformatf("only %0d of the 6 error registers were checked at the end",
-                                model.error_reads_checked - checked));
-    bfa_report::figure($sformatf("errors: %0d captured, %0d to %0d counted, %0d possible records", model.error_serial,
-                                 model.count_low, model.count_high, model.record_options.size()));
+    bfa_report::check(model.error_reads_checked == checked + 6, $sformatf(
+                      "only %0d of the 6 error registers were checked at the end",
+                      model.error_reads_checked - checked
+                      ));
+    bfa_report::figure($sformatf(
+                       "errors: %0d captured, %0d to %0d counted, %0d possible records",
+                       model.error_serial,
+                       model.count_low,
+                       model.count_high,
+                       model.record_options.size()
+                       ));
   endtask
 
   function void report();
@@ -344,7 +367,8 @@ class sync_env extends bfa_axi_observer;
     foreach (model.outcomes[name]) text = {text, $sformatf(" %s=%0d,", name, model.outcomes[name])};
     bfa_report::figure($sformatf("sync outcomes:%s", text));
     text = "";
-    foreach (model.errors_seen[name]) text = {text, $sformatf(" %s=%0d", name, model.errors_seen[name])};
+    foreach (model.errors_seen[name])
+    text = {text, $sformatf(" %s=%0d", name, model.errors_seen[name])};
     if (text != "") bfa_report::figure($sformatf("sync rejections:%s", text));
   endfunction
 

@@ -25,48 +25,62 @@ typedef enum int {
 
 // One sync command, from its data handshake to its B
 class sync_command;
-  bfa_axi_txn       txn;
-  int               port;
-  int               thread;
-  bfa_sync_kind_e   kind;
-  int               index;
-  sync_time_t       deadline;
-  bit [1:0]         level;
-  bit               sense;
-  sync_time_t       data_time;
-  bit               in_lane;
-  bit               accepted;
-  sync_time_t       accept_time;
-  bit               done;
-  sync_time_t       done_time;
-  bit [1:0]         expected_resp;
-  string            outcome = "pending";
-  bit               b_seen;
-  bit               reported;  // one lane or hold report per command
-  sync_time_t       presented_at = '1;  // first cycle at the acceptance point
-  bfa_lock_mode_e   mode;  // of its lock, read at acceptance
-  int               mutex = -1;  // of a WAIT, read when first presented
-  bfa_lock_mode_e   mutex_mode;  // read at acceptance
+  bfa_axi_txn txn;
+  int port;
+  int thread;
+  bfa_sync_kind_e kind;
+  int index;
+  sync_time_t deadline;
+  bit [1:0] level;
+  bit sense;
+  sync_time_t data_time;
+  bit in_lane;
+  bit accepted;
+  sync_time_t accept_time;
+  bit done;
+  sync_time_t done_time;
+  bit [1:0] expected_resp;
+  string outcome = "pending";
+  bit b_seen;
+  bit reported;  // one lane or hold report per command
+  sync_time_t presented_at = '1;  // first cycle at the acceptance point
+  bfa_lock_mode_e mode;  // of its lock, read at acceptance
+  int mutex = -1;  // of a WAIT, read when first presented
+  bfa_lock_mode_e mutex_mode;  // read at acceptance
 
   // Moved node, which S1 handles as an ACQUIRE of the mutex
-  bit               moved;
-  int               from_lock;
-  sync_time_t       origin;  // acceptance of the SIGNAL or BROADCAST
-  int               visits;  // visits of the move before the one that moved it
-  bit               to_queue;  // a WAIT that queues its node in its second S1 cycle
-  sync_time_t       take_time;  // cycle in which S0 takes it
+  bit moved;
+  int from_lock;
+  sync_time_t origin;  // acceptance of the SIGNAL or BROADCAST
+  int visits;  // visits of the move before the one that moved it
+  bit to_queue;  // a WAIT that queues its node in its second S1 cycle
+  sync_time_t take_time;  // cycle in which S0 takes it
 
   static function bit on_condition(bfa_sync_kind_e command_kind);
     return command_kind inside {SyncWait, SyncSignal, SyncBroadcast};
   endfunction
 
   function string describe();
-    string target = choose(kind == SyncArrive, "barrier", choose(on_condition(kind), "condition variable", "lock"));
+    string target = choose(
+        kind == SyncArrive, "barrier", choose(on_condition(kind), "condition variable", "lock")
+    );
     if (moved)
-      return $sformatf("thread %0d moved from condition variable %0d to mutex %0d (visit at %0d)", thread, from_lock,
-                       index, take_time - 1);
-    return $sformatf("thread %0d %s %s %0d (port %0d, data at %0d)", thread, kind.name(), target, index, port,
-                     data_time);
+      return $sformatf(
+          "thread %0d moved from condition variable %0d to mutex %0d (visit at %0d)",
+          thread,
+          from_lock,
+          index,
+          take_time - 1
+      );
+    return $sformatf(
+        "thread %0d %s %s %0d (port %0d, data at %0d)",
+        thread,
+        kind.name(),
+        target,
+        index,
+        port,
+        data_time
+    );
   endfunction
 endclass
 
@@ -83,14 +97,22 @@ class sync_wake;
   int              skips;  // nodes visited before the granting or moving visit
 
   function string describe();
-    return $sformatf("thread %0d %s at %0d (%s %0d)", thread, kind.name(), due,
-                     choose(status.barrier, "barrier", "lock"), status.index);
+    return $sformatf(
+        "thread %0d %s at %0d (%s %0d)",
+        thread,
+        kind.name(),
+        due,
+        choose(
+            status.barrier, "barrier", "lock"
+        ),
+        status.index
+    );
   endfunction
 endclass
 
 // A status value and the cycle from which it is visible
 typedef struct {
-  sync_time_t  from;
+  sync_time_t from;
   bfa_status_t value;
 } sync_status_entry_t;
 
@@ -100,11 +122,11 @@ typedef struct {
   bit [3:0]       code;
   bit [7:0]       source;
   bit [43:0]      addr;
-  sync_time_t     earliest;  // first cycle in which it may be visible
-  sync_time_t     due;  // visible at the latest from here
+  sync_time_t     earliest;          // first cycle in which it may be visible
+  sync_time_t     due;               // visible at the latest from here
   int unsigned    serial;
   bit             sticky_may_clear;  // a W1C of its class may have come after it
-  bit             count_may_clear;  // an ErrCount clear may have come after it
+  bit             count_may_clear;   // an ErrCount clear may have come after it
 } sync_error_t;
 
 // One value that the error record can hold, given the orders the specification allows
@@ -141,7 +163,8 @@ class sync_record_option;
 
   // A cleared record keeps its fields, and only its valid bit drops
   function bit same(sync_record_option other);
-    if (info() != other.info() || error.addr != other.error.addr || gone.size() != other.gone.size()) return 0;
+    if (info() != other.info() || error.addr != other.error.addr || gone.size() != other.gone.size())
+      return 0;
     foreach (gone[serial]) if (!other.gone.exists(serial)) return 0;
     return 1;
   endfunction
@@ -149,7 +172,7 @@ endclass
 
 typedef enum int {
   ApbIdle,
-  ApbSetup,  // the setup cycle was the last one
+  ApbSetup,   // the setup cycle was the last one
   ApbWaiting  // an access phase with PREADY low
 } sync_apb_phase_e;
 
@@ -301,19 +324,21 @@ class sync_model;
 
   // HELPERS
 
-  static function bfa_status_t make_status(bfa_status_state_e state, int index, bit shared, bit barrier,
-                                           bfa_sync_error_e error = SyncErrNone);
+  static function bfa_status_t make_status(bfa_status_state_e state, int index, bit shared,
+                                           bit barrier, bfa_sync_error_e error = SyncErrNone);
     bfa_status_t value = '0;
-    value.state = state;
-    value.index = LockIdWidth'(index);
-    value.shared = shared;
+    value.state   = state;
+    value.index   = LockIdWidth'(index);
+    value.shared  = shared;
     value.barrier = barrier;
-    value.error = error;
+    value.error   = error;
     return value;
   endfunction
 
   static function string status_text(bfa_status_t value);
-    string text = $sformatf("%s %s %0d", value.state.name(), choose(value.barrier, "barrier", "lock"), value.index);
+    string text = $sformatf(
+        "%s %s %0d", value.state.name(), choose(value.barrier, "barrier", "lock"), value.index
+    );
     if (value.shared) text = {text, " shared"};
     if (value.state == StatusError) text = {text, " ", value.error.name()};
     return text;
@@ -405,7 +430,7 @@ class sync_model;
       timeout_armed[thread] = 0;
       status[thread] = '0;
       history[thread].delete();
-      history[thread].push_back('{from: now, value: '0});
+      history[thread].push_back('{from : now, value: '0});
       write_due[thread] = 0;
       write_ambiguous[thread] = 0;
       arrive_due[thread] = 0;
@@ -432,14 +457,16 @@ class sync_model;
     release_staging = '0;
     foreach (page_reg[index]) page_reg[index] = '0;
     foreach (port_cmds[port]) begin
-      for (int index = 0; index < port_cmds[port].size(); index++) port_cmds[port][index].outcome = "lost in reset";
+      for (int index = 0; index < port_cmds[port].size(); index++)
+      port_cmds[port][index].outcome = "lost in reset";
       port_cmds[port].delete();
       port_ready[port] = '0;
     end
-    foreach (finished[index]) if (!finished[index].b_seen) finished[index].outcome = "lost in reset";
+    foreach (finished[index])
+    if (!finished[index].b_seen) finished[index].outcome = "lost in reset";
     finished.delete();
     lane_out = null;
-    s1_cmd = null;
+    s1_cmd   = null;
     error_log.delete();
     err_sticky = '0;
     sticky_unsure = '0;
@@ -463,24 +490,25 @@ class sync_model;
 
   function void set_status(int thread, bfa_status_t value);
     status[thread] = value;
-    history[thread].push_back('{from: now, value: value});
+    history[thread].push_back('{from : now, value: value});
     if (history[thread].size() > HistoryDepth) void'(history[thread].pop_front());
   endfunction
 
   function void write_arrive(int thread, bfa_status_t value);
-    arrive_due[thread] = 1;
+    arrive_due[thread]   = 1;
     arrive_value[thread] = value;
   endfunction
 
   // An immediate write becomes visible in the next cycle
   function void write_next(int thread, bfa_status_t value);
     if (write_due[thread]) write_ambiguous[thread] = 1;
-    write_due[thread] = 1;
+    write_due[thread]   = 1;
     write_value[thread] = value;
   endfunction
 
   // Values that thread's status held at some cycle from first to last
-  function void status_window(int thread, sync_time_t first, sync_time_t last, ref bfa_status_t values[$]);
+  function void status_window(int thread, sync_time_t first, sync_time_t last,
+                              ref bfa_status_t values[$]);
     values.delete();
     for (int index = history[thread].size() - 1; index >= 0; index--) begin
       if (history[thread][index].from > last) continue;
@@ -491,7 +519,8 @@ class sync_model;
 
   // WAKES
 
-  function void plan_wake(int thread, sync_time_t due, bfa_status_t value, sync_wake_kind_e kind, int lock = 0);
+  function void plan_wake(int thread, sync_time_t due, bfa_status_t value, sync_wake_kind_e kind,
+                          int lock = 0);
     sync_wake wake = new();
     wake.thread = thread;
     wake.due = due;
@@ -512,8 +541,8 @@ class sync_model;
       if (timeout_armed[thread] && now == node_deadline[thread] + 2) begin
         timeouts++;
         timeout_armed[thread] = 0;
-        plan_wake(thread, now, make_status(StatusTimeout, node_lock[thread], node_reader[thread], 0), WakeTimeout,
-                  node_lock[thread]);
+        plan_wake(thread, now, make_status(StatusTimeout, node_lock[thread], node_reader[thread], 0
+                  ), WakeTimeout, node_lock[thread]);
         count_outcome("timeout");
         if (node_moved[thread]) race("moved_timeout_on_mutex");
         // Queued live at its requeue S1, so it expired on the mutex's queue
@@ -531,7 +560,8 @@ class sync_model;
     end
     foreach (woken[index]) begin
       int thread = woken[index].thread;
-      if (expected_wake[thread]) bfa_report::fail($sformatf("model: two wakes for thread %0d at %0d", thread, now));
+      if (expected_wake[thread])
+        bfa_report::fail($sformatf("model: two wakes for thread %0d at %0d", thread, now));
       expected_wake[thread] = 1;
       from_wake[thread] = 1;
       waiting[thread] = 0;
@@ -598,7 +628,8 @@ class sync_model;
   endfunction
 
   function int first_unvisited(int lock);
-    for (int index = 0; index < queue[lock].size(); index++) if (!visited[lock][queue[lock][index]]) return index;
+    for (int index = 0; index < queue[lock].size(); index++)
+    if (!visited[lock][queue[lock][index]]) return index;
     return -1;
   endfunction
 
@@ -614,9 +645,11 @@ class sync_model;
     wake.skips = walk_visits[lock];
     plan.push_back(wake);
     timeout_armed[thread] = 0;
-    if (walk_skips[lock] > 0 && linked_from[thread] > walk_start[lock] + 1) race("granted_after_insert_past_skips");
+    if (walk_skips[lock] > 0 && linked_from[thread] > walk_start[lock] + 1)
+      race("granted_after_insert_past_skips");
     count_outcome(choose(shared, "granted by hand-off (reader)", "granted by hand-off"));
-    if (coverage != null) coverage.sample_handoff(lock_mode[lock], walk_skips[lock], walk_by_unlinker[lock]);
+    if (coverage != null)
+      coverage.sample_handoff(lock_mode[lock], walk_skips[lock], walk_by_unlinker[lock]);
   endfunction
 
   function void remove_node(int lock, int position);
@@ -705,19 +738,23 @@ class sync_model;
       moved.visits = walk_visits[lock];
       moved.take_time = now + 1;
       remove_node(lock, position);
-      node_lock[thread] = moved.index;
+      node_lock[thread]  = moved.index;
       node_moved[thread] = 1;
       walk_moved[lock]++;
       requeue.push_back(moved);
-      if (moved.deadline != NoDeadline && moved.deadline <= now + 2) race("moved_expiring_before_requeue");
+      if (moved.deadline != NoDeadline && moved.deadline <= now + 2)
+        race("moved_expiring_before_requeue");
     end else begin
       walk_skips[lock]++;
       race("move_skipped_expired");
-      if (walk_visits[lock] == 0 && now == node_deadline[thread]) race("signal_skipped_expiring_head");
+      if (walk_visits[lock] == 0 && now == node_deadline[thread])
+        race("signal_skipped_expiring_head");
     end
     walk_visits[lock]++;
-    if (thread == walk_tail[lock] || first_unvisited(lock) < 0 || (live && !walk_broadcast[lock])) begin
-      walking[lock] = 0;
+    if (thread == walk_tail[lock] || first_unvisited(
+            lock
+        ) < 0 || (live && !walk_broadcast[lock])) begin
+      walking[lock]   = 0;
       walk_move[lock] = 0;
       if (walk_moved[lock] > 100) race("broadcast_moved_over_100");
     end
@@ -727,7 +764,7 @@ class sync_model;
     foreach (walking[lock]) begin
       walk_at_start[lock] = walking[lock];
       move_at_start[lock] = walk_move[lock];
-      visited_now[lock] = 0;
+      visited_now[lock]   = 0;
     end
     visits_now = 0;
     move_visits_now = 0;
@@ -746,7 +783,8 @@ class sync_model;
     if (command.thread < cfg.num_threads && barrier)
       write_arrive(command.thread, make_status(StatusError, command.index, 0, 1, error));
     else if (command.thread < cfg.num_threads)
-      write_next(command.thread, make_status(StatusError, command.index, command.kind == SyncAcquireShared, 0, error));
+      write_next(command.thread, make_status(
+                 StatusError, command.index, command.kind == SyncAcquireShared, 0, error));
     log_error(ErrClassSync, 4'(error), 8'(command.thread), 44'(command.index), command.accept_time,
               command.accept_time);
     if (errors_seen.exists(error.name())) errors_seen[error.name()]++;
@@ -762,7 +800,8 @@ class sync_model;
     if (lock_mode[lock] == LockPriority && !reader) begin
       int next_visit = walking[lock] ? first_unvisited(lock) : -1;
       position = 0;
-      for (int index = 0; index < queue[lock].size(); index++) if (node_level[queue[lock][index]] >= command.level) position = index + 1;
+      for (int index = 0; index < queue[lock].size(); index++)
+      if (node_level[queue[lock][index]] >= command.level) position = index + 1;
       if (next_visit >= 0 && position <= next_visit) race("inserted_ahead_of_walk");
     end
 
@@ -781,7 +820,8 @@ class sync_model;
     end
     queue[lock].insert(position, thread);
     if (walking[lock]) race("queued_during_walk");
-    if (command.deadline != NoDeadline && command.deadline <= now + 2) race("queued_expiring_within_two");
+    if (command.deadline != NoDeadline && command.deadline <= now + 2)
+      race("queued_expiring_within_two");
     note_active(lock);
   endfunction
 
@@ -794,10 +834,13 @@ class sync_model;
     if (thread >= int'(cfg.num_threads)) return SyncErrBadThread;
     if (lock >= int'(cfg.num_locks)) return SyncErrBadIndex;
     if (waiting[thread]) return SyncErrThreadWaiting;
-    if (command.kind inside {SyncAcquire, SyncRelease} && mode == LockCondition) return SyncErrWrongMode;
+    if (command.kind inside {SyncAcquire, SyncRelease} && mode == LockCondition)
+      return SyncErrWrongMode;
     if (sync_command::on_condition(command.kind) && mode != LockCondition) return SyncErrWrongMode;
-    if (command.kind == SyncWait && !(command.mutex_mode inside {LockFifo, LockPriority})) return SyncErrWrongMode;
-    if (command.kind == SyncAcquireShared && mode != LockReaderWriter) return SyncErrSharedExclusive;
+    if (command.kind == SyncWait && !(command.mutex_mode inside {LockFifo, LockPriority}))
+      return SyncErrWrongMode;
+    if (command.kind == SyncAcquireShared && mode != LockReaderWriter)
+      return SyncErrSharedExclusive;
     holds = holder[lock] == thread || readers[lock][thread];
     if (command.kind inside {SyncAcquire, SyncAcquireShared} && mode != LockSemaphore && holds)
       return SyncErrAlreadyHeld;
@@ -827,7 +870,8 @@ class sync_model;
       int named = command.kind == SyncWait ? command.mutex : lock;
       if (command.kind inside {SyncAcquire, SyncRelease, SyncWait} && named >= 0 && named < int'(cfg.num_locks)) begin
         command_s1_at[named] = now;
-        if (requeue_s1_at[named] != '1 && requeue_s1_at[named] + 1 == now) race("mutex_command_beside_requeue");
+        if (requeue_s1_at[named] != '1 && requeue_s1_at[named] + 1 == now)
+          race("mutex_command_beside_requeue");
       end
     end
     error = lock_error(command);
@@ -835,7 +879,8 @@ class sync_model;
       reject(command, error);
       count_outcome("rejected");
       trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
-      if (coverage != null && lock < int'(cfg.num_locks)) coverage.sample_command(command.mode, command.kind, 4);
+      if (coverage != null && lock < int'(cfg.num_locks))
+        coverage.sample_command(command.mode, command.kind, 4);
       return;
     end
     note_active(lock);
@@ -844,9 +889,11 @@ class sync_model;
       SyncAcquire, SyncAcquireShared: begin
         bit live_queued = 0;
         bit free;
-        for (int index = 0; index < queue[lock].size(); index++) if (!expired(queue[lock][index])) live_queued = 1;
+        for (int index = 0; index < queue[lock].size(); index++)
+        if (!expired(queue[lock][index])) live_queued = 1;
         if (command.mode == LockSemaphore) free = sem_count[lock] > 0;
-        else if (shared) free = holder[lock] < 0 && (readers[lock] != 0 ? !live_queued : !walking[lock]);
+        else if (shared)
+          free = holder[lock] < 0 && (readers[lock] != 0 ? !live_queued : !walking[lock]);
         else free = !lock_held(lock) && !walking[lock];
         if (free) begin
           if (command.mode == LockSemaphore) begin
@@ -889,17 +936,21 @@ class sync_model;
           end
         end else if (reader) begin
           readers[lock][thread] = 0;
-          if (readers[lock] == 0 && !walking[lock] && queue[lock].size() != 0) start_walk(lock, command.accept_time, 0);
+          if (readers[lock] == 0 && !walking[lock] && queue[lock].size() != 0)
+            start_walk(lock, command.accept_time, 0);
         end else begin
           holder[lock] = -1;
           if (queue[lock].size() != 0) start_walk(lock, command.accept_time, 0);
         end
         write_next(thread, make_status(StatusIdle, lock, reader, 0));
-        command.outcome = choose(walking[lock] && walk_start[lock] == now, "released, hand-off started", "released");
+        command.outcome = choose(walking[lock] && walk_start[lock] == now,
+                                 "released, hand-off started", "released");
         if (queue[lock].size() != 0 && node_deadline[queue[lock][0]] != NoDeadline) begin
           longint offset = longint'(command.accept_time - node_deadline[queue[lock][0]]);
-          if (offset < 0 && offset >= -3) race($sformatf("release_at_head_deadline_minus_%0d", -offset));
-          else if (offset >= 0 && offset <= 3) race($sformatf("release_at_head_deadline_plus_%0d", offset));
+          if (offset < 0 && offset >= -3)
+            race($sformatf("release_at_head_deadline_minus_%0d", -offset));
+          else if (offset >= 0 && offset <= 3)
+            race($sformatf("release_at_head_deadline_plus_%0d", offset));
         end
         if (linked[thread]) race("release_with_own_node_linked");
         if (coverage != null) coverage.sample_command(command.mode, command.kind, 3);
@@ -925,7 +976,8 @@ class sync_model;
         end
       end
       SyncSignal, SyncBroadcast: begin
-        if (queue[lock].size() != 0) start_move(lock, command.accept_time, command.kind == SyncBroadcast);
+        if (queue[lock].size() != 0)
+          start_move(lock, command.accept_time, command.kind == SyncBroadcast);
         else race("signal_without_waiter");
         write_next(thread, make_status(StatusIdle, lock, 0, 0));
         command.outcome = choose(walking[lock], "move started", "no waiter");
@@ -951,7 +1003,8 @@ class sync_model;
     int thread = command.thread;
     note_active(mutex);
     requeue_s1_at[mutex] = now;
-    if (command_s1_at[mutex] != '1 && command_s1_at[mutex] + 1 == now) race("mutex_command_beside_requeue");
+    if (command_s1_at[mutex] != '1 && command_s1_at[mutex] + 1 == now)
+      race("mutex_command_beside_requeue");
     if (!deadline_passed(command.deadline) && !lock_held(mutex) && !walking[mutex]) begin
       sync_wake wake = new();
       holder[mutex] = thread;
@@ -982,8 +1035,9 @@ class sync_model;
 
   function bit candidate(int thread);
     int lock = node_lock[thread];
-    return linked[thread] && linked_from[thread] <= now && expired(thread) && lock != s1_work_lock && !walk_at_start[lock] &&
-        !walking[lock];
+    return linked[thread] && linked_from[thread] <= now && expired(
+        thread
+    ) && lock != s1_work_lock && !walk_at_start[lock] && !walking[lock];
   endfunction
 
   function void unlink(int thread);
@@ -991,9 +1045,11 @@ class sync_model;
     int position = -1;
     int previous;
     int next;
-    for (int index = 0; index < queue[lock].size(); index++) if (queue[lock][index] == thread) position = index;
+    for (int index = 0; index < queue[lock].size(); index++)
+    if (queue[lock][index] == thread) position = index;
     if (position < 0) begin
-      bfa_report::fail($sformatf("model: node %0d linked but not in the queue of lock %0d", thread, lock));
+      bfa_report::fail($sformatf(
+                       "model: node %0d linked but not in the queue of lock %0d", thread, lock));
       linked[thread] = 0;
       return;
     end
@@ -1005,7 +1061,8 @@ class sync_model;
     if (lock_mode[lock] == LockReaderWriter && !node_reader[thread] && previous >= 0 && next >= 0 &&
         node_reader[previous] && node_reader[next]) begin
       int merged = node_run[next];
-      for (int index = 0; index < queue[lock].size(); index++) if (node_run[queue[lock][index]] == merged) node_run[queue[lock][index]] = node_run[previous];
+      for (int index = 0; index < queue[lock].size(); index++)
+      if (node_run[queue[lock][index]] == merged) node_run[queue[lock][index]] = node_run[previous];
       race("runs_merged");
     end
   endfunction
@@ -1015,15 +1072,15 @@ class sync_model;
     // A removal can start a hand-off, so none is made while every walker may be busy
     if (walker_count >= int'(cfg.num_walkers)) begin
       for (int thread = 0; thread < int'(cfg.num_threads); thread++)
-        if (candidate(thread)) begin
-          race("unlinker_stopped_by_walkers");
-          break;
-        end
+      if (candidate(thread)) begin
+        race("unlinker_stopped_by_walkers");
+        break;
+      end
       return;
     end
     if (preferred >= 0 && candidate(preferred)) order.push_back(preferred);
     for (int thread = 0; thread < int'(cfg.num_threads); thread++)
-      if (thread != preferred && candidate(thread)) order.push_back(thread);
+    if (thread != preferred && candidate(thread)) order.push_back(thread);
     if (order.size() == 0) return;
 
     begin
@@ -1053,7 +1110,8 @@ class sync_model;
     else if (kind == SyncWait && command.presented_at == now) reason = "mutex read";
     else if (kind != SyncAcquire && kind != SyncAcquireShared && walker_count >= int'(cfg.num_walkers) - 1)
       reason = "walkers";
-    else if (sync_command::on_condition(kind) && (move_visits_now != 0 || s1_move_start)) reason = "move";
+    else if (sync_command::on_condition(kind) && (move_visits_now != 0 || s1_move_start))
+      reason = "move";
     else if (kind == SyncRelease && command.index < int'(cfg.num_locks) && lock_mode[command.index] == LockSemaphore &&
              (visited_now[command.index] || (s1_release && s1_lock == command.index)))
       reason = "semaphore post";
@@ -1088,7 +1146,8 @@ class sync_model;
     if (barrier >= int'(cfg.num_barriers)) return SyncErrBadIndex;
     if (waiting[command.thread]) return SyncErrThreadWaiting;
     if (!bar_enable[barrier]) return SyncErrBarrierDisabled;
-    if (command.sense != bar_sense[barrier] || bar_pending[barrier][command.sense]) return SyncErrBarrierSense;
+    if (command.sense != bar_sense[barrier] || bar_pending[barrier][command.sense])
+      return SyncErrBarrierSense;
     return SyncErrNone;
   endfunction
 
@@ -1104,7 +1163,8 @@ class sync_model;
     commands++;
     if (barrier < int'(cfg.num_barriers)) bar_accepted_at[barrier] = now;
     if (error != SyncErrNone) begin
-      if (error == SyncErrBarrierSense && command.sense == bar_sense[barrier]) race("sense_release_still_pending");
+      if (error == SyncErrBarrierSense && command.sense == bar_sense[barrier])
+        race("sense_release_still_pending");
       reject(command, error);
       count_outcome("rejected");
       if (coverage != null) coverage.sample_command(LockFifo, SyncArrive, 4);
@@ -1121,7 +1181,8 @@ class sync_model;
       bit sense = bar_sense[barrier];
       if (bar_timed[barrier]) begin
         if (bar_release[barrier] > due) due = bar_release[barrier];
-        race(choose(bar_release[barrier] > now + 3, "timed_release_at_r", "timed_release_at_arrival"));
+        race(choose(bar_release[barrier] > now + 3, "timed_release_at_r", "timed_release_at_arrival"
+             ));
         bar_release_before[barrier] = bar_release[barrier];
         bar_release_from[barrier] = now + 2;
         bar_release[barrier] = bar_release[barrier] + bar_period[barrier];
@@ -1155,7 +1216,8 @@ class sync_model;
   function bit same_command(sync_command command, bfa_sync_cmd_t seen);
     bit same = int'(seen.thread) == command.thread && seen.kind == command.kind && int'(seen.index) == command.index &&
         seen.stamp == StampWidth'(command.data_time + 1 - reset_end);
-    if (command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait}) same &= seen.deadline == command.deadline;
+    if (command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})
+      same &= seen.deadline == command.deadline;
     if (command.kind inside {SyncAcquire, SyncWait}) same &= seen.level == command.level;
     if (command.kind == SyncArrive) same &= seen.sense == command.sense;
     return same;
@@ -1164,15 +1226,26 @@ class sync_model;
   function sync_command find_presented(bfa_sync_cmd_t seen);
     int port = int'(seen.tag.port);
     if (port_cmds[port].size() == 0) begin
-      bfa_report::fail($sformatf("sync lane presented thread %0d %s %0d from port %0d, which has no command waiting",
-                                 seen.thread, seen.kind.name(), seen.index, port));
+      bfa_report::fail($sformatf(
+                       "sync lane presented thread %0d %s %0d from port %0d, which has no command waiting",
+                       seen.thread,
+                       seen.kind.name(),
+                       seen.index,
+                       port
+                       ));
       return null;
     end
     if (!same_command(port_cmds[port][0], seen))
-      bfa_report::fail($sformatf("sync lane presented thread %0d %s %0d stamp %04h from port %0d, expected %s stamp %04h",
-                                 seen.thread, seen.kind.name(), seen.index, seen.stamp, port,
-                                 port_cmds[port][0].describe(),
-                                 StampWidth'(port_cmds[port][0].data_time + 1 - reset_end)));
+      bfa_report::fail($sformatf(
+                       "sync lane presented thread %0d %s %0d stamp %04h from port %0d, expected %s stamp %04h",
+                       seen.thread,
+                       seen.kind.name(),
+                       seen.index,
+                       seen.stamp,
+                       port,
+                       port_cmds[port][0].describe(),
+                       StampWidth'(port_cmds[port][0].data_time + 1 - reset_end)
+                       ));
     return port_cmds[port][0];
   endfunction
 
@@ -1181,7 +1254,7 @@ class sync_model;
     lane_out = null;
     foreach (port_cmds[port]) begin
       sync_command head = null;
-      sync_time_t present;
+      sync_time_t  present;
       for (int index = 0; index < port_cmds[port].size(); index++) begin
         if (!port_cmds[port][index].in_lane) begin
           head = port_cmds[port][index];
@@ -1212,7 +1285,8 @@ class sync_model;
     finished.push_back(command);
     if (keep_log) accepted_log.push_back(command);
     if (command.index < int'(cfg.num_locks)) command.mode = lock_mode[command.index];
-    if (command.kind == SyncWait && command.mutex >= 0) command.mutex_mode = lock_mode[command.mutex];
+    if (command.kind == SyncWait && command.mutex >= 0)
+      command.mutex_mode = lock_mode[command.mutex];
     if (command.kind == SyncArrive) run_arrive(command);
     else s1_cmd = command;
   endfunction
@@ -1227,7 +1301,7 @@ class sync_model;
 
     if (predict_lane) begin
       presented = lane_out;
-      to_lock = presented != null && presented.kind != SyncArrive;
+      to_lock   = presented != null && presented.kind != SyncArrive;
     end else if (sample.lock_valid) begin
       presented = find_presented(sample.lock_cmd);
       ready = sample.lock_ready;
@@ -1242,12 +1316,18 @@ class sync_model;
         string seen = "nothing";
         if (presented != null) seen = presented.describe();
         lane_out.reported = 1;
-        bfa_report::fail($sformatf("sync lane at %0d: expected %s at the acceptance point, saw %s", now,
-                                   lane_out.describe(), seen));
+        bfa_report::fail($sformatf(
+                         "sync lane at %0d: expected %s at the acceptance point, saw %s",
+                         now,
+                         lane_out.describe(),
+                         seen
+                         ));
       end else if (lane_out == null && !presented.reported) begin
         presented.reported = 1;
-        bfa_report::fail($sformatf("sync lane at %0d: %s presented earlier than the lane allows", now,
-                                   presented.describe()));
+        bfa_report::fail(
+            $sformatf(
+            "sync lane at %0d: %s presented earlier than the lane allows", now, presented.describe()
+            ));
       end
       if (lane_out != null) lane_out.in_lane = 0;
       lane_out = presented;
@@ -1265,7 +1345,9 @@ class sync_model;
       if (predict_lane) begin
         // A hold that rests on a grant in this very cycle shows only at the probe
         if (hold == 2)
-          bfa_report::fail($sformatf("%s: hold at %0d cannot be told from the ports", presented.describe(), now));
+          bfa_report::fail(
+              $sformatf("%s: hold at %0d cannot be told from the ports", presented.describe(), now
+              ));
         ready = hold == 0;
       end
     end
@@ -1273,7 +1355,9 @@ class sync_model;
     if (presented != null) begin
       if (to_lock && own_node_hold(presented) != 0) preferred = presented.thread;
       if (hold == 1 && ready) begin
-        bfa_report::fail($sformatf("%s accepted at %0d, but it must be held (%s)", presented.describe(), now, reason));
+        bfa_report::fail(
+            $sformatf(
+            "%s accepted at %0d, but it must be held (%s)", presented.describe(), now, reason));
       end else if (hold == 0 && !ready) begin
         if (!presented.reported)
           bfa_report::fail($sformatf("%s held at %0d without a reason", presented.describe(), now));
@@ -1299,13 +1383,13 @@ class sync_model;
 
   // An error whose failing request completed its handshake in cycle `handshake`, or whose first
   // handshake came earlier, is visible from some cycle after `first` up to `handshake` + 4
-  function void log_error(bfa_err_class_e err_class, bit [3:0] code, bit [7:0] source, bit [43:0] addr,
-                          sync_time_t first, sync_time_t handshake);
+  function void log_error(bfa_err_class_e err_class, bit [3:0] code, bit [7:0] source,
+                          bit [43:0] addr, sync_time_t first, sync_time_t handshake);
     log_window(err_class, code, source, addr, first + 1, handshake + 4);
   endfunction
 
-  function void log_window(bfa_err_class_e err_class, bit [3:0] code, bit [7:0] source, bit [43:0] addr,
-                           sync_time_t earliest, sync_time_t due);
+  function void log_window(bfa_err_class_e err_class, bit [3:0] code, bit [7:0] source,
+                           bit [43:0] addr, sync_time_t earliest, sync_time_t due);
     sync_error_t error;
     if (!track_errors) return;
     error.err_class = err_class;
@@ -1318,8 +1402,16 @@ class sync_model;
     error.sticky_may_clear = 0;
     error.count_may_clear = 0;
     error_log.push_back(error);
-    trace($sformatf("error %0d logged: class %0d code %0d source %0d address %011h, visible from %0d to %0d",
-                    error.serial, err_class, code, source, addr, earliest, due));
+    trace($sformatf(
+          "error %0d logged: class %0d code %0d source %0d address %011h, visible from %0d to %0d",
+          error.serial,
+          err_class,
+          code,
+          source,
+          addr,
+          earliest,
+          due
+          ));
   endfunction
 
   function void merge_options();
@@ -1366,7 +1458,9 @@ class sync_model;
       foreach (error_log[other]) begin
         sync_record_option taken;
         if (error_log[other].serial == error.serial || error_log[other].earliest > now ||
-            option.gone.exists(error_log[other].serial))
+            option.gone.exists(
+                error_log[other].serial
+            ))
           continue;
         taken = option.copy();
         taken.valid = 1;
@@ -1402,23 +1496,28 @@ class sync_model;
     err_sticky &= ~mask;
     sticky_unsure &= ~mask;
     foreach (error_log[index])
-      if (mask[error_log[index].err_class] && error_log[index].earliest <= now) error_log[index].sticky_may_clear = 1;
+    if (mask[error_log[index].err_class] && error_log[index].earliest <= now)
+      error_log[index].sticky_may_clear = 1;
   endfunction
 
   function void clear_count();
     trace("ErrCount cleared");
     count_low  = 0;
     count_high = 0;
-    foreach (error_log[index]) if (error_log[index].earliest <= now) error_log[index].count_may_clear = 1;
+    foreach (error_log[index])
+    if (error_log[index].earliest <= now) error_log[index].count_may_clear = 1;
   endfunction
 
   function void clear_record();
     int unsigned early[$];
     sync_record_option cleared[$];
     trace("error record cleared");
-    foreach (error_log[index]) if (error_log[index].earliest <= now) early.push_back(error_log[index].serial);
+    foreach (error_log[index])
+    if (error_log[index].earliest <= now) early.push_back(error_log[index].serial);
     if (early.size() > 6) begin
-      bfa_report::fail($sformatf("model: record cleared at %0d with %0d errors on their way", now, early.size()));
+      bfa_report::fail(
+          $sformatf("model: record cleared at %0d with %0d errors on their way", now, early.size()
+          ));
       early = early[0:5];
     end
     foreach (record_options[previous]) begin
@@ -1434,8 +1533,11 @@ class sync_model;
         if (!record_options[previous].valid)
           foreach (error_log[index]) begin
             sync_record_option taken;
-            if (!option.gone.exists(error_log[index].serial) ||
-                record_options[previous].gone.exists(error_log[index].serial))
+            if (!option.gone.exists(
+                    error_log[index].serial
+                ) || record_options[previous].gone.exists(
+                    error_log[index].serial
+                ))
               continue;
             taken = option.copy();
             taken.error = error_log[index];
@@ -1461,7 +1563,7 @@ class sync_model;
     string expected = "";
     case (addr)
       RegErrStatus: begin
-        matched = (seen[4:0] & ~sticky_unsure) == (err_sticky & ~sticky_unsure) && seen[31:5] == 0;
+        matched  = (seen[4:0] & ~sticky_unsure) == (err_sticky & ~sticky_unsure) && seen[31:5] == 0;
         expected = $sformatf("%05b with %05b either way", err_sticky, sticky_unsure);
         if (matched && narrow) begin
           err_sticky = seen[4:0];
@@ -1469,7 +1571,7 @@ class sync_model;
         end
       end
       RegErrEnable: begin
-        matched = seen == {27'b0, err_enable};
+        matched  = seen == {27'b0, err_enable};
         expected = $sformatf("%08h", {27'b0, err_enable});
       end
       RegErrCount: begin
@@ -1533,8 +1635,10 @@ class sync_model;
   function bit [31:0] barrier_read(int barrier, int offset);
     sync_time_t release_time = shown_release(barrier);
     case (offset)
-      int'(RegBarrierConfig): return {bar_enable[barrier], bar_timed[barrier], 22'b0, bar_participants[barrier]};
-      int'(RegBarrierState): return {16'b0, bar_arrived[barrier], 6'b0, release_pending(barrier), bar_sense[barrier]};
+      int'(RegBarrierConfig):
+      return {bar_enable[barrier], bar_timed[barrier], 22'b0, bar_participants[barrier]};
+      int'(RegBarrierState):
+      return {16'b0, bar_arrived[barrier], 6'b0, release_pending(barrier), bar_sense[barrier]};
       int'(RegBarrierReleaseLow): return release_time[31:0];
       int'(RegBarrierReleaseHigh): return release_time[63:32];
       int'(RegBarrierPeriodLow): return bar_period[barrier][31:0];
@@ -1545,11 +1649,12 @@ class sync_model;
   // Decodes an APB offset. kind: 0 unmapped, 1 ID, 2 error, 3 page, 4 lock mode, 5 status, 6 barrier,
   // 7 lock count
   function int decode(bit [15:0] addr, output int index, output int offset);
-    index = 0;
+    index  = 0;
     offset = 0;
     if (addr[1:0] != 0) return 0;
     if (addr == RegId) return 1;
-    if (addr inside {RegErrStatus, RegErrEnable, RegErrCount, RegErrInfo, RegErrAddrLow, RegErrAddrHigh}) return 2;
+    if (addr inside {RegErrStatus, RegErrEnable, RegErrCount, RegErrInfo, RegErrAddrLow, RegErrAddrHigh})
+      return 2;
     if (addr >= RegPageBase && addr < RegPageBase + 16'(4 * NumPageRegs)) begin
       index = (int'(addr) - int'(RegPageBase)) / 4;
       return 3;
@@ -1567,7 +1672,7 @@ class sync_model;
       return 7;
     end
     if (addr >= RegBarrierBase && (int'(addr) - int'(RegBarrierBase)) < int'(RegBarrierStride * cfg.num_barriers)) begin
-      index = (int'(addr) - int'(RegBarrierBase)) / int'(RegBarrierStride);
+      index  = (int'(addr) - int'(RegBarrierBase)) / int'(RegBarrierStride);
       offset = (int'(addr) - int'(RegBarrierBase)) % int'(RegBarrierStride);
       if (offset > int'(RegBarrierPeriodHigh)) return 0;
       return 6;
@@ -1641,10 +1746,12 @@ class sync_model;
         apb_read_value = barrier_read(index, offset);
         if (offset == int'(RegBarrierState) && bar_accepted_at[index] != '1 && bar_accepted_at[index] + 1 == now)
           race("barrier_state_read_after_arrive");
-        if (offset == int'(RegBarrierState) && bar_released_at[index] == now) race("barrier_state_read_at_release");
+        if (offset == int'(RegBarrierState) && bar_released_at[index] == now)
+          race("barrier_state_read_at_release");
       end
     endcase
-    if (kind == 2 && apb_refused_at != '1 && apb_refused_at + 2 == now) race("error_read_after_refusal");
+    if (kind == 2 && apb_refused_at != '1 && apb_refused_at + 2 == now)
+      race("error_read_after_refusal");
   endfunction
 
   // Busy state of a lock in a cycle of a LockMode write, taken before the unlinker
@@ -1692,38 +1799,38 @@ class sync_model;
     int kind = decode(req.paddr, index, offset);
     bit [31:0] data = req.pwdata;
     apb_refusal = '0;
-    apb_reason = "";
+    apb_reason  = "";
     if (kind == 0) begin
       apb_refusal = ConfigErrUnmapped;
-      apb_reason = "unmapped";
+      apb_reason  = "unmapped";
     end else if (read_only(kind, req.paddr, offset)) begin
       apb_refusal = ConfigErrReadOnly;
-      apb_reason = "read-only";
+      apb_reason  = "read-only";
     end else if (kind == 4 && apb_lock_busy) begin
       apb_refusal = ConfigErrBusy;
-      apb_reason = $sformatf("lock %0d busy", index);
+      apb_reason  = $sformatf("lock %0d busy", index);
       race("lock_mode_write_busy");
       if (!apb_setup_busy) race("lock_mode_write_busy_at_access");
     end else if (kind == 6 && barrier_busy(index)) begin
       apb_refusal = ConfigErrBusy;
-      apb_reason = $sformatf("barrier %0d busy", index);
+      apb_reason  = $sformatf("barrier %0d busy", index);
       race("barrier_write_busy");
       if (!apb_setup_busy) race("barrier_write_busy_at_access");
       if (held_arrive == index) race("barrier_write_busy_by_held_arrive");
     end else if (req.pstrb != '1) begin
       apb_refusal = ConfigErrValue;
-      apb_reason = "partial strobes";
+      apb_reason  = "partial strobes";
     end else if (kind == 4 && data[2:0] > 3'(LockCondition)) begin
       apb_refusal = ConfigErrValue;
-      apb_reason = "reserved lock mode";
+      apb_reason  = "reserved lock mode";
     end else if (kind == 4 && data[2:0] == 3'(LockCondition) &&
                  (int'(data[15:8]) >= int'(cfg.num_locks) || int'(data[15:8]) == index)) begin
       apb_refusal = ConfigErrValue;
-      apb_reason = "mutex number";
+      apb_reason  = "mutex number";
     end else if (kind == 6 && offset == int'(RegBarrierConfig) && data[31] &&
                  (data[7:0] == 0 || int'(data[7:0]) > int'(cfg.num_threads))) begin
       apb_refusal = ConfigErrValue;
-      apb_reason = "participant count";
+      apb_reason  = "participant count";
     end
   endfunction
 
@@ -1769,23 +1876,26 @@ class sync_model;
 
   // The cycle in which PREADY is high: checks the answer of the transfer handled before
   function void apb_complete(bfa_apb_req_t req, bfa_apb_rsp_t rsp);
-    string what = $sformatf("APB %s of %04h at %0d", choose(req.pwrite, "write", "read"), req.paddr, now);
+    string what = $sformatf(
+        "APB %s of %04h at %0d", choose(req.pwrite, "write", "read"), req.paddr, now
+    );
     if (apb_phase == ApbIdle || apb_setup_req.paddr != req.paddr || apb_setup_req.pwrite != req.pwrite) begin
       bfa_report::fail($sformatf("%s: access phase without its setup phase", what));
       return;
     end
-    bfa_report::check(rsp.pslverr == (apb_refusal != 0),
-                      $sformatf("%s: PSLVERR %0d, expected %0d %s", what, rsp.pslverr, apb_refusal != 0, apb_reason));
+    bfa_report::check(
+        rsp.pslverr == (apb_refusal != 0), $sformatf(
+        "%s: PSLVERR %0d, expected %0d %s", what, rsp.pslverr, apb_refusal != 0, apb_reason));
     if (!req.pwrite) begin
-      if (apb_read_known && apb_error_read)
-        error_read_done(req.paddr, rsp.prdata, what);
+      if (apb_read_known && apb_error_read) error_read_done(req.paddr, rsp.prdata, what);
       else if (apb_read_known && int'(req.paddr) >= int'(RegStatusBase) && int'(req.paddr) < int'(RegLockCountBase))
-        bfa_report::check(rsp.prdata == apb_read_value,
-                          $sformatf("%s: status %s, expected %s", what, status_text(rsp.prdata),
-                                    status_text(apb_read_value)));
+        bfa_report::check(
+            rsp.prdata == apb_read_value, $sformatf(
+            "%s: status %s, expected %s", what, status_text(rsp.prdata), status_text(apb_read_value)
+            ));
       else if (apb_read_known)
-        bfa_report::check(rsp.prdata == apb_read_value,
-                          $sformatf("%s: %08h, expected %08h", what, rsp.prdata, apb_read_value));
+        bfa_report::check(rsp.prdata == apb_read_value, $sformatf(
+                          "%s: %08h, expected %08h", what, rsp.prdata, apb_read_value));
     end else begin
       bfa_report::check(rsp.prdata == 0, $sformatf("%s: PRDATA %08h on a write", what, rsp.prdata));
     end
@@ -1802,17 +1912,25 @@ class sync_model;
     for (int index = 0; index < active_locks.size(); index++) begin
       int lock = active_locks[index];
       if (holder[lock] >= 0 && readers[lock] != 0)
-        bfa_report::fail($sformatf("model: lock %0d has writer %0d and readers", lock, holder[lock]));
+        bfa_report::fail($sformatf("model: lock %0d has writer %0d and readers", lock, holder[lock]
+                         ));
       if (lock_mode[lock] != LockReaderWriter && readers[lock] != 0)
-        bfa_report::fail($sformatf("model: lock %0d in mode %s has readers", lock, lock_mode[lock].name()));
+        bfa_report::fail($sformatf(
+                         "model: lock %0d in mode %s has readers", lock, lock_mode[lock].name()));
       if (lock_mode[lock] inside {LockSemaphore, LockCondition} && holder[lock] >= 0)
-        bfa_report::fail($sformatf("model: lock %0d in mode %s has holder %0d", lock, lock_mode[lock].name(),
-                                   holder[lock]));
+        bfa_report::fail(
+            $sformatf(
+            "model: lock %0d in mode %s has holder %0d", lock, lock_mode[lock].name(), holder[lock]
+            ));
       if (lock_mode[lock] == LockSemaphore && sem_count[lock] > 0)
         for (int position = 0; position < queue[lock].size(); position++)
-          if (!expired(queue[lock][position]))
-            bfa_report::fail($sformatf("model: semaphore %0d has count %0d beside live node %0d", lock,
-                                       sem_count[lock], queue[lock][position]));
+        if (!expired(queue[lock][position]))
+          bfa_report::fail($sformatf(
+                           "model: semaphore %0d has count %0d beside live node %0d",
+                           lock,
+                           sem_count[lock],
+                           queue[lock][position]
+                           ));
       if (!lock_held(lock) && queue[lock].size() == 0 && !walking[lock]) begin
         active_locks.delete(index);
         index--;
@@ -1839,7 +1957,7 @@ class sync_model;
       return;
     end
     if (in_reset) begin
-      in_reset = 0;
+      in_reset  = 0;
       reset_end = sample.reset_end;
       foreach (history[thread]) history[thread][0].from = reset_end;
     end
@@ -1859,9 +1977,13 @@ class sync_model;
     release_barriers();
     errors_unsure = errors_settle();
     if (track_errors && !errors_unsure && irq_known())
-      bfa_report::check(sample.irq == |(err_sticky & err_enable),
-                        $sformatf("irq_o %0d at %0d with ErrStatus %05b and ErrEnable %05b", sample.irq, now,
-                                  err_sticky, err_enable));
+      bfa_report::check(sample.irq == |(err_sticky & err_enable), $sformatf(
+                        "irq_o %0d at %0d with ErrStatus %05b and ErrEnable %05b",
+                        sample.irq,
+                        now,
+                        err_sticky,
+                        err_enable
+                        ));
     if (setup) apb_setup_req = sample.apb_req;
     if (first_access && !sample.apb_req.pwrite) apb_take_read(sample.apb_req, errors_unsure);
 
@@ -1892,8 +2014,7 @@ class sync_model;
     end
     walker_count = visits_now + int'(s1_release || s1_move_start || s1_wait_first);
     if (walker_count >= 3) race("three_walkers_counted");
-    if (walker_count >= 3 && (s1_move_start || s1_wait_first))
-      race("walkers_counted_with_move");
+    if (walker_count >= 3 && (s1_move_start || s1_wait_first)) race("walkers_counted_with_move");
     requeue_now = null;
     if (requeue.size() != 0 && requeue[0].take_time == now) requeue_now = requeue.pop_front();
     if ((setup || first_access) && sample.apb_req.pwrite) begin
@@ -1940,7 +2061,8 @@ class sync_model;
 
   // Nothing in flight, though locks may still be held
   function bit settled();
-    if (plan.size() != 0 || s1_cmd != null || lane_out != null || wait_second != null || requeue.size() != 0) return 0;
+    if (plan.size() != 0 || s1_cmd != null || lane_out != null || wait_second != null || requeue.size() != 0)
+      return 0;
     foreach (port_cmds[port]) if (port_cmds[port].size() != 0) return 0;
     foreach (timeout_armed[thread]) if (timeout_armed[thread] || linked[thread]) return 0;
     foreach (walking[lock]) if (walking[lock]) return 0;

@@ -104,7 +104,8 @@ class sync_storm extends sync_test;
             // change what the workers' commands do
             0, 1: begin
               int mode = $urandom_range(3);
-              sync.apb_write(16'(RegLockModeBase + 4 * lock), 32'(mode == 3 ? $urandom_range(7, 5) : mode), error);
+              sync.apb_write(16'(RegLockModeBase + 4 * lock), 32'(mode == 3 ? $urandom_range(7, 5
+                             ) : mode), error);
             end
             2:
             sync.apb_read(sync.barrier_reg(barrier_groups[$urandom_range(1)], RegBarrierState),

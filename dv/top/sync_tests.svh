@@ -13,8 +13,8 @@ class sync_test extends bfa_test;
     wait_running();
     sync.finish();
     foreach (required_races[index])
-      bfa_report::check(sync.model.race_count(required_races[index]) != 0,
-                        $sformatf("case not reached: %s", required_races[index]));
+      bfa_report::check(sync.model.race_count(required_races[index]) != 0, $sformatf(
+                        "case not reached: %s", required_races[index]));
   endtask
 
   virtual task body(bfa_env env);
@@ -66,7 +66,8 @@ class sync_test extends bfa_test;
     sync.env.axi[txn.port].wait_done(txn);
     latency = 3;
     foreach (sync.model.accepted_log[index])
-      if (sync.model.accepted_log[index].txn == txn) latency = int'(sync.model.accepted_log[index].accept_time - posted);
+      if (sync.model.accepted_log[index].txn == txn)
+        latency = int'(sync.model.accepted_log[index].accept_time - posted);
     bfa_report::note($sformatf("sync lane latency %0d cycles", latency));
   endtask
 
@@ -77,9 +78,15 @@ class sync_test extends bfa_test;
     bfa_status_t value;
     bit lost;
     sync.threads[thread].acquire(lock, shared, deadline, level, value, lost);
-    bfa_report::check(!lost && value.state == state,
-                      $sformatf("thread %0d acquire of lock %0d: %s, expected %s", thread, lock,
-                                sync_model::status_text(value), state.name()));
+    bfa_report::check(!lost && value.state == state, $sformatf(
+                      "thread %0d acquire of lock %0d: %s, expected %s",
+                      thread,
+                      lock,
+                      sync_model::status_text(
+                          value
+                      ),
+                      state.name()
+                      ));
   endtask
 
   task automatic release_thread(int thread);
@@ -96,7 +103,8 @@ class sync_test extends bfa_test;
   // and appends the thread to `order`
   int order[$];
 
-  task automatic waiter_async(int thread, int lock, bit shared, sync_time_t deadline, bit [1:0] level, int hold);
+  task automatic waiter_async(int thread, int lock, bit shared, sync_time_t deadline,
+                              bit [1:0] level, int hold);
     running++;
     fork
       begin
@@ -113,7 +121,8 @@ class sync_test extends bfa_test;
     join_none
   endtask
 
-  task automatic waiter(int thread, int lock, bit shared, sync_time_t deadline, bit [1:0] level, int hold);
+  task automatic waiter(int thread, int lock, bit shared, sync_time_t deadline, bit [1:0] level,
+                        int hold);
     waiter_async(thread, lock, shared, deadline, level, hold);
     wait_queued(thread);
   endtask
@@ -125,7 +134,8 @@ class sync_test extends bfa_test;
     order.sort() with (longint'(sync.threads[item].last_wake) * 256 + longint'(item));
     foreach (order[index]) seen = {seen, $sformatf(" %0d", order[index])};
     foreach (expected[index]) wanted = {wanted, $sformatf(" %0d", expected[index])};
-    bfa_report::check(seen == wanted, $sformatf("%s: grant order%s, expected%s", what, seen, wanted));
+    bfa_report::check(seen == wanted, $sformatf("%s: grant order%s, expected%s", what, seen, wanted
+                      ));
     order.delete();
   endtask
 
@@ -190,8 +200,8 @@ class sync_test extends bfa_test;
     return grid > 1 ? base - base % sync_time_t'(grid) : base;
   endfunction
 
-  task automatic lock_worker(int thread, int locks[$], int iterations, int hold_max, int think_max, int grid,
-                             int stray_percent);
+  task automatic lock_worker(int thread, int locks[$], int iterations, int hold_max, int think_max,
+                             int grid, int stray_percent);
     sync_thread worker = sync.threads[thread];
     running++;
     fork
@@ -200,10 +210,12 @@ class sync_test extends bfa_test;
         bit lost;
         bit [1:0] resp;
         for (int round = 0; round < iterations; round++) begin
-          int lock = locks[$urandom_range(locks.size() - 1)];
+          int lock = locks[$urandom_range(locks.size()-1)];
           bit shared = sync.model.lock_mode[lock] == LockReaderWriter && $urandom_range(1) == 1;
           if ($urandom_range(99) < stray_percent) begin
-            case ($urandom_range(2))
+            case ($urandom_range(
+                2
+            ))
               0: worker.command(SyncRelease, lock, NoDeadline, 0, 0, resp, lost);
               1: begin
                 // A reader hold taken by mistake would never be released
@@ -244,9 +256,10 @@ class sync_test extends bfa_test;
           repeat ($urandom_range(think_max)) @(posedge sync.probe.clk);
           worker.arrive(barrier, value, lost);
           if (lost || value.state == StatusReset) break;
-          bfa_report::check(value.state == StatusReleased && value.barrier && int'(value.index) == barrier,
-                            $sformatf("thread %0d at barrier %0d: %s", thread, barrier,
-                                      sync_model::status_text(value)));
+          bfa_report::check(
+              value.state == StatusReleased && value.barrier && int'(value.index) == barrier,
+              $sformatf(
+              "thread %0d at barrier %0d: %s", thread, barrier, sync_model::status_text(value)));
         end
         running--;
       end
@@ -276,10 +289,12 @@ class sync_fifo_smoke extends sync_test;
 
     foreach (threads[index]) begin
       sync.read_status_reg(threads[index], value);
-      bfa_report::check(value.state == StatusIdle && int'(value.index) == lock,
-                        $sformatf("thread %0d status %s at the end", threads[index], sync_model::status_text(value)));
+      bfa_report::check(
+          value.state == StatusIdle && int'(value.index) == lock, $sformatf(
+          "thread %0d status %s at the end", threads[index], sync_model::status_text(value)));
     end
-    bfa_report::check(sync.board.handoffs == 2, $sformatf("%0d hand-offs, expected 2", sync.board.handoffs));
+    bfa_report::check(sync.board.handoffs == 2, $sformatf(
+                      "%0d hand-offs, expected 2", sync.board.handoffs));
   endtask
 endclass
 
@@ -301,11 +316,12 @@ class sync_handoff extends sync_test;
     foreach (locks[index]) acquire_check(index, locks[index], StatusGranted);
     deadline = now() + 500;
     for (int thread = 4; thread < 124; thread++) begin
-      waiter_async(thread, locks[thread % 4], 0, deadline, 0, 0);
+      waiter_async(thread, locks[thread%4], 0, deadline, 0, 0);
       members.push_back(thread);
     end
     wait_all_queued(members);
-    for (int thread = 124; thread < 128; thread++) waiter(thread, locks[thread % 4], 0, NoDeadline, 0, 2);
+    for (int thread = 124; thread < 128; thread++)
+      waiter(thread, locks[thread%4], 0, NoDeadline, 0, 2);
     wait_for_cycle(deadline);
     foreach (locks[index]) begin
       sync.threads[index].held_lock = -1;
@@ -324,14 +340,17 @@ class sync_handoff extends sync_test;
     sync.set_lock_mode(255, LockReaderWriter);
     start_traffic(env, 0, 8);
     sync.wait_cycles(200);
-    for (int thread = 0; thread < 128; thread++) lock_worker(thread, locks, iterations, 40, 30, 64, 0);
+    for (int thread = 0; thread < 128; thread++)
+      lock_worker(thread, locks, iterations, 40, 30, 64, 0);
     wait_running();
     long_skips();
     traffic_stop = 1;
     while (traffic_running != 0) @(posedge sync.probe.clk);
     bfa_report::figure($sformatf("sync_handoff: %0d memory transactions alongside", traffic_sent));
-    bfa_report::check(sync.board.handoffs >= 200, $sformatf("only %0d hand-offs measured", sync.board.handoffs));
-    bfa_report::check(sync.board.longest_skip >= 3, $sformatf("longest skip only %0d nodes", sync.board.longest_skip));
+    bfa_report::check(sync.board.handoffs >= 200, $sformatf(
+                      "only %0d hand-offs measured", sync.board.handoffs));
+    bfa_report::check(sync.board.longest_skip >= 3, $sformatf(
+                      "longest skip only %0d nodes", sync.board.longest_skip));
   endtask
 endclass
 
@@ -339,8 +358,14 @@ endclass
 class sync_timeout extends sync_test;
   function new();
     min_checks = 600;
-    required_races = '{"expire_all_threads", "release_at_head_deadline_minus_3", "release_at_head_deadline_minus_2",
-                       "release_at_head_deadline_plus_2", "held at S0 (own node)", "queued_expiring_within_two"};
+    required_races = '{
+        "expire_all_threads",
+        "release_at_head_deadline_minus_3",
+        "release_at_head_deadline_minus_2",
+        "release_at_head_deadline_plus_2",
+        "held at S0 (own node)",
+        "queued_expiring_within_two"
+    };
   endfunction
 
   task automatic all_expire();
@@ -354,13 +379,14 @@ class sync_timeout extends sync_test;
     acquire_check(2, 12, StatusGranted);
     deadline = now() + 600;
     for (int thread = 0; thread < 128; thread++) begin
-      int lock = locks[(thread + 1) % 3];
+      int lock = locks[(thread+1)%3];
       waiter_async(thread, lock, lock == 12 && thread % 2 == 0, deadline, 2'(thread), 0);
       members.push_back(thread);
     end
     wait_all_queued(members);
     wait_running();
-    bfa_report::check(sync.board.timeout_wakes >= 128, $sformatf("%0d timeouts", sync.board.timeout_wakes));
+    bfa_report::check(sync.board.timeout_wakes >= 128, $sformatf(
+                      "%0d timeouts", sync.board.timeout_wakes));
 
     // The holders still hold, and their releases walk past the expired nodes
     for (int thread = 0; thread < 3; thread++) begin
@@ -388,7 +414,8 @@ class sync_timeout extends sync_test;
           bfa_status_t value;
           bit lost;
           sync.threads[member].acquire(14, 0, deadline, 0, value, lost);
-          if (!lost && value.state == StatusTimeout) sync.threads[member].acquire(15, 0, NoDeadline, 0, value, lost);
+          if (!lost && value.state == StatusTimeout)
+            sync.threads[member].acquire(15, 0, NoDeadline, 0, value, lost);
           if (!lost && value.state == StatusGranted) sync.threads[member].release_lock(value, lost);
           running--;
         end
@@ -448,9 +475,15 @@ endclass
 class sync_modes extends sync_test;
   function new();
     min_checks = 400;
-    required_races = '{"inserted_ahead_of_walk", "runs_merged", "unlinker_started_handoff",
-                       "reader_run_woken_together", "held at S0 (walkers)", "writer_blocked_by_readers",
-                       "unlinker_stopped_by_walkers"};
+    required_races = '{
+        "inserted_ahead_of_walk",
+        "runs_merged",
+        "unlinker_started_handoff",
+        "reader_run_woken_together",
+        "held at S0 (walkers)",
+        "writer_blocked_by_readers",
+        "unlinker_stopped_by_walkers"
+    };
   endfunction
 
   task automatic priority_order();
@@ -645,7 +678,7 @@ class sync_modes extends sync_test;
     foreach (locks[index]) acquire_check(index, locks[index], StatusGranted);
     deadline = now() + 400;
     for (int thread = 4; thread < 104; thread++) begin
-      waiter_async(thread, locks[thread % 4], 0, deadline, 0, 0);
+      waiter_async(thread, locks[thread%4], 0, deadline, 0, 0);
       members.push_back(thread);
     end
     wait_all_queued(members);
@@ -676,7 +709,7 @@ class sync_modes extends sync_test;
     waiter(4, reader_lock, 0, deadline, 0, 0);
     waiter(5, reader_lock, 1, NoDeadline, 0, 2);
     for (int thread = 10; thread < 110; thread++) begin
-      waiter_async(thread, thread < 70 ? locks[thread % 3] : spare_lock, 0, deadline, 0, 0);
+      waiter_async(thread, thread < 70 ? locks[thread%3] : spare_lock, 0, deadline, 0, 0);
       members.push_back(thread);
     end
     wait_all_queued(members);
@@ -719,12 +752,19 @@ endclass
 class sync_barrier extends sync_test;
   function new();
     min_checks = 600;
-    required_races = '{"timed_release_at_r", "timed_release_at_arrival", "arrived_while_release_pending",
-                       "two_episodes_pending", "sense_release_still_pending", "barrier_write_busy"};
+    required_races = '{
+        "timed_release_at_r",
+        "timed_release_at_arrival",
+        "arrived_while_release_pending",
+        "two_episodes_pending",
+        "sense_release_still_pending",
+        "barrier_write_busy"
+    };
   endfunction
 
   task automatic group(int barrier, int first, int count, int episodes, int think_max);
-    for (int thread = first; thread < first + count; thread++) barrier_worker(thread, barrier, episodes, think_max);
+    for (int thread = first; thread < first + count; thread++)
+      barrier_worker(thread, barrier, episodes, think_max);
   endtask
 
   virtual task body(bfa_env env);
@@ -769,7 +809,8 @@ class sync_barrier extends sync_test;
 
     // Participant counts of 0 and 129 are refused
     sync.apb_write(sync.barrier_reg(6, RegBarrierConfig), sync_env::barrier_config(1, 0, 0), error);
-    sync.apb_write(sync.barrier_reg(6, RegBarrierConfig), sync_env::barrier_config(1, 0, 129), error);
+    sync.apb_write(sync.barrier_reg(6, RegBarrierConfig), sync_env::barrier_config(1, 0, 129),
+                   error);
 
     // Wrong sense, disabled barrier and barrier numbers past the last
     sync.set_barrier(7, 1, 0, 2);
@@ -783,8 +824,8 @@ class sync_barrier extends sync_test;
     sync.set_barrier(8, 1, 0, 128);
     group(8, 0, 128, 1, 20);
     wait_running();
-    bfa_report::check(sync.board.most_woken == 128, $sformatf("at most %0d threads woke together",
-                                                               sync.board.most_woken));
+    bfa_report::check(sync.board.most_woken == 128, $sformatf(
+                      "at most %0d threads woke together", sync.board.most_woken));
 
     // A second episode closes while the first release waits for R. Each wakes its own threads
     // at its own time, and an ARRIVE whose sense still has a release pending is refused.
@@ -801,7 +842,8 @@ class sync_barrier extends sync_test;
 
     // Back-to-back arrivals at a counting barrier of one from four ports in one cycle
     sync.set_barrier(10, 1, 0, 1);
-    foreach (sync.env.axi[port]) void'(sync.post(36 + port, SyncArrive, 10, NoDeadline, 0, port == 1));
+    foreach (sync.env.axi[port])
+      void'(sync.post(36 + port, SyncArrive, 10, NoDeadline, 0, port == 1));
     foreach (sync.env.axi[port]) sync.env.axi[port].wait_idle();
     sync.wait_settled();
   endtask
@@ -862,22 +904,25 @@ class sync_reset extends sync_test;
         txn.user = UserWidth'(thread);
       end
       txn.addr_delay = 0;
-      sync.env.axi[thread % 4].send(txn);
+      sync.env.axi[thread%4].send(txn);
       first.push_back(txn);
     end
     env.release_reset(3);
     wait_running();
 
     foreach (woken_before[thread])
-      bfa_report::check(sync.threads[thread].wakes > woken_before[thread], $sformatf("thread %0d not woken by reset", thread));
+      bfa_report::check(sync.threads[thread].wakes > woken_before[thread], $sformatf(
+                        "thread %0d not woken by reset", thread));
     foreach (first[index]) begin
       longint handshake;
       sync.env.axi[first[index].port].wait_done(first[index]);
       handshake = first[index].addr_cycle;
-      bfa_report::check(env.taken_after_reset(handshake),
-                        $sformatf("%s: handshake in cycle %0d, not the second after reset (first %0d)",
-                                  first[index].describe(),
-                                  handshake, env.first_cycle));
+      bfa_report::check(env.taken_after_reset(handshake), $sformatf(
+                        "%s: handshake in cycle %0d, not the second after reset (first %0d)",
+                        first[index].describe(),
+                        handshake,
+                        env.first_cycle
+                        ));
     end
 
     // Every status reads RESET, lock modes are FIFO again and barriers disabled
@@ -885,8 +930,8 @@ class sync_reset extends sync_test;
       bfa_status_t value;
       bit lost;
       sync.threads[thread].read_status(value, lost);
-      bfa_report::check(value == '0, $sformatf("thread %0d reads %s after reset", thread,
-                                               sync_model::status_text(value)));
+      bfa_report::check(value == '0, $sformatf(
+                        "thread %0d reads %s after reset", thread, sync_model::status_text(value)));
     end
     sync.apb_read(16'(RegLockModeBase + 4 * 61), data, error);
     sync.apb_read(sync.barrier_reg(11, RegBarrierConfig), data, error);
@@ -939,14 +984,14 @@ class sync_regs extends sync_test;
     sync.wait_cycles(6);
   endtask
 
-  task automatic sync_access(int port, bit write_kind, bit [AddrWidth-1:0] addr, int len, bit [15:0] strobe,
-                             bit [5:0] atop = 0);
+  task automatic sync_access(int port, bit write_kind, bit [AddrWidth-1:0] addr, int len,
+                             bit [15:0] strobe, bit [5:0] atop = 0);
     bfa_axi_txn txn = new();
     txn.write = write_kind;
-    txn.addr = addr;
-    txn.len = 8'(len);
-    txn.size = 3'd4;
-    txn.atop = atop;
+    txn.addr  = addr;
+    txn.len   = 8'(len);
+    txn.size  = 3'd4;
+    txn.atop  = atop;
     if (write_kind) begin
       for (int beat = 0; beat <= len; beat++) begin
         txn.wdata.push_back(bfa_traffic::random_beat());
@@ -958,9 +1003,27 @@ class sync_regs extends sync_test;
   endtask
 
   virtual task body(bfa_env env);
-    bit [15:0] unmapped[$] = '{16'h0004, 16'h0008, 16'h001C, 16'h002C, 16'h0200, 16'h0A00, 16'h1018, 16'h101C,
-                               16'h17F8, 16'h1800, 16'hFFFC};
-    bit [15:0] errors[6] = '{RegErrStatus, RegErrEnable, RegErrCount, RegErrInfo, RegErrAddrLow, RegErrAddrHigh};
+    bit [15:0] unmapped[$] = '{
+        16'h0004,
+        16'h0008,
+        16'h001C,
+        16'h002C,
+        16'h0200,
+        16'h0A00,
+        16'h1018,
+        16'h101C,
+        16'h17F8,
+        16'h1800,
+        16'hFFFC
+    };
+    bit [15:0] errors[6] = '{
+        RegErrStatus,
+        RegErrEnable,
+        RegErrCount,
+        RegErrInfo,
+        RegErrAddrLow,
+        RegErrAddrHigh
+    };
     int locks[5] = '{0, 1, 77, 254, 255};
     bit error;
     read(RegId);
@@ -970,7 +1033,8 @@ class sync_regs extends sync_test;
     for (int index = 0; index < 8; index++) begin
       bit [31:0] pattern = $urandom;
       write(16'(RegPageBase + 4 * index), pattern);
-      for (int page = 0; page < 32; page++) env.model.set_page(32 * index + page, pattern[page], env.cycle);
+      for (int page = 0; page < 32; page++)
+      env.model.set_page(32 * index + page, pattern[page], env.cycle);
       read(16'(RegPageBase + 4 * index));
     end
     for (int index = 0; index < 8; index++) begin
@@ -1017,7 +1081,8 @@ class sync_regs extends sync_test;
     write(sync.barrier_reg(63, RegBarrierPeriodLow), 32'hDEAD_BEEF);
     write(sync.barrier_reg(63, RegBarrierPeriodHigh), 32'h0000_0001);
     write(sync.barrier_reg(63, RegBarrierConfig), 32'hFFFF_FFFF);
-    write(sync.barrier_reg(63, RegBarrierConfig), sync_env::barrier_config(1, 1, 128) | 32'h00FF_0F00);
+    write(sync.barrier_reg(63, RegBarrierConfig), sync_env::barrier_config(1, 1, 128
+          ) | 32'h00FF_0F00);
     for (int offset = 0; offset < 24; offset += 4) begin
       read(sync.barrier_reg(63, 5'(offset)));
       read(sync.barrier_reg(62, 5'(offset)));
@@ -1084,7 +1149,7 @@ endclass
 // Long random mix on a few locks and barriers in every mode
 class sync_random extends sync_test;
   int iterations = 24;
-  int episodes = 10;
+  int episodes   = 10;
 
   function new();
     min_checks = 4000;
@@ -1101,15 +1166,21 @@ class sync_random extends sync_test;
           int lock = locks[$urandom_range(5)];
           int barrier = $urandom_range(4);
           repeat ($urandom_range(40, 5)) @(posedge sync.probe.clk);
-          case ($urandom_range(6))
+          case ($urandom_range(
+              6
+          ))
             // The mode a lock already has, to test the busy check without changing behaviour
             0: sync.apb_write(16'(RegLockModeBase + 4 * lock), sync.model.lock_config(lock), error);
             1: sync.apb_read(sync.barrier_reg(barrier, RegBarrierState), data, error);
             2:
-            sync.apb_write(sync.barrier_reg(barrier, RegBarrierConfig),
-                           sync_env::barrier_config(sync.model.bar_enable[barrier], sync.model.bar_timed[barrier],
-                                                    int'(sync.model.bar_participants[barrier])), error);
-            3: sync.apb_read(sync.barrier_reg(barrier, 5'($urandom_range(1) * 4) + RegBarrierReleaseLow), data, error);
+            sync.apb_write(sync.barrier_reg(barrier, RegBarrierConfig), sync_env::barrier_config(
+                           sync.model.bar_enable[barrier],
+                           sync.model.bar_timed[barrier],
+                           int'(sync.model.bar_participants[barrier])
+                           ), error);
+            3:
+            sync.apb_read(sync.barrier_reg(barrier, 5'($urandom_range(1) * 4) + RegBarrierReleaseLow
+                          ), data, error);
             4: sync.apb_read(16'(RegErrStatus + 4 * $urandom_range(2)), data, error);
             default: sync.apb_read(16'(RegStatusBase + 4 * $urandom_range(127)), data, error);
           endcase
@@ -1134,7 +1205,8 @@ class sync_random extends sync_test;
     sync.set_barrier(3, 1, 1, 4, now() + 100, 31);
     sync.set_barrier(4, 1, 0, 11);
 
-    for (int thread = 0; thread < 96; thread++) lock_worker(thread, locks, iterations, 30, 40, 16, 4);
+    for (int thread = 0; thread < 96; thread++)
+      lock_worker(thread, locks, iterations, 30, 40, 16, 4);
     group(0, 96, 8);
     group(1, 104, 8);
     barrier_worker(112, 2, episodes * 2, 10);
@@ -1145,7 +1217,8 @@ class sync_random extends sync_test;
   endtask
 
   task automatic group(int barrier, int first, int count);
-    for (int thread = first; thread < first + count; thread++) barrier_worker(thread, barrier, episodes, 40);
+    for (int thread = first; thread < first + count; thread++)
+      barrier_worker(thread, barrier, episodes, 40);
   endtask
 endclass
 
@@ -1208,9 +1281,10 @@ class sync_gate_smoke extends sync_test;
     manager.write(addr, data, resp);
     bfa_report::check(resp == RespOkay, "gate smoke: line write not OKAY");
     manager.read(addr, data, responses, 4);
-    manager.atomic({AtopLoad, 1'b0, AtomicAdd}, addr + 8, 3'd3, '{bfa_traffic::random_beat()}, resp, rdata);
-    manager.atomic(AtopCompare, addr + 32, 3'd4, '{bfa_traffic::random_beat(), bfa_traffic::random_beat()}, resp,
+    manager.atomic({AtopLoad, 1'b0, AtomicAdd}, addr + 8, 3'd3, '{bfa_traffic::random_beat()}, resp,
                    rdata);
+    manager.atomic(AtopCompare, addr + 32, 3'd4,
+                   '{bfa_traffic::random_beat(), bfa_traffic::random_beat()}, resp, rdata);
     manager.read(addr, data, responses, 4);
   endtask
 
@@ -1228,9 +1302,11 @@ class sync_gate_smoke extends sync_test;
     wait_running();
     sync.wait_settled();
     expect_order("gate smoke", '{5});
-    bfa_report::check(sync.board.handoffs == 1 && sync.board.timeout_wakes == 1,
-                      $sformatf("%0d hand-offs and %0d timeouts, expected one of each", sync.board.handoffs,
-                                sync.board.timeout_wakes));
+    bfa_report::check(sync.board.handoffs == 1 && sync.board.timeout_wakes == 1, $sformatf(
+                      "%0d hand-offs and %0d timeouts, expected one of each",
+                      sync.board.handoffs,
+                      sync.board.timeout_wakes
+                      ));
   endtask
 endclass
 

@@ -32,8 +32,9 @@ class sync_thread;
 
   // TRANSACTIONS
 
-  function bfa_axi_txn command_txn(bfa_sync_kind_e kind, int index, sync_time_t deadline = NoDeadline,
-                                   bit [1:0] level = 0, bit sense_value = 0);
+  function bfa_axi_txn command_txn(bfa_sync_kind_e kind, int index,
+                                   sync_time_t deadline = NoDeadline, bit [1:0] level = 0,
+                                   bit sense_value = 0);
     bfa_axi_txn txn = new();
     beat_data_t data = {$urandom, $urandom, $urandom, $urandom};
     bit [15:0] offset = {1'b0, kind, 8'(index), 4'b0};
@@ -58,8 +59,8 @@ class sync_thread;
     lost = txn.dropped;
   endtask
 
-  task automatic command(bfa_sync_kind_e kind, int index, sync_time_t deadline, bit [1:0] level, bit sense_value,
-                         output bit [1:0] resp, output bit lost);
+  task automatic command(bfa_sync_kind_e kind, int index, sync_time_t deadline, bit [1:0] level,
+                         bit sense_value, output bit [1:0] resp, output bit lost);
     bfa_axi_txn txn = command_txn(kind, index, deadline, level, sense_value);
     send(txn, lost);
     resp = txn.bresp;
@@ -103,8 +104,8 @@ class sync_thread;
 
   // LOCKS AND SEMAPHORES
 
-  task automatic acquire(int lock, bit shared, sync_time_t deadline, bit [1:0] level, output bfa_status_t value,
-                         output bit lost);
+  task automatic acquire(int lock, bit shared, sync_time_t deadline, bit [1:0] level,
+                         output bfa_status_t value, output bit lost);
     bit [1:0] resp;
     busy = 1;
     clear_wake_pending();
@@ -115,10 +116,11 @@ class sync_thread;
         StatusGranted: begin
           granted++;
           if (int'(value.index) == lock) begin
-            held_lock = lock;
+            held_lock   = lock;
             held_shared = value.shared;
             // Units of a semaphore are not exclusive
-            if (env.model.lock_mode[lock] != LockSemaphore) env.board.claim(number, lock, value.shared);
+            if (env.model.lock_mode[lock] != LockSemaphore)
+              env.board.claim(number, lock, value.shared);
           end
         end
         StatusTimeout: timeouts++;
@@ -152,8 +154,8 @@ class sync_thread;
 
   // Gives up the mutex it holds and sleeps on the condition variable. It returns holding the
   // mutex again when the value reads GRANTED, and still holding it after a refusal or rejection.
-  task automatic wait_on(int condition, sync_time_t deadline, bit [1:0] level, output bfa_status_t value,
-                         output bit lost);
+  task automatic wait_on(int condition, sync_time_t deadline, bit [1:0] level,
+                         output bfa_status_t value, output bit lost);
     bit [1:0] resp;
     int mutex = held_lock;
     busy = 1;
@@ -167,7 +169,7 @@ class sync_thread;
       case (value.state)
         StatusGranted: begin
           granted++;
-          held_lock = int'(value.index);
+          held_lock   = int'(value.index);
           held_shared = 0;
           env.board.claim(number, held_lock, 0);
         end
@@ -183,7 +185,7 @@ class sync_thread;
         default: ;
       endcase
       if (kept && mutex >= 0) begin
-        held_lock = mutex;
+        held_lock   = mutex;
         held_shared = 0;
         env.board.claim(number, mutex, 0);
       end
