@@ -45,6 +45,7 @@ module bfa_lock_engine
   localparam int unsigned CountWidth = $clog2(NumVisitors + 2);
 
   typedef logic [NumNodes-1:0] node_set_t;
+  typedef bfa_node_sets#(NumNodes) node_sets;
 
   // PARAMETER CHECKS
   if (NumWalkers < 2) begin : g_few_walkers
@@ -54,16 +55,6 @@ module bfa_lock_engine
   if (NumNodes > 2 ** ThreadIdWidth || NumLocks > 2 ** LockIdWidth) begin : g_too_large
     $error("bfa_lock_engine sizes exceed the package index widths");
   end
-
-  function automatic node_set_t decode(input logic [ThreadIdWidth-1:0] index);
-    node_set_t set;
-    for (int unsigned n = 0; n < NumNodes; n++) set[n] = index == ThreadIdWidth'(n);
-    return set;
-  endfunction
-
-  function automatic logic is_acquire(input bfa_sync_kind_e kind);
-    return kind == SyncAcquire || kind == SyncAcquireShared;
-  endfunction
 
   // NODE STATE
   bfa_waiter_node_t [NumNodes-1:0] nodes;
@@ -330,7 +321,7 @@ module bfa_lock_engine
         s1_cmd_q.thread <= requeue_node;
         s1_cmd_q.level  <= requeue_level;
         s1_lock_q       <= requeue_mutex;
-        s1_thread_q     <= decode(requeue_node);
+        s1_thread_q     <= node_sets::decode(requeue_node);
       end else if (wait_first) begin
         s1_lock_q <= s1_cmd_q.index;
       end
@@ -505,7 +496,7 @@ module bfa_lock_engine
   // The unlinker stops while every walker is committed, because its removal may start a
   // hand-off that needs one.
   assign pause_unlink = committed >= CountWidth'(NumWalkers);
-  assign transit = decode(
+  assign transit = node_sets::decode(
       requeue_node
   ) & {NumNodes{requeue_valid}} | s1_thread_q & {NumNodes{s1_requeue_q}};
   assign requeue_granted = s1_thread_q & {NumNodes{requeue_grant}};
@@ -709,7 +700,7 @@ module bfa_lock_engine
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= (owed_q & ~wakes) | (decode(thread) & {NumNodes{fresh_insert}});
+      owed_q <= (owed_q & ~wakes) | (node_sets::decode(thread) & {NumNodes{fresh_insert}});
     end
   end
 
@@ -742,7 +733,7 @@ module bfa_lock_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wakes & ~owed_q) == '0);
 
   a_insert_not_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !fresh_insert || (owed_q & decode(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fresh_insert || (owed_q & node_sets::decode(
       thread
   )) == '0);
 

@@ -54,25 +54,7 @@ module bfa_lock_intake
   localparam int unsigned NumWalkers = NumVisitors - 1;
 
   typedef logic [NumNodes-1:0] node_set_t;
-
-  function automatic node_set_t decode(input logic [ThreadIdWidth-1:0] index);
-    node_set_t set;
-    for (int unsigned n = 0; n < NumNodes; n++) set[n] = index == ThreadIdWidth'(n);
-    return set;
-  endfunction
-
-  function automatic logic is_acquire(input bfa_sync_kind_e kind);
-    return kind == SyncAcquire || kind == SyncAcquireShared;
-  endfunction
-
-  function automatic logic is_signal(input bfa_sync_kind_e kind);
-    return kind == SyncSignal || kind == SyncBroadcast;
-  endfunction
-
-  // Commands that may start a walk in S1
-  function automatic logic is_walk_start(input bfa_sync_kind_e kind);
-    return kind == SyncRelease || kind == SyncWait || is_signal(kind);
-  endfunction
+  typedef bfa_node_sets#(NumNodes) node_sets;
 
   // Fields of the shared command that S0 has no use for
   /* verilator lint_off UNUSEDSIGNAL */
@@ -179,7 +161,7 @@ module bfa_lock_intake
   logic                        hold_post;
 
   always_comb begin
-    arriving = decode(cmd_i.thread);
+    arriving = node_sets::decode(cmd_i.thread);
     own_stale = |(arriving & linked_i & expired_i);
 
     move_busy = s1_signal;

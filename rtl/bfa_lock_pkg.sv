@@ -71,4 +71,40 @@ package bfa_lock_pkg;
     logic ahead;   // the new node precedes the visited one
   } bfa_walk_insert_t;
 
+  // COMMAND KINDS
+  function automatic logic is_acquire(input bfa_sync_kind_e kind);
+    return kind == SyncAcquire || kind == SyncAcquireShared;
+  endfunction
+
+  function automatic logic is_signal(input bfa_sync_kind_e kind);
+    return kind == SyncSignal || kind == SyncBroadcast;
+  endfunction
+
+  // Commands that may start a walk in S1
+  function automatic logic is_walk_start(input bfa_sync_kind_e kind);
+    return kind == SyncRelease || kind == SyncWait || is_signal(kind);
+  endfunction
+
+  // NODE SETS
+  // The width of a node set follows the node count of the build, so these functions sit in a
+  // class parameterized by that count.
+  virtual class bfa_node_sets #(
+      parameter int unsigned NumNodes = 2 ** ThreadIdWidth
+  );
+    static function automatic logic [NumNodes-1:0] decode(input logic [ThreadIdWidth-1:0] index);
+      logic [NumNodes-1:0] set;
+      for (int unsigned n = 0; n < NumNodes; n++) set[n] = index == ThreadIdWidth'(n);
+      return set;
+    endfunction
+
+    static function automatic bfa_waiter_node_t pick(input bfa_waiter_node_t [NumNodes-1:0] nodes,
+                                                     input logic [NumNodes-1:0] set);
+      bfa_waiter_node_t node = '0;
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        if (set[n]) node |= nodes[n];
+      end
+      return node;
+    endfunction
+  endclass
+
 endpackage

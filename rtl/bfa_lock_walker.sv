@@ -49,21 +49,7 @@ module bfa_lock_walker
   localparam int unsigned NumNodes = Cfg.num_threads;
 
   typedef logic [NumNodes-1:0] node_set_t;
-
-  function automatic node_set_t decode(input logic [ThreadIdWidth-1:0] index);
-    node_set_t set;
-    for (int unsigned n = 0; n < NumNodes; n++) set[n] = index == ThreadIdWidth'(n);
-    return set;
-  endfunction
-
-  function automatic bfa_waiter_node_t pick(input bfa_waiter_node_t [NumNodes-1:0] nodes,
-                                            input node_set_t set);
-    bfa_waiter_node_t node = '0;
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      if (set[n]) node |= nodes[n];
-    end
-    return node;
-  endfunction
+  typedef bfa_node_sets#(NumNodes) node_sets;
 
   bfa_walk_t walk_q;
   bfa_walk_t walk;
@@ -126,8 +112,8 @@ module bfa_lock_walker
       members[n]  = nodes_i[n].linked && nodes_i[n].reader && nodes_i[n].run == walk_q.state.run;
       run_last[n] = members[n] && !nodes_i[n].next_same_run;
     end
-    leader = pick(nodes_i, decode(walk_q.state.run));
-    closer = pick(nodes_i, run_last);
+    leader = node_sets::pick(nodes_i, node_sets::decode(walk_q.state.run));
+    closer = node_sets::pick(nodes_i, run_last);
   end
 
   // VISIT
@@ -169,14 +155,14 @@ module bfa_lock_walker
   node_set_t continue_hit;
 
   always_comb begin
-    continue_hit = decode(continue_node);
+    continue_hit = node_sets::decode(continue_node);
 
     next_walk_o = '0;
     next_walk_o.valid = 1'b1;
     next_walk_o.lock = walk.lock;
     next_walk_o.readers = walk.readers && !readers_leave_i;
     next_walk_o.node = continue_node;
-    next_walk_o.state = pick(nodes_i, continue_hit);
+    next_walk_o.state = node_sets::pick(nodes_i, continue_hit);
     next_walk_o.expired = |(continue_hit & (expired_i | expiring_i));
     next_walk_o.resume = continue_node;
     next_walk_o.resume_level = continue_level;
@@ -216,8 +202,8 @@ module bfa_lock_walker
       cut_o.following_level = closer.next_level;
       cut_o.following_reader = closer.next_reader;
     end else if (writer_grant_o || moved_o) begin
-      granted_o = decode(walk.node) & {NumNodes{writer_grant_o}};
-      cut_nodes_o = decode(walk.node);
+      granted_o = node_sets::decode(walk.node) & {NumNodes{writer_grant_o}};
+      cut_nodes_o = node_sets::decode(walk.node);
       cut_o.valid = 1'b1;
       cut_o.prior_valid = visited.prev_valid;
       cut_o.prior = visited.prev;
@@ -242,9 +228,9 @@ module bfa_lock_walker
     end
     cut_prior_o = '0;
     if (reader_grant_o) begin
-      cut_prior_o = pick(nodes_i, run_prior);
+      cut_prior_o = node_sets::pick(nodes_i, run_prior);
     end else if (writer_grant_o || moved_o) begin
-      cut_prior_o = pick(nodes_i, node_prior);
+      cut_prior_o = node_sets::pick(nodes_i, node_prior);
     end
   end
 
@@ -287,7 +273,7 @@ module bfa_lock_walker
   node_set_t linked_nodes;
 
   always_comb begin
-    visit_hit = decode(walk.node);
+    visit_hit = node_sets::decode(walk.node);
     for (int unsigned n = 0; n < NumNodes; n++) begin
       foreign[n] = members[n] && nodes_i[n].lock != walk.lock;
       linked_nodes[n] = nodes_i[n].linked;
@@ -296,7 +282,7 @@ module bfa_lock_walker
 
   // The copy taken a cycle early must match the node as it is now
   a_copy_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_q.valid || (visited == pick(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_q.valid || (visited == node_sets::pick(
       nodes_i, visit_hit
   ) && walk.expired == |(visit_hit & expired_i)));
 
@@ -318,8 +304,8 @@ module bfa_lock_walker
     walk_q.valid && insert_first_q |-> !inserted_fresh_i.reader);
 
   a_cut_prior :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_prior_o == (cut_o.prior_valid ? pick(
-      nodes_i, decode(cut_o.prior)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_prior_o == (cut_o.prior_valid ? node_sets::pick(
+      nodes_i, node_sets::decode(cut_o.prior)
   ) : '0));
 
   a_granted_live :

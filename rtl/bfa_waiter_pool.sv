@@ -63,6 +63,7 @@ module bfa_waiter_pool
   localparam int unsigned NumLocks = Cfg.num_locks;
 
   typedef logic [NumNodes-1:0] node_set_t;
+  typedef bfa_node_sets#(NumNodes) node_sets;
 
   bfa_waiter_node_t [NumNodes-1:0] node_q;
   bfa_waiter_node_t [NumNodes-1:0] node_d;
@@ -72,27 +73,12 @@ module bfa_waiter_pool
   assign nodes_o  = node_q;
   assign queued_o = queued_q;
 
-  function automatic node_set_t decode(input logic [ThreadIdWidth-1:0] index);
-    node_set_t set;
-    for (int unsigned n = 0; n < NumNodes; n++) set[n] = index == ThreadIdWidth'(n);
-    return set;
-  endfunction
-
   function automatic logic [ThreadIdWidth-1:0] encode(input node_set_t set);
     logic [ThreadIdWidth-1:0] index = '0;
     for (int unsigned n = 0; n < NumNodes; n++) begin
       if (set[n]) index |= ThreadIdWidth'(n);
     end
     return index;
-  endfunction
-
-  function automatic bfa_waiter_node_t pick(input bfa_waiter_node_t [NumNodes-1:0] nodes,
-                                            input node_set_t set);
-    bfa_waiter_node_t node = '0;
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      if (set[n]) node |= nodes[n];
-    end
-    return node;
   endfunction
 
   // NODE FLAGS
@@ -188,14 +174,15 @@ module bfa_waiter_pool
           (last[n] || node_q[n].next_level < lookup_i.level);
     end
     head_hit = match & first;
-    head = pick(node_q, head_hit);
+    head = node_sets::pick(node_q, head_hit);
 
     // A priority queue inserts after the last node at or above the new level, others at the tail
     anchor_hit = (lookup_i.mode == LockPriority) ? level_last : (match & last);
     anchor_valid = |anchor_hit;
-    anchor = pick(node_q, anchor_hit);
+    anchor = node_sets::pick(node_q, anchor_hit);
 
-    follow_hit = anchor_valid ? (decode(anchor.next) & {NumNodes{anchor.next_valid}}) : head_hit;
+    follow_hit = anchor_valid ? (node_sets::decode(anchor.next) & {NumNodes{anchor.next_valid}}) :
+        head_hit;
 
     // The cut on the lookup's lock is the one that takes a node of its queue, so S1's own
     // flags and lock compares stay out of the select
@@ -212,10 +199,10 @@ module bfa_waiter_pool
     follow_removed = anchor_valid ? |(anchor_hit & next_removed) : |(head_hit & removed);
 
     // Neighbours taken by a grant in this cycle are bridged by the cut
-    prev_hit = anchor_removed ? (decode(lookup_cut.prior) & {NumNodes{lookup_cut.prior_valid}}) :
-        anchor_hit;
-    next_hit = follow_removed ?
-        (decode(lookup_cut.following) & {NumNodes{lookup_cut.following_valid}}) : follow_hit;
+    prev_hit = anchor_removed ?
+        (node_sets::decode(lookup_cut.prior) & {NumNodes{lookup_cut.prior_valid}}) : anchor_hit;
+    next_hit = follow_removed ? (node_sets::decode(lookup_cut.following) &
+                                 {NumNodes{lookup_cut.following_valid}}) : follow_hit;
     // Both candidates for the node before the new one are read in parallel, and whether the
     // anchor goes, which settles late, only selects
     prev_node = anchor_removed ? lookup_prior : anchor;
@@ -317,8 +304,8 @@ module bfa_waiter_pool
   always_comb begin
     candidate[First] = unlink_first_node_i;
     candidate[Lowest] = unlink_lowest_node_i;
-    candidate_node[First] = pick(node_q, unlink_first_hit_i);
-    candidate_node[Lowest] = pick(node_q, unlink_lowest_i);
+    candidate_node[First] = node_sets::pick(node_q, unlink_first_hit_i);
+    candidate_node[Lowest] = node_sets::pick(node_q, unlink_lowest_i);
 
     for (int unsigned c = 0; c < 2; c++) begin
       for (int unsigned n = 0; n < NumNodes; n++) begin
@@ -326,7 +313,7 @@ module bfa_waiter_pool
             node_q[n].next == candidate[c];
         candidate_after[c][n] = linked[n] && node_q[n].prev_valid && node_q[n].prev == candidate[c];
       end
-      candidate_prev[c] = pick(node_q, candidate_before[c]);
+      candidate_prev[c] = node_sets::pick(node_q, candidate_before[c]);
 
       // A run keeps the number of its first node: pass it on, or merge a later run into the
       // earlier one
@@ -356,7 +343,7 @@ module bfa_waiter_pool
     // The node behind an unlinked first node, as it will be in the next cycle: first itself,
     // and so the number of its run
     successor_hit_o = candidate_after[chosen];
-    successor_o = pick(node_q, candidate_after[chosen]);
+    successor_o = node_sets::pick(node_q, candidate_after[chosen]);
     successor_o.prev_valid = 1'b0;
     successor_o.prev = '0;
     successor_o.run = gone.next;
@@ -534,7 +521,7 @@ module bfa_waiter_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni) &lock_sound);
 
   a_insert_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !insert_valid_i || !(|(decode(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !insert_valid_i || !(|(node_sets::decode(
       lookup_i.node
   ) & linked)));
 
@@ -543,9 +530,9 @@ module bfa_waiter_pool
     !unlink_valid_i || unlink_hit_i == (unlink_first_i ? unlink_first_hit_i : unlink_lowest_i));
 
   a_neighbours_found :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !unlink_valid_i || (after_gone == (decode(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !unlink_valid_i || (after_gone == (node_sets::decode(
       gone.next
-  ) & {NumNodes{gone.next_valid}}) && before_gone == (decode(
+  ) & {NumNodes{gone.next_valid}}) && before_gone == (node_sets::decode(
       gone.prev
   ) & {NumNodes{gone.prev_valid}})));
 
@@ -560,7 +547,9 @@ module bfa_waiter_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(removed & unlink_hit)));
 
   a_prior_by_pointer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) prev_node == pick(node_q, prev_hit));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prev_node == node_sets::pick(
+      node_q, prev_hit
+  ));
 
   a_fresh_by_pointer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -574,7 +563,7 @@ module bfa_waiter_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni) follow_removed == |(follow_hit & removed));
 
   a_lookup_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !insert_valid_i || lookup_hit_i == decode(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !insert_valid_i || lookup_hit_i == node_sets::decode(
       lookup_i.node
   ));
 
