@@ -120,36 +120,87 @@ module bfa_lock_table
     end
   end
 
+  // WRITER VIEW
+  // Mode, held and holder of a lock with the writer grants and releases of this cycle applied,
+  // for both reads. The S1 write comes last, because it settles late.
+  typedef struct packed {
+    bfa_lock_mode_e mode;
+    logic           held;
+    logic           holder;  // read_thread_i holds it
+  } writer_view_t;
+
+  function automatic writer_view_t writer_view(input logic [LockIdWidth-1:0] lock);
+    writer_view_t                     view;
+    logic                             base_held;
+    logic         [ThreadIdWidth-1:0] base_holder;
+    logic                             visitor_writer;
+    logic         [ThreadIdWidth-1:0] visitor_holder;
+
+    view.mode   = LockFifo;
+    base_held   = 1'b0;
+    base_holder = '0;
+    for (int unsigned index = 0; index < NumLocks; index++) begin
+      if (lock == LockIdWidth'(index)) begin
+        view.mode   = lock_cfg_i[index].mode;
+        base_held   = held_q[index];
+        base_holder = holder_q[index];
+      end
+    end
+
+    visitor_writer = 1'b0;
+    visitor_holder = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (holder_grant[v] && walks_i[v].valid && walks_i[v].lock == lock) begin
+        visitor_writer = 1'b1;
+        visitor_holder = walks_i[v].node;
+      end
+    end
+
+    view.held = base_held || visitor_writer;
+    view.holder = visitor_writer ? visitor_holder == read_thread_i :
+        base_held && base_holder == read_thread_i;
+
+    if (s1_write_i && s1_lock_i == lock) begin
+      if (grant_writer_i) begin
+        view.held   = 1'b1;
+        view.holder = s1_thread_i == read_thread_i;
+      end
+      if (release_writer_i) begin
+        view.held   = 1'b0;
+        view.holder = 1'b0;
+      end
+    end
+    return view;
+  endfunction
+
   // READ AT ACCEPTANCE
   // Only what S1 checks leaves here: whether the thread holds or reads the lock and whether
   // anyone else reads it. The S1 write of this cycle comes last, because it settles late.
-  node_set_t                     row;
-  logic      [  NumVisitors-1:0] visitor_here;  // a visitor grants readers of the lock
-  logic      [  NumVisitors-1:0] visitor_reader;
-  logic      [  NumVisitors-1:0] visitor_others;
-  logic      [  NumVisitors-1:0] visitor_others_left;
-  logic                          base_held;
-  logic      [ThreadIdWidth-1:0] base_holder;
-  logic                          base_readers;
-  logic                          visitor_writer;
-  logic      [ThreadIdWidth-1:0] visitor_holder;
-  logic                          row_reader;
-  logic                          row_others;
-  logic                          row_others_left;  // without the thread of S1
-  logic                          s1_here;
-  logic                          s1_same_thread;
+  writer_view_t                   read_view;
+  node_set_t                      row;
+  logic         [NumVisitors-1:0] visitor_here;  // a visitor grants readers of the lock
+  logic         [NumVisitors-1:0] visitor_reader;
+  logic         [NumVisitors-1:0] visitor_others;
+  logic         [NumVisitors-1:0] visitor_others_left;
+  logic                           base_readers;
+  logic                           row_reader;
+  logic                           row_others;
+  logic                           row_others_left;  // without the thread of S1
+  logic                           s1_here;
+  logic                           s1_same_thread;
 
   always_comb begin
-    read_mode_o = LockFifo;
-    base_held = 1'b0;
-    base_holder = '0;
+    read_view = writer_view(read_lock_i);
+    read_mode_o = read_view.mode;
+    read_held_o = read_view.held;
+    read_holder_o = read_view.holder;
+  end
+
+  always_comb begin
     base_readers = 1'b0;
     row = '0;
     for (int unsigned index = 0; index < NumLocks; index++) begin
       if (read_lock_i == LockIdWidth'(index)) begin
-        read_mode_o = lock_cfg_i[index].mode;
-        base_held = held_q[index];
-        base_holder = holder_q[index];
         base_readers = readers_any_q[index];
         row = readers_q[index];
       end
@@ -157,17 +208,11 @@ module bfa_lock_table
 
     // Each visitor's granted readers are reduced before its lock compare, so the compare
     // selects single bits rather than a 128-bit set.
-    visitor_writer = 1'b0;
-    visitor_holder = '0;
     for (int unsigned v = 0; v < NumVisitors; v++) begin
       visitor_here[v] = reader_grant_i[v] && walks_i[v].valid && walks_i[v].lock == read_lock_i;
       visitor_reader[v] = |(granted_i[v] & read_thread_hit_i);
       visitor_others[v] = |(granted_i[v] & ~read_thread_hit_i);
       visitor_others_left[v] = |(granted_i[v] & ~read_thread_hit_i & ~s1_thread_hit_i);
-      if (holder_grant[v] && walks_i[v].valid && walks_i[v].lock == read_lock_i) begin
-        visitor_writer = 1'b1;
-        visitor_holder = walks_i[v].node;
-      end
     end
 
     row_reader = |(row & read_thread_hit_i) || |(visitor_here & visitor_reader);
@@ -176,9 +221,6 @@ module bfa_lock_table
         |(visitor_here & visitor_others_left);
 
     // Visitor grants
-    read_held_o = base_held || visitor_writer;
-    read_holder_o = visitor_writer ? visitor_holder == read_thread_i :
-        base_held && base_holder == read_thread_i;
     read_readers_o = base_readers || |visitor_here;
     read_reader_o = row_reader;
     read_other_readers_o = row_others;
@@ -187,18 +229,10 @@ module bfa_lock_table
     s1_here = s1_write_i && s1_lock_i == read_lock_i;
     s1_same_thread = s1_thread_i == read_thread_i;
     if (s1_here) begin
-      if (grant_writer_i) begin
-        read_held_o   = 1'b1;
-        read_holder_o = s1_same_thread;
-      end
       if (grant_reader_i) begin
         read_readers_o = 1'b1;
         if (s1_same_thread) read_reader_o = 1'b1;
         else read_other_readers_o = 1'b1;
-      end
-      if (release_writer_i) begin
-        read_held_o   = 1'b0;
-        read_holder_o = 1'b0;
       end
       if (release_reader_i) begin
         read_readers_o = readers_left_i;
@@ -208,6 +242,17 @@ module bfa_lock_table
     end
   end
 
+  // SECOND READ
+  // The lock number comes from flops, so this read runs beside the first one.
+  writer_view_t second_view;
+
+  always_comb begin
+    second_view = writer_view(second_lock_i);
+    second_mode_o = second_view.mode;
+    second_held_o = second_view.held;
+    second_holder_o = second_view.holder;
+  end
+
   // S1 COUNT READ
   // Only S1 uses a count, so it is read there from the flops and needs no forwarding. A post of
   // this cycle is added by S1 itself.
@@ -215,50 +260,6 @@ module bfa_lock_table
     s1_count_o = '0;
     for (int unsigned index = 0; index < NumLocks; index++) begin
       if (s1_lock_i == LockIdWidth'(index)) s1_count_o = count_q[index];
-    end
-  end
-
-  // SECOND READ
-  // The lock number comes from flops, so this read runs beside the first one.
-  logic                     second_base_held;
-  logic [ThreadIdWidth-1:0] second_base_holder;
-  logic                     second_writer;
-  logic [ThreadIdWidth-1:0] second_writer_node;
-
-  always_comb begin
-    second_mode_o = LockFifo;
-    second_base_held = 1'b0;
-    second_base_holder = '0;
-    for (int unsigned index = 0; index < NumLocks; index++) begin
-      if (second_lock_i == LockIdWidth'(index)) begin
-        second_mode_o = lock_cfg_i[index].mode;
-        second_base_held = held_q[index];
-        second_base_holder = holder_q[index];
-      end
-    end
-
-    second_writer = 1'b0;
-    second_writer_node = '0;
-    for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (holder_grant[v] && walks_i[v].valid && walks_i[v].lock == second_lock_i) begin
-        second_writer = 1'b1;
-        second_writer_node = walks_i[v].node;
-      end
-    end
-
-    second_held_o = second_base_held || second_writer;
-    second_holder_o = second_writer ? second_writer_node == read_thread_i :
-        second_base_held && second_base_holder == read_thread_i;
-
-    if (s1_write_i && s1_lock_i == second_lock_i) begin
-      if (grant_writer_i) begin
-        second_held_o   = 1'b1;
-        second_holder_o = s1_thread_i == read_thread_i;
-      end
-      if (release_writer_i) begin
-        second_held_o   = 1'b0;
-        second_holder_o = 1'b0;
-      end
     end
   end
 
