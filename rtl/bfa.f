@@ -35,6 +35,7 @@ rtl/bfa_lock_table.sv
 rtl/bfa_lock_node_flags.sv
 rtl/bfa_lock_checks.sv
 rtl/bfa_lock_intake.sv
+rtl/bfa_lock_s1_regs.sv
 rtl/bfa_lock_engine.sv
 rtl/bfa_barrier.sv
 rtl/bfa_thread_status.sv

@@ -270,76 +270,55 @@ module bfa_lock_engine
   );
 
   // S1 REGISTERS
-  // The second read is registered in every cycle and S1 picks it by s1_alt_q, so the first
-  // read's path from cmd_i meets no select.
   logic step_next;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q      <= 1'b0;
-      s1_second_q     <= 1'b0;
-      s1_step_q       <= 1'b0;
-      s1_requeue_q    <= 1'b0;
-      s1_alt_q        <= 1'b0;
-      s1_cmd_q        <= '0;
-      s1_lock_q       <= '0;
-      s1_thread_q     <= '0;
-      s1_mode_q       <= LockFifo;
-      s1_held_q       <= 1'b0;
-      s1_holder_q     <= 1'b0;
-      s1_readers_q    <= 1'b0;
-      s1_reader_q     <= 1'b0;
-      s1_others_q     <= 1'b0;
-      s1_visited_q    <= '0;
-      s1_alt_mode_q   <= LockFifo;
-      s1_alt_held_q   <= 1'b0;
-      s1_alt_holder_q <= 1'b0;
-    end else begin
-      s1_valid_q      <= accept;
-      s1_second_q     <= wait_first;
-      s1_step_q       <= step_next;
-      s1_requeue_q    <= requeue_valid;
-      s1_alt_q        <= requeue_valid || (accept && wait_ready);
-      s1_alt_mode_q   <= second_mode;
-      s1_alt_held_q   <= second_held;
-      s1_alt_holder_q <= second_holder;
-      if (accept) begin
-        s1_cmd_q     <= cmd_i;
-        s1_lock_q    <= wait_ready ? presented_mutex : cmd_i.index;
-        s1_thread_q  <= arriving;
-        s1_mode_q    <= read_mode;
-        s1_held_q    <= read_held;
-        s1_holder_q  <= read_holder;
-        s1_readers_q <= read_readers;
-        s1_reader_q  <= read_reader;
-        s1_others_q  <= read_others;
-        s1_visited_q <= visiting;
-      end else if (requeue_valid) begin
-        s1_cmd_q        <= '0;
-        s1_cmd_q.kind   <= SyncAcquire;
-        s1_cmd_q.index  <= requeue_mutex;
-        s1_cmd_q.thread <= requeue_node;
-        s1_cmd_q.level  <= requeue_level;
-        s1_lock_q       <= requeue_mutex;
-        s1_thread_q     <= node_sets::decode(requeue_node);
-      end else if (wait_first) begin
-        s1_lock_q <= s1_cmd_q.index;
-      end
-    end
-  end
-
-  // The mode of the queue that S1 may insert into steers the pool's anchor at every node, so it
-  // has a register of its own. A WAIT's first cycle inserts nothing, and its second keeps the
-  // condition variable's mode.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_lookup_mode_q <= LockFifo;
-    end else if (accept) begin
-      s1_lookup_mode_q <= read_mode;
-    end else if (requeue_valid) begin
-      s1_lookup_mode_q <= second_mode;
-    end
-  end
+  bfa_lock_s1_regs #(
+      .Cfg        (Cfg),
+      .NumVisitors(NumVisitors)
+  ) u_s1_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .accept_i         (accept),
+      .cmd_i            (cmd_i),
+      .arriving_i       (arriving),
+      .wait_ready_i     (wait_ready),
+      .presented_mutex_i(presented_mutex),
+      .visiting_i       (visiting),
+      .read_mode_i      (read_mode),
+      .read_held_i      (read_held),
+      .read_holder_i    (read_holder),
+      .read_readers_i   (read_readers),
+      .read_reader_i    (read_reader),
+      .read_others_i    (read_others),
+      .second_mode_i    (second_mode),
+      .second_held_i    (second_held),
+      .second_holder_i  (second_holder),
+      .requeue_valid_i  (requeue_valid),
+      .requeue_node_i   (requeue_node),
+      .requeue_mutex_i  (requeue_mutex),
+      .requeue_level_i  (requeue_level),
+      .wait_first_i     (wait_first),
+      .step_i           (step_next),
+      .s1_valid_o       (s1_valid_q),
+      .s1_second_o      (s1_second_q),
+      .s1_step_o        (s1_step_q),
+      .s1_requeue_o     (s1_requeue_q),
+      .s1_alt_o         (s1_alt_q),
+      .s1_cmd_o         (s1_cmd_q),
+      .s1_lock_o        (s1_lock_q),
+      .s1_thread_o      (s1_thread_q),
+      .s1_mode_o        (s1_mode_q),
+      .s1_held_o        (s1_held_q),
+      .s1_holder_o      (s1_holder_q),
+      .s1_readers_o     (s1_readers_q),
+      .s1_reader_o      (s1_reader_q),
+      .s1_others_o      (s1_others_q),
+      .s1_visited_o     (s1_visited_q),
+      .s1_alt_mode_o    (s1_alt_mode_q),
+      .s1_alt_held_o    (s1_alt_held_q),
+      .s1_alt_holder_o  (s1_alt_holder_q),
+      .s1_lookup_mode_o (s1_lookup_mode_q)
+  );
 
   // S1 CHECKS
   logic             [  NumVisitors-1:0] visited;
@@ -718,13 +697,6 @@ module bfa_lock_engine
 
   a_move_on_condition :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &move_on_condition);
-
-  a_requeue_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(s1_requeue_q && (s1_valid_q || s1_second_q)));
-
-  a_step_follows_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_step_q |-> s1_second_q);
 
   a_one_wake_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_wake_o & timeout_wake_o) == '0);

@@ -9,6 +9,7 @@ rtl/bfa_lock_table.sv
 rtl/bfa_lock_node_flags.sv
 rtl/bfa_lock_checks.sv
 rtl/bfa_lock_intake.sv
+rtl/bfa_lock_s1_regs.sv
 rtl/bfa_lock_engine.sv
 dv/unit/lock/tb_lock_engine_core.sv
 dv/unit/lock/tb_bfa_lock_engine.sv
