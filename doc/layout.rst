@@ -2,7 +2,7 @@
 Layout
 ======
 
-The whole block is about 815,000 cells, so we place and route it unit by unit, and each unit
+The whole block is about 821,000 cells, so we place and route it unit by unit, and each unit
 layout stays under 40,000 cells as synthesized. ``make pnr`` runs every layout named in
 ``syn/layouts.txt``, one after another, and ``make pnr-unit LAYOUT=NAME`` runs one of them.
 ``make -k pnr`` goes on past a layout that fails. Which tool runs each step is given in
@@ -96,9 +96,9 @@ Results
 Slacks are in picoseconds and area is the standard-cell area. Every row but ``lock`` comes from
 one ``make -k pnr`` of all ten layouts at release 1.0, one after another on three cores, which
 took 46 minutes on a machine that ran the CI checks beside it. The ``lock`` row comes from ``make
-pnr-unit LAYOUT=lock`` on two cores, after semaphores, condition variables and the S1 timing
-change of the lock engine. Every layout ends with every net routed, no DRC violation and no
-negative slack at either corner.
+pnr-unit LAYOUT=lock`` on two cores, after semaphores, condition variables, the S1 timing
+change of the lock engine and the move of its S1 registers into ``bfa_lock_s1_regs``. Every
+layout ends with every net routed, no DRC violation and no negative slack at either corner.
 
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
@@ -111,7 +111,7 @@ Layout            Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC
 ``coh_agent``               34,093        50,830      6,414    385.9    26.6    654.9    17.7   0        0     3.3
 ``axi_port``                39,207        47,374      6,379    108.9    43.8    579.9     9.9   0        0     3.8
 ``barrier_half``            38,471        51,555      7,093     92.8    42.8    214.3    30.9   0        0     5.1
-``lock``                    37,605        46,319      5,745     68.2    45.7    226.3    24.1   0        0     5.1
+``lock``                    37,606        46,377      5,745     62.2    61.5    250.2    27.2   0        0     3.6
 ``issue``                   26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     8.9
 ================= ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
@@ -126,7 +126,8 @@ rows of the lock engine, its visitors, walker and waiter pool were measured afte
 engine's S1 timing change, and the others at release 1.0. Once a port path is out of reach,
 synthesis stops aiming at the clock for the rest of the unit, so other paths can miss as well.
 In its own run the lock engine also misses by 108 ps between registers (a walker's ``walk_q`` to
-``u_waiter_pool.node_q``), a path that meets with 35.0 ps in ``make synth`` of the whole block.
+``u_waiter_pool.node_q``), a path that ``make synth`` of the whole block meets outside its four
+worst paths, so with more than 44.1 ps.
 
 ========================= ======= ==================================================================================
 Unit                        Cells Reason
@@ -171,7 +172,7 @@ unit does not read keep their default values.
    * - ``BfaLayoutLockCfg``
      - ``syn/bfa_layout_lock.sv``
      - ``num_threads`` 24, ``num_locks`` 8
-     - 37,605 (``make pnr-lock``)
+     - 37,606 (``make pnr-lock``)
    * - ``BfaLayoutIssueCfg``
      - ``syn/bfa_layout_issue.sv``
      - ``num_ops`` 16, ``num_lines`` 16, ``num_pages`` 16
@@ -251,12 +252,17 @@ not confirm their margin:
   levels shorter and the reduction two.
 
 The deadline compare (``u_deadline_sched.time_q`` to ``reached_q`` and ``close_q``) does not
-depend on the thread count and is the worst path between registers in the reduced synthesis.
-The figures below come from the lock engine with semaphores, condition variables and its S1
-timing change. ``make synth`` of the whole block gives 814,787 cells and 35.0 ps to spare, on
-the path from a walker's ``walk_q`` to ``u_lock_engine.u_waiter_pool.node_q``, and the reduced
-columns come from one ``make pnr-lock`` of the same RTL. Release 1.0 met with 4.6 ps (742,242
-cells), on the path from the sync lane's command register to ``u_lock_engine.s1_others_q``.
+depend on the thread count.
+
+The synthesis figures below come from the lock engine with semaphores, condition variables, its
+S1 timing change and its S1 registers in ``bfa_lock_s1_regs``. ``make synth`` of the whole block
+gives 821,044 cells and 38.5 ps to spare, on a memory pipeline path (``u_line_tracker.slot_q`` to
+``u_issue.r_item_q``). Its worst lock engine path runs from the sync lane's command register to
+``u_lock_engine.u_s1_regs.s1_others_q``, with 40.2 ps. The reduced synthesis column comes from one
+``make pnr-lock`` of the same RTL, whose worst routed path (62.2 ps) runs between two registers of
+``u_waiter_pool.node_q``. The routed column by endpoint was read before the two reads of the lock
+table shared one function, and was not read again. Release 1.0 met with 4.6 ps (742,242 cells),
+on the path from the sync lane's command register to ``u_lock_engine.s1_others_q``.
 
 .. list-table:: Lock engine paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -266,27 +272,31 @@ cells), on the path from the sync lane's command register to ``u_lock_engine.s1_
      - Full block, ``make synth`` estimate
      - Reduced, synthesis estimate
      - Reduced, routed
-   * - ``u_lock_engine.s1_reader_q``
-     - not among the four worst, so above 44.9
-     - not among the four worst, so above 70.9
+   * - ``u_lock_engine.u_s1_regs.s1_reader_q``
+     - not among the four worst, so above 44.1
+     - not among the four worst, so above 37.0
      - 516.4, from the command register
    * - ``u_lock_engine.u_waiter_pool.node_q``
-     - 35.0, from a walker's ``walk_q``
-     - 70.5, from a walker
+     - not among the four worst, so above 44.1
+     - 37.0, from a walker
      - 110.5, from a walker
    * - ``u_deadline_sched.reached_q`` and ``close_q``
      - not among the four worst
-     - 66.8 to ``close_q``, from ``time_q``
+     - not among the four worst, so above 37.0
      - 156.1 to ``reached_q`` and 277.0 to ``close_q``, from ``time_q``
    * - ``cmd_ready_o`` (output)
      - inside the top
-     - 42.7, from the command register
+     - 25.5, from the command register
      - 127.2
+   * - ``status_write_o`` (output)
+     - inside the top
+     - 10.2, from ``u_waiter_pool.node_q``
+     - not read
 
 ``make pnr`` prints only the worst slack of each corner. The routed slacks by endpoint were read
 by hand from the routed database of ``make pnr-lock`` with the slow-corner cells and the
-extracted parasitics, timed in the router from registers alone. On every path that both list,
-routing gave more slack than the synthesis estimate, by 40 ps to 210 ps.
+extracted parasitics, timed in the router from registers alone. On every path that both listed
+at that read, routing gave more slack than the synthesis estimate, by 40 ps to 210 ps.
 
 Issue stage
 -----------
