@@ -4,7 +4,8 @@ RUNS := lock_bmc mem_bmc lock_cover mem_cover mem_prove
 RUNS += lock_prove lock_mutex lock_broadcast
 TRIALS := lock_induct
 TRIALS += lock_pdr
-LOCK_STEPS := base onewriter writeralone wakeowed queuefresh onewakekind descriptors holders \
+LOCK_STEPS := base onewriter writeralone wakeowed queuefresh onewakekind countconserved grantsfirst \
+	overflow grantnotwaiting mutexaftergrant requeueontime requeuelands descriptors holders semaphore moves \
 	stage1 waits walkbit0 walkbit1 walkbit2 walkbit3 walkbit4 walkbit5 walkbit8 queuebit0 \
 	queuebit1 queuebit2 queuebit3 queuebit5 queuebit6 queuebit7 queuebit8 queuebit9 queuebit10 \
 	queuebit11 queuebit12 queuebit13 queuebit14

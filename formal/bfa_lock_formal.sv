@@ -25,6 +25,9 @@ module bfa_lock_formal
     input logic           [          1:0] config_lock_i,
     input bfa_lock_mode_e                 config_mode_i,
     input logic           [          1:0] config_count_i,
+    input logic                           config_high_i,
+    input logic           [          1:0] config_mutex_i,
+    input logic           [          1:0] start_mutex_i,
     input logic           [TimeWidth-1:0] timebase_choice_i
 );
 
@@ -32,8 +35,7 @@ module bfa_lock_formal
   localparam int unsigned NumLocks = Cfg.num_locks;
   localparam int unsigned NumVisitors = Cfg.num_walkers + 1;
 
-  // Lock 0 is the mutex of the condition variable, and lock 1 takes the other exclusive modes
-  localparam logic [LockIdWidth-1:0] MutexLock = LockIdWidth'(0);
+  // Locks 0 and 1 take the first three modes, and any lock but itself can be the mutex
   localparam logic [LockIdWidth-1:0] SemaphoreLock = LockIdWidth'(2);
   localparam logic [LockIdWidth-1:0] ConditionLock = LockIdWidth'(3);
 
@@ -91,9 +93,10 @@ module bfa_lock_formal
 
   // LOCK CONFIGURATION
   // One LockMode write per cycle, checked and committed in that cycle as the register block does
-  // in its first access cycle. Lock 2 stays a semaphore and lock 3 a condition variable on lock 0,
-  // so a write to them only loads a new initial count. Lock 0 takes FIFO or priority mode, and
-  // lock 1 any mode of the first three.
+  // in its first access cycle. Lock 2 stays a semaphore and lock 3 a condition variable, so a
+  // write to them loads a new initial count or names a new mutex. Locks 0 and 1 take any mode of
+  // the first three. An initial count is 0 to 3, or 65,532 to 65,535 so that a post can meet a
+  // full count.
   bfa_lock_cfg_t  [NumLocks-1:0] config_q;
   bfa_lock_mode_e [NumLocks-1:0] mode_q;
   logic           [NumLocks-1:0] lock_busy;
@@ -119,13 +122,14 @@ module bfa_lock_formal
     end
 
     config_next = config_q[config_lock_i];
-    config_next.initial_count = count_t'(config_count_i);
+    config_next.initial_count = config_high_i ? SemCountMax - count_t'(3) + count_t'(config_count_i) :
+        count_t'(config_count_i);
     config_legal = 1'b1;
-    if (LockIdWidth'(config_lock_i) == MutexLock) begin
-      config_next.mode = config_mode_i;
-      config_legal = config_mode_i == LockFifo || config_mode_i == LockPriority;
-    end else if (LockIdWidth'(config_lock_i) != SemaphoreLock &&
-                 LockIdWidth'(config_lock_i) != ConditionLock) begin
+    if (LockIdWidth'(config_lock_i) == ConditionLock) begin
+      // BadValue for a mutex equal to the lock's own number
+      config_next.mutex = LockIdWidth'(config_mutex_i);
+      config_legal = LockIdWidth'(config_mutex_i) != ConditionLock;
+    end else if (LockIdWidth'(config_lock_i) != SemaphoreLock) begin
       config_next.mode = config_mode_i;
       config_legal = config_mode_i == LockFifo || config_mode_i == LockPriority ||
           config_mode_i == LockReaderWriter;
@@ -133,12 +137,13 @@ module bfa_lock_formal
     config_take = config_write_i && config_legal && !config_busy;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The first mutex is a free choice, loaded during reset as the timebase is
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       config_q <= '0;
       config_q[SemaphoreLock].mode <= LockSemaphore;
       config_q[ConditionLock].mode <= LockCondition;
-      config_q[ConditionLock].mutex <= MutexLock;
+      config_q[ConditionLock].mutex <= LockIdWidth'(start_mutex_i);
     end else if (config_take) begin
       config_q[config_lock_i] <= config_next;
     end
@@ -430,6 +435,22 @@ module bfa_lock_formal
     end
   end
 
+  // A post that passes every check before the count's own, which S1 must refuse at a full count
+  logic post_checked;
+  logic post_full;
+  logic post_refused;
+
+  always_comb begin
+    post_checked = done_valid && s1_cmd_q.kind == SyncRelease && s1_cmd_q.index == SemaphoreLock &&
+        32'(s1_cmd_q.thread) < NumThreads;
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      if (s1_cmd_q.thread == ThreadIdWidth'(thread) && waiting_q[thread]) post_checked = 1'b0;
+    end
+    post_full = lock_count[SemaphoreLock] == SemCountMax;
+    post_refused = status_valid && status.state == StatusError &&
+        status.error == SyncErrCountOverflow;
+  end
+
   // MOVES AND REQUEUES
   // Cycles since a node was moved, up to the grant wake of a requeue that grants it. The requeue
   // S1 comes two cycles after the move.
@@ -485,7 +506,8 @@ module bfa_lock_formal
     end
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       mutex_waiter[thread] = waiting_q[thread] && !grant_wake[thread] &&
-          (wait_lock_q[thread] == ConditionLock || wait_lock_q[thread] == MutexLock);
+          (wait_lock_q[thread] == ConditionLock ||
+           wait_lock_q[thread] == config_q[ConditionLock].mutex);
       requeue_due[thread] = requeue_age_q[thread] == 2'(RequeueGrant);
     end
   end
@@ -504,6 +526,10 @@ module bfa_lock_formal
   logic                           [   NumLocks-1:0]                    queued_any;
   bfa_lock_pkg::bfa_walk_t        [NumVisitors-1:0]                    walks;
   logic                                                                s1_valid;
+  logic                                                                s1_second;
+  logic                                                                s1_step;
+  logic                                                                s1_requeue;
+  logic                           [LockIdWidth-1:0]                    s1_lock;
   bfa_sync_cmd_t                                                       s1_engine_cmd;
   thread_set_t                                                         s1_thread_hit;
   bfa_lock_mode_e                                                      s1_mode;
@@ -532,6 +558,10 @@ module bfa_lock_formal
   assign queued_any    = u_lock_engine.queued;
   assign walks         = u_lock_engine.walks;
   assign s1_valid      = u_lock_engine.s1_valid_q;
+  assign s1_second     = u_lock_engine.s1_second_q;
+  assign s1_step       = u_lock_engine.s1_step_q;
+  assign s1_requeue    = u_lock_engine.s1_requeue_q;
+  assign s1_lock       = u_lock_engine.s1_lock_q;
   assign s1_engine_cmd = u_lock_engine.s1_cmd_q;
   assign s1_thread_hit = u_lock_engine.s1_thread_q;
   assign s1_mode       = u_lock_engine.s1_mode_q;
@@ -569,6 +599,22 @@ module bfa_lock_formal
     end else if (settled_q != 2'd2) begin
       settled_q <= settled_q + 1'b1;
     end
+  end
+
+  // Threads without a linked node that still wait: a moved node in the requeue slot or its S1,
+  // and a WAIT's node in the second S1 cycle that queues it
+  thread_set_t in_slot;
+  thread_set_t in_requeue;
+  thread_set_t stepping;
+  thread_set_t unplaced;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      in_slot[n]    = requeue_age_q[n] == 2'd1;
+      in_requeue[n] = requeue_age_q[n] == 2'd2;
+    end
+    stepping = s1_thread_hit & {NumThreads{s1_step}};
+    unplaced = in_slot | in_requeue | stepping;
   end
 
   // INDUCTION HELPERS
@@ -619,6 +665,8 @@ module bfa_lock_formal
   logic [14:0] queue_fault;
   logic [ 4:0] wait_fault;
   logic [ 6:0] deadline_fault;
+  logic [ 3:0] semaphore_fault;
+  logic [ 5:0] move_fault;
 
   // Descriptors and the holders that the outputs have shown
   always_comb begin
@@ -634,7 +682,7 @@ module bfa_lock_formal
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         logic pending;
         logic holds;
-        pending = grant_wake[thread] && wake_lock[thread] == LockIdWidth'(lock);
+        pending = owned[lock] && grant_wake[thread] && wake_lock[thread] == LockIdWidth'(lock);
         holds   = held[lock] && holder[lock] == ThreadIdWidth'(thread);
         if (holds != (writer_q[lock][thread] || (pending && !wake_shared[thread]))) begin
           holder_fault[0] = 1'b1;
@@ -651,10 +699,31 @@ module bfa_lock_formal
   end
 
   // S1 holds the descriptor as it is now, before the visitors' writes of this cycle
+  logic [LockIdWidth-1:0] s1_wait_mutex;
+
   always_comb begin
     s1_fault = '0;
-    if (s1_engine_cmd != s1_cmd_q) s1_fault[0] = 1'b1;
-    if (s1_valid && s1_thread_hit != thread_set_t'(1 << s1_cmd_q.thread)) s1_fault[0] = 1'b1;
+    // A requeue S1 holds the moved thread's ACQUIRE of the mutex, and a WAIT's first cycle works
+    // on the mutex
+    if ((s1_valid || s1_second) && s1_engine_cmd != s1_cmd_q) s1_fault[0] = 1'b1;
+    if ((s1_valid || s1_second) && s1_thread_hit != thread_set_t'(1 << s1_cmd_q.thread)) begin
+      s1_fault[0] = 1'b1;
+    end
+    s1_wait_mutex = '0;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (s1_cmd_q.index == LockIdWidth'(lock)) s1_wait_mutex = config_q[lock].mutex;
+    end
+    if (s1_valid && s1_lock != (s1_cmd_q.kind == SyncWait ? s1_wait_mutex : s1_cmd_q.index)) begin
+      s1_fault[0] = 1'b1;
+    end
+    if (s1_second && (s1_lock != s1_cmd_q.index || s1_cmd_q.kind != SyncWait)) s1_fault[0] = 1'b1;
+    if (s1_requeue && (s1_valid || s1_second || s1_thread_hit != in_requeue ||
+                       s1_engine_cmd.kind != SyncAcquire || s1_lock != s1_engine_cmd.index ||
+                       s1_lock != config_q[ConditionLock].mutex)) begin
+      s1_fault[0] = 1'b1;
+    end
+    if (!s1_requeue && in_requeue != '0) s1_fault[0] = 1'b1;
+    if (s1_step && !s1_second) s1_fault[0] = 1'b1;
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (s1_on[lock]) begin
         if (s1_held != held[lock] || s1_readers != readers_any[lock] || s1_mode != mode_q[lock]) begin
@@ -673,7 +742,10 @@ module bfa_lock_formal
       end
     end
     for (int unsigned n = 0; n < NumThreads; n++) begin
-      if (s1_match[n] != (s1_valid && nodes[n].lock == s1_cmd_q.index)) s1_fault[4] = 1'b1;
+      if (linked[n] && s1_match[n] != ((s1_valid || s1_second || s1_requeue) &&
+                                       nodes[n].lock == s1_lock)) begin
+        s1_fault[4] = 1'b1;
+      end
     end
     if (s1_valid && ((s1_reached && s1_close) ||
                      ((s1_reached || s1_close) && s1_cmd_q.deadline == NoDeadline))) begin
@@ -815,19 +887,89 @@ module bfa_lock_formal
     end
   end
 
+  // The semaphore and the condition variable: walk flags, the unit a walk carries, and a count
+  // above zero only beside expired nodes
+  logic [NumLocks-1:0] counting;
+  logic [NumLocks-1:0] condition;
+  logic                semaphore_held;
+  logic [         3:0] semaphore_wakes;
+  logic                semaphore_live;
+
+  always_comb begin
+    semaphore_fault = '0;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      counting[lock]  = mode_q[lock] == LockSemaphore;
+      condition[lock] = mode_q[lock] == LockCondition;
+      if ((counting[lock] || condition[lock]) && (held[lock] || readers_any[lock])) begin
+        semaphore_fault[3] = 1'b1;
+      end
+    end
+    semaphore_held = |(lock_walked & counting);
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (walks[v].valid && walks[v].semaphore != |(walk_on[v] & counting))
+        semaphore_fault[0] = 1'b1;
+    end
+    semaphore_wakes = '0;
+    semaphore_live  = 1'b0;
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      if (grant_wake[n] && wake_lock[n] == SemaphoreLock) semaphore_wakes++;
+      if (linked[n] && nodes[n].lock == SemaphoreLock && !expired[n]) semaphore_live = 1'b1;
+    end
+    if (semaphore_wakes > 4'd1 || (semaphore_wakes != '0 && semaphore_held)) begin
+      semaphore_fault[1] = 1'b1;
+    end
+    if (!semaphore_held && lock_count[SemaphoreLock] != '0 && semaphore_live) begin
+      semaphore_fault[2] = 1'b1;
+    end
+  end
+
+  // Moves take a live node of the condition variable to the requeue slot, S0 and S1 take it to
+  // the mutex, and the node lands on the mutex's queue or is granted it
+  always_comb begin
+    move_fault = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (walks[v].valid && (walks[v].move != |(walk_on[v] & condition) ||
+                             (walks[v].broadcast && !walks[v].move) ||
+                             (walks[v].move && walks[v].mutex != config_q[ConditionLock].mutex))) begin
+        move_fault[0] = 1'b1;
+      end
+    end
+    if (requeue_take != (in_slot != '0) || (in_slot & (in_slot - 1'b1)) != '0 ||
+        (in_slot & in_requeue) != '0) begin
+      move_fault[1] = 1'b1;
+    end
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      if ((in_slot[n] || in_requeue[n]) && (linked[n] || !waiting_q[n] ||
+                                            wait_lock_q[n] != ConditionLock)) begin
+        move_fault[2] = 1'b1;
+      end
+      if (requeue_due[n] && !(grant_wake[n] || (linked[n] && waiting_q[n] &&
+                                                nodes[n].lock == config_q[ConditionLock].mutex &&
+                                                wait_lock_q[n] == nodes[n].lock))) begin
+        move_fault[3] = 1'b1;
+      end
+      if (linked[n] && waiting_q[n] && wait_lock_q[n] != nodes[n].lock) move_fault[4] = 1'b1;
+      if (moved_now[n] && !(linked[n] && nodes[n].lock == ConditionLock && !expired[n])) begin
+        move_fault[5] = 1'b1;
+      end
+    end
+  end
+
   // A thread waits while its node is linked and live, from its expiry until its timeout wake,
   // and until its grant wake
   always_comb begin
     wait_fault = '0;
     for (int unsigned n = 0; n < NumThreads; n++) begin
-      if (waiting_q[n] != ((linked[n] && (!expired[n] || newly_expired[n])) ||
+      if (waiting_q[n] != ((linked[n] && (!expired[n] || newly_expired[n])) || unplaced[n] ||
                            timeout_wake[n] || grant_wake[n])) begin
         wait_fault[0] = 1'b1;
       end
       if (grant_wake[n] && (linked[n] || expired[n])) wait_fault[1] = 1'b1;
-      if (newly_expired[n] && !(linked[n] && expired[n])) wait_fault[2] = 1'b1;
+      if (newly_expired[n] && !((linked[n] || unplaced[n]) && expired[n])) wait_fault[2] = 1'b1;
       if (timeout_wake[n] && (!expired[n] || newly_expired[n])) wait_fault[3] = 1'b1;
-      if ((linked[n] || waiting_q[n]) && node_timed[n] != timed_q[n]) wait_fault[4] = 1'b1;
+      if ((linked[n] || waiting_q[n] && !stepping[n]) && node_timed[n] != timed_q[n]) begin
+        wait_fault[4] = 1'b1;
+      end
     end
   end
 
@@ -846,7 +988,8 @@ module bfa_lock_formal
       deadline_fault[1] = 1'b1;
     end
     for (int unsigned n = 0; n < NumThreads; n++) begin
-      if ((linked[n] || waiting_q[n]) && timed_q[n] && node_deadline[n] != deadline_q[n]) begin
+      if ((linked[n] || waiting_q[n] && !stepping[n]) && timed_q[n] &&
+          node_deadline[n] != deadline_q[n]) begin
         deadline_fault[2] = 1'b1;
       end
       if (linked[n] && timed_q[n] && !expired[n] && deadline_q[n] <= timebase_q) begin
@@ -875,9 +1018,12 @@ module bfa_lock_formal
       assume (!rst_ni);
       else assume (rst_ni);
     if (!FreeTime) assume (timebase_q < 64'hFFFF_FFFF_FFFF_0000);
-    // The deeper run keeps commands and writes on the mutex and the condition variable
+    // BadValue for a condition variable that names itself
+    assume (LockIdWidth'(start_mutex_i) != ConditionLock);
+    // The deeper run keeps commands on the mutex and the condition variable, with no writes
     if (MutexOnly) begin
-      assume (command_lock_i == 3'(MutexLock) || command_lock_i == 3'(ConditionLock));
+      assume (LockIdWidth'(command_lock_i) == config_q[ConditionLock].mutex ||
+              command_lock_i == 3'(ConditionLock));
       assume (!config_write_i);
     end
   end
@@ -900,6 +1046,7 @@ module bfa_lock_formal
   logic move_sound;
   logic requeue_on_time;
   logic requeue_lands;
+  logic overflow_refused;
 
   always_comb begin
     one_writer   = 1'b1;
@@ -943,6 +1090,8 @@ module bfa_lock_formal
         lock_count[SemaphoreLock] == '0;
     semaphore_no_idle_unit = semaphore_walked || lock_count[SemaphoreLock] == '0 ||
         semaphore_waiter == '0;
+    overflow_refused = !post_checked || (post_full ? post_refused :
+                                         status_valid && status.state == StatusIdle);
 
     // Mutex and moves
     grant_not_waiting = (granted_now & waiting_q) == '0;
@@ -1020,6 +1169,9 @@ module bfa_lock_formal
   a_requeue_lands :
   assert property (@(posedge clk_i) !rst_ni || requeue_lands);
 
+  a_overflow_refused :
+  assert property (@(posedge clk_i) !rst_ni || overflow_refused);
+
 `ifdef LOCK_HELPERS
   h_descriptors_sound :
   assert property (@(posedge clk_i) !rst_ni || descriptor_fault == '0);
@@ -1042,6 +1194,12 @@ module bfa_lock_formal
   h_deadlines_sound :
   assert property (@(posedge clk_i) !rst_ni || deadline_fault == '0);
 
+  h_semaphore_sound :
+  assert property (@(posedge clk_i) !rst_ni || semaphore_fault == '0);
+
+  h_moves_sound :
+  assert property (@(posedge clk_i) !rst_ni || move_fault == '0);
+
   // ONE-STEP CHECKS
   // Each holds one property or helper of the free-timebase set after a cycle in which all of
   // them held. Proving each alone by one induction step proves the whole set, and each query
@@ -1050,8 +1208,10 @@ module bfa_lock_formal
   logic held_before_q;
 
   assign untimed_ok = one_writer && writer_alone && wake_owed && queue_fresh && one_wake_kind &&
-      descriptor_fault == '0 && holder_fault == '0 && s1_fault == '0 && walk_fault == '0 &&
-      queue_fault == '0 && wait_fault == '0;
+      count_conserved && semaphore_grants_first && overflow_refused && grant_not_waiting &&
+      mutex_after_grant && requeue_on_time && requeue_lands && descriptor_fault == '0 &&
+      holder_fault == '0 && s1_fault == '0 && walk_fault == '0 && queue_fault == '0 &&
+      wait_fault == '0 && semaphore_fault == '0 && move_fault == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1076,6 +1236,27 @@ module bfa_lock_formal
   s_one_wake_kind :
   assert property (@(posedge clk_i) !rst_ni || !held_before_q || one_wake_kind);
 
+  s_count_conserved :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || count_conserved);
+
+  s_semaphore_grants_first :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || semaphore_grants_first);
+
+  s_overflow_refused :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || overflow_refused);
+
+  s_grant_not_waiting :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || grant_not_waiting);
+
+  s_mutex_after_grant :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || mutex_after_grant);
+
+  s_requeue_on_time :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || requeue_on_time);
+
+  s_requeue_lands :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || requeue_lands);
+
   s_descriptors :
   assert property (@(posedge clk_i) !rst_ni || !held_before_q || descriptor_fault == '0);
 
@@ -1093,6 +1274,12 @@ module bfa_lock_formal
 
   s_waits :
   assert property (@(posedge clk_i) !rst_ni || !held_before_q || wait_fault == '0);
+
+  s_semaphore :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || semaphore_fault == '0);
+
+  s_moves :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || move_fault == '0);
 
   // The two largest helpers also one fault bit at a time, for queries that the whole helper
   // makes too large
@@ -1154,6 +1341,9 @@ module bfa_lock_formal
   c_requeue_expired :
   cover property (@(posedge clk_i) rst_ni && (requeued & ~live) != '0);
 
+  c_count_overflow :
+  cover property (@(posedge clk_i) rst_ni && post_checked && post_refused);
+
   c_wait_refused :
   cover property (@(posedge clk_i) rst_ni && status_valid && done_valid &&
                   s1_cmd_q.kind == SyncWait && status.state == StatusTimeout);
@@ -1180,6 +1370,12 @@ module bfa_lock_formal
 
   h_deadlines_sound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deadline_fault == '0);
+
+  h_semaphore_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) semaphore_fault == '0);
+
+  h_moves_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) move_fault == '0);
 `endif
 
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_lock_check
@@ -1256,6 +1452,10 @@ module bfa_lock_formal
   a_semaphore_no_idle_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !semaphore_walked && lock_count[SemaphoreLock] != '0 |-> semaphore_waiter == '0);
+
+  a_overflow_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    post_checked |-> (post_full ? post_refused : status_valid && status.state == StatusIdle));
 `endif
 
 endmodule

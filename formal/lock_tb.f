@@ -1,3 +1,4 @@
++define+LOCK_HELPERS
 -y rtl
 rtl/bfa_pkg.sv
 rtl/bfa_lock_pkg.sv

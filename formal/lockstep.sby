@@ -9,6 +9,15 @@ writeralone : free step
 wakeowed : free step
 queuefresh : free step
 onewakekind : free step
+countconserved : free step
+grantsfirst : free step
+overflow : free step
+grantnotwaiting : free step
+mutexaftergrant : free step
+requeueontime : free step
+requeuelands : free step
+semaphore : free step
+moves : free step
 descriptors : free step
 holders : free step
 stage1 : free step
@@ -70,6 +79,15 @@ writeralone: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_f
 wakeowed: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_wake_owed %d
 queuefresh: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_queue_fresh %d
 onewakekind: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_one_wake_kind %d
+countconserved: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_count_conserved %d
+grantsfirst: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_semaphore_grants_first %d
+overflow: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_overflow_refused %d
+grantnotwaiting: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_grant_not_waiting %d
+mutexaftergrant: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_mutex_after_grant %d
+requeueontime: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_requeue_on_time %d
+requeuelands: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_requeue_lands %d
+semaphore: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_semaphore %d
+moves: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_moves %d
 descriptors: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_descriptors %d
 holders: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_holders %d
 stage1: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* bfa_lock_formal/s_stage1 %d

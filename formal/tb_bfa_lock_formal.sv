@@ -17,6 +17,9 @@ module tb_bfa_lock_formal;
   logic           [          1:0] config_lock;
   bfa_lock_mode_e                 config_mode;
   logic           [          1:0] config_count;
+  logic                           config_high;
+  logic           [          1:0] config_mutex;
+  logic           [          1:0] start_mutex;
   logic           [TimeWidth-1:0] timebase_start;
 
   bfa_lock_formal #(
@@ -35,6 +38,9 @@ module tb_bfa_lock_formal;
       .config_lock_i    (config_lock),
       .config_mode_i    (config_mode),
       .config_count_i   (config_count),
+      .config_high_i    (config_high),
+      .config_mutex_i   (config_mutex),
+      .start_mutex_i    (start_mutex),
       .timebase_choice_i(timebase_start)
   );
 
@@ -44,6 +50,15 @@ module tb_bfa_lock_formal;
   end
 
   logic last_semaphore_acquire = 1'b0;
+
+  int unsigned grants;
+  int unsigned timeouts;
+  int unsigned queued;
+  int unsigned moves;
+  int unsigned requeue_grants;
+  int unsigned posts;
+  int unsigned broadcasts;
+  int unsigned overflows;
 
   // RANDOM STIMULUS
   // Mostly valid threads and locks, so most commands reach the queues. The condition-variable
@@ -74,7 +89,7 @@ module tb_bfa_lock_formal;
       for (int unsigned lock = 0; lock < Cfg.num_locks; lock++) begin
         for (int unsigned thread = 0; thread < Cfg.num_threads; thread++) begin
           if ((u_monitor.writer_q[lock][thread] || u_monitor.reader_q[lock][thread]) &&
-              (command_kind == SyncRelease || lock == 0)) begin
+              (command_kind == SyncRelease || lock == 32'(u_monitor.config_q[3].mutex))) begin
             holders.push_back(lock * Cfg.num_threads + thread);
           end
         end
@@ -90,20 +105,23 @@ module tb_bfa_lock_formal;
       command_kind = SyncRelease;
       command_lock = 3'd2;
     end
+    // Posts by idle threads near a full count, so that the count reaches 65,535 and a post meets
+    // it
+    if (u_monitor.lock_count[2] >= 16'hFFFD && overflows < 8 && $urandom_range(0, 1) == 0) begin
+      command_kind = SyncRelease;
+      command_lock = 3'd2;
+      for (int unsigned thread = 0; thread < Cfg.num_threads; thread++) begin
+        if (!u_monitor.waiting_q[thread]) command_thread = 4'(thread);
+      end
+    end
     last_semaphore_acquire = command_valid && command_kind == SyncAcquire && command_lock == 3'd2;
     config_write = $urandom_range(0, 15) == 0;
     config_lock = 2'($urandom);
     config_mode = bfa_lock_mode_e'($urandom_range(0, 2));
     config_count = 2'($urandom);
+    config_high = $urandom_range(0, 7) == 0;
+    config_mutex = 2'($urandom);
   endtask
-
-  int unsigned grants;
-  int unsigned timeouts;
-  int unsigned queued;
-  int unsigned moves;
-  int unsigned requeue_grants;
-  int unsigned posts;
-  int unsigned broadcasts;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -113,6 +131,7 @@ module tb_bfa_lock_formal;
       moves <= moves + $countones(u_monitor.moved_now);
       requeue_grants <= requeue_grants + $countones(u_monitor.requeue_due & u_monitor.grant_wake);
       posts <= posts + 32'(u_monitor.semaphore_posted);
+      overflows <= overflows + 32'(u_monitor.post_checked && u_monitor.post_refused);
       broadcasts     <= broadcasts + 32'(u_monitor.broadcast_moves_q == 2'd1 &&
                                             u_monitor.broadcast_moved != '0);
     end
@@ -126,7 +145,9 @@ module tb_bfa_lock_formal;
     requeue_grants = 0;
     posts = 0;
     broadcasts = 0;
+    overflows = 0;
     timebase_start = {32'($urandom), 32'($urandom)} >> 2;
+    start_mutex = 2'($urandom_range(0, 2));
     drive();
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -139,12 +160,13 @@ module tb_bfa_lock_formal;
     $display("queued %0d, grant wakes %0d, timeout wakes %0d", queued, grants, timeouts);
     $display("moves %0d, requeue grants %0d, semaphore walk posts %0d, broadcasts of two %0d",
              moves, requeue_grants, posts, broadcasts);
+    $display("posts refused at a full count %0d", overflows);
     if (grants == 0 || timeouts == 0 || queued != grants + timeouts + $countones(
             u_monitor.waiting_q
         )) begin
       $fatal(1, "lock traffic too thin or wakes lost");
     end
-    if (moves == 0 || requeue_grants == 0 || posts == 0 || broadcasts == 0) begin
+    if (moves == 0 || requeue_grants == 0 || posts == 0 || broadcasts == 0 || overflows == 0) begin
       $fatal(1, "semaphore or condition-variable traffic too thin");
     end
     $display("TEST PASSED");
