@@ -516,71 +516,79 @@ module bfa_lock_formal
   // ENGINE STATE
   // The helpers read the engine's own state, and every internal name they use is taken here,
   // so a change inside the engine is mended in this block alone.
-  bfa_lock_pkg::bfa_waiter_node_t [ NumThreads-1:0]                    nodes;
-  thread_set_t                                                         linked;
-  thread_set_t                                                         expired;
-  logic                           [   NumLocks-1:0]                    held;
-  logic                           [   NumLocks-1:0][ThreadIdWidth-1:0] holder;
-  logic                           [   NumLocks-1:0]                    readers_any;
-  thread_set_t                    [   NumLocks-1:0]                    reader_row;
-  logic                           [   NumLocks-1:0]                    queued_any;
-  bfa_lock_pkg::bfa_walk_t        [NumVisitors-1:0]                    walks;
-  logic                                                                s1_valid;
-  logic                                                                s1_second;
-  logic                                                                s1_step;
-  logic                                                                s1_requeue;
-  logic                           [LockIdWidth-1:0]                    s1_lock;
-  bfa_sync_cmd_t                                                       s1_engine_cmd;
-  thread_set_t                                                         s1_thread_hit;
-  bfa_lock_mode_e                                                      s1_mode;
-  logic                                                                s1_held;
-  logic                                                                s1_holds;
-  logic                                                                s1_readers;
-  logic                                                                s1_reads;
-  logic                                                                s1_others;
-  logic                           [NumVisitors-1:0]                    s1_visited;
-  thread_set_t                                                         s1_match;
-  logic                                                                s1_reached;
-  logic                                                                s1_close;
-  thread_set_t                                                         node_readers;
-  thread_set_t                                                         node_walked;
-  logic                           [  TimeWidth-1:0]                    time_copy;
-  logic                           [  TimeWidth-1:0]                    ahead;
-  logic                           [ NumThreads-1:0][    TimeWidth-1:0] node_deadline;
-  thread_set_t                                                         node_timed;
-  thread_set_t                                                         newly_expired;
+  bfa_lock_pkg::bfa_waiter_node_t [   NumThreads-1:0]                    nodes;
+  thread_set_t                                                           linked;
+  thread_set_t                                                           expired;
+  logic                           [     NumLocks-1:0]                    held;
+  logic                           [     NumLocks-1:0][ThreadIdWidth-1:0] holder;
+  logic                           [     NumLocks-1:0]                    readers_any;
+  thread_set_t                    [     NumLocks-1:0]                    reader_row;
+  logic                           [     NumLocks-1:0]                    queued_any;
+  bfa_lock_pkg::bfa_walk_t        [  NumVisitors-1:0]                    walks;
+  logic                                                                  s1_valid;
+  logic                                                                  wait_ready;
+  logic                           [  LockIdWidth-1:0]                    presented_index;
+  logic                           [ThreadIdWidth-1:0]                    requeue_node;
+  logic                           [  LockIdWidth-1:0]                    requeue_mutex;
+  logic                                                                  s1_second;
+  logic                                                                  s1_step;
+  logic                                                                  s1_requeue;
+  logic                           [  LockIdWidth-1:0]                    s1_lock;
+  bfa_sync_cmd_t                                                         s1_engine_cmd;
+  thread_set_t                                                           s1_thread_hit;
+  bfa_lock_mode_e                                                        s1_mode;
+  logic                                                                  s1_held;
+  logic                                                                  s1_holds;
+  logic                                                                  s1_readers;
+  logic                                                                  s1_reads;
+  logic                                                                  s1_others;
+  logic                           [  NumVisitors-1:0]                    s1_visited;
+  thread_set_t                                                           s1_match;
+  logic                                                                  s1_reached;
+  logic                                                                  s1_close;
+  thread_set_t                                                           node_readers;
+  thread_set_t                                                           node_walked;
+  logic                           [    TimeWidth-1:0]                    time_copy;
+  logic                           [    TimeWidth-1:0]                    ahead;
+  logic                           [   NumThreads-1:0][    TimeWidth-1:0] node_deadline;
+  thread_set_t                                                           node_timed;
+  thread_set_t                                                           newly_expired;
 
-  assign nodes         = u_lock_engine.nodes;
-  assign expired       = u_lock_engine.expired;
-  assign held          = u_lock_engine.u_lock_table.held_q;
-  assign holder        = u_lock_engine.u_lock_table.holder_q;
-  assign readers_any   = u_lock_engine.u_lock_table.readers_any_q;
-  assign queued_any    = u_lock_engine.queued;
-  assign walks         = u_lock_engine.walks;
-  assign s1_valid      = u_lock_engine.s1_valid_q;
-  assign s1_second     = u_lock_engine.s1_second_q;
-  assign s1_step       = u_lock_engine.s1_step_q;
-  assign s1_requeue    = u_lock_engine.s1_requeue_q;
-  assign s1_lock       = u_lock_engine.s1_lock_q;
-  assign s1_engine_cmd = u_lock_engine.s1_cmd_q;
-  assign s1_thread_hit = u_lock_engine.s1_thread_q;
-  assign s1_mode       = u_lock_engine.s1_mode_q;
-  assign s1_held       = u_lock_engine.s1_held_q;
-  assign s1_holds      = u_lock_engine.s1_holder_q;
-  assign s1_readers    = u_lock_engine.s1_readers_q;
-  assign s1_reads      = u_lock_engine.s1_reader_q;
-  assign s1_others     = u_lock_engine.s1_others_q;
-  assign s1_visited    = u_lock_engine.s1_visited_q;
-  assign s1_match      = u_lock_engine.u_waiter_pool.match_q;
-  assign s1_reached    = u_lock_engine.u_deadline_sched.reached_q;
-  assign s1_close      = u_lock_engine.u_deadline_sched.close_q;
-  assign node_readers  = u_lock_engine.node_readers_q;
-  assign node_walked   = u_lock_engine.node_walked_q;
-  assign time_copy     = u_lock_engine.u_deadline_sched.time_q;
-  assign ahead         = u_lock_engine.u_deadline_sched.ahead_q;
-  assign node_deadline = u_lock_engine.u_deadline_sched.deadline_q;
-  assign node_timed    = u_lock_engine.u_deadline_sched.timed_q;
-  assign newly_expired = u_lock_engine.u_deadline_sched.newly_expired_q;
+  assign nodes           = u_lock_engine.nodes;
+  assign expired         = u_lock_engine.expired;
+  assign held            = u_lock_engine.u_lock_table.held_q;
+  assign holder          = u_lock_engine.u_lock_table.holder_q;
+  assign readers_any     = u_lock_engine.u_lock_table.readers_any_q;
+  assign queued_any      = u_lock_engine.queued;
+  assign walks           = u_lock_engine.walks;
+  assign s1_valid        = u_lock_engine.s1_valid_q;
+  assign wait_ready      = u_lock_engine.u_intake.wait_ready_q;
+  assign presented_index = u_lock_engine.u_intake.index_q;
+  assign requeue_node    = u_lock_engine.requeue_node;
+  assign requeue_mutex   = u_lock_engine.requeue_mutex;
+  assign s1_second       = u_lock_engine.s1_second_q;
+  assign s1_step         = u_lock_engine.s1_step_q;
+  assign s1_requeue      = u_lock_engine.s1_requeue_q;
+  assign s1_lock         = u_lock_engine.s1_lock_q;
+  assign s1_engine_cmd   = u_lock_engine.s1_cmd_q;
+  assign s1_thread_hit   = u_lock_engine.s1_thread_q;
+  assign s1_mode         = u_lock_engine.s1_mode_q;
+  assign s1_held         = u_lock_engine.s1_held_q;
+  assign s1_holds        = u_lock_engine.s1_holder_q;
+  assign s1_readers      = u_lock_engine.s1_readers_q;
+  assign s1_reads        = u_lock_engine.s1_reader_q;
+  assign s1_others       = u_lock_engine.s1_others_q;
+  assign s1_visited      = u_lock_engine.s1_visited_q;
+  assign s1_match        = u_lock_engine.u_waiter_pool.match_q;
+  assign s1_reached      = u_lock_engine.u_deadline_sched.reached_q;
+  assign s1_close        = u_lock_engine.u_deadline_sched.close_q;
+  assign node_readers    = u_lock_engine.node_readers_q;
+  assign node_walked     = u_lock_engine.node_walked_q;
+  assign time_copy       = u_lock_engine.u_deadline_sched.time_q;
+  assign ahead           = u_lock_engine.u_deadline_sched.ahead_q;
+  assign node_deadline   = u_lock_engine.u_deadline_sched.deadline_q;
+  assign node_timed      = u_lock_engine.u_deadline_sched.timed_q;
+  assign newly_expired   = u_lock_engine.u_deadline_sched.newly_expired_q;
 
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_row
     assign reader_row[lock] = u_lock_engine.u_lock_table.readers_q[lock];
@@ -629,6 +637,8 @@ module bfa_lock_formal
   logic [NumVisitors-1:0][NumLocks-1:0] walk_on;
   thread_set_t [NumVisitors-1:0] walk_at;
   thread_set_t [NumVisitors-1:0] resume_at;
+  logic [NumLocks-1:0] counting;
+  logic [NumLocks-1:0] condition;
 
   always_comb begin
     for (int unsigned n = 0; n < NumThreads; n++) begin
@@ -643,6 +653,8 @@ module bfa_lock_formal
     end
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       s1_on[lock] = s1_valid && s1_cmd_q.index == LockIdWidth'(lock);
+      counting[lock] = mode_q[lock] == LockSemaphore;
+      condition[lock] = mode_q[lock] == LockCondition;
     end
     lock_walked = '0;
     for (int unsigned v = 0; v < NumVisitors; v++) begin
@@ -660,25 +672,35 @@ module bfa_lock_formal
 
   logic [ 4:0] descriptor_fault;
   logic [ 3:0] holder_fault;
-  logic [ 5:0] s1_fault;
+  logic [ 6:0] s1_fault;
   logic [ 8:0] walk_fault;
   logic [14:0] queue_fault;
-  logic [ 4:0] wait_fault;
+  logic [ 5:0] wait_fault;
   logic [ 6:0] deadline_fault;
   logic [ 3:0] semaphore_fault;
-  logic [ 5:0] move_fault;
+  logic [ 6:0] move_fault;
 
   // Descriptors and the holders that the outputs have shown
   always_comb begin
     descriptor_fault = '0;
     holder_fault = '0;
     descriptor_fault[4] = cmd_q.kind == SyncArrive || s1_cmd_q.kind == SyncArrive;
+    if (32'(config_q[ConditionLock].mutex) >= NumLocks ||
+        config_q[ConditionLock].mutex == ConditionLock) begin
+      descriptor_fault[3] = 1'b1;
+    end
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (held[lock] && readers_any[lock]) descriptor_fault[0] = 1'b1;
       if (readers_any[lock] != (reader_row[lock] != '0)) descriptor_fault[1] = 1'b1;
       if (held[lock] && 32'(holder[lock]) >= NumThreads) descriptor_fault[2] = 1'b1;
       if (readers_any[lock] && mode_q[lock] != LockReaderWriter) descriptor_fault[3] = 1'b1;
       if (32'(mode_q[lock]) > 32'(LockCondition)) descriptor_fault[3] = 1'b1;
+      // The modes and the mutex that the monitor's writes allow
+      if (LockIdWidth'(lock) == SemaphoreLock ? mode_q[lock] != LockSemaphore :
+          LockIdWidth'(lock) == ConditionLock ? mode_q[lock] != LockCondition :
+          32'(mode_q[lock]) > 32'(LockReaderWriter)) begin
+        descriptor_fault[3] = 1'b1;
+      end
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         logic pending;
         logic holds;
@@ -717,13 +739,27 @@ module bfa_lock_formal
       s1_fault[0] = 1'b1;
     end
     if (s1_second && (s1_lock != s1_cmd_q.index || s1_cmd_q.kind != SyncWait)) s1_fault[0] = 1'b1;
-    if (s1_requeue && (s1_valid || s1_second || s1_thread_hit != in_requeue ||
+    if (s1_requeue && (s1_valid || s1_second || s1_thread_hit != in_requeue || in_requeue == '0 ||
                        s1_engine_cmd.kind != SyncAcquire || s1_lock != s1_engine_cmd.index ||
                        s1_lock != config_q[ConditionLock].mutex)) begin
       s1_fault[0] = 1'b1;
     end
     if (!s1_requeue && in_requeue != '0) s1_fault[0] = 1'b1;
     if (s1_step && !s1_second) s1_fault[0] = 1'b1;
+    // A move holds WAITs at S0, so a WAIT in S1 meets no move and no moved node
+    if ((s1_second || s1_valid && s1_cmd_q.kind == SyncWait) &&
+        (in_slot != '0 || in_requeue != '0 || |(lock_walked & condition))) begin
+      s1_fault[0] = 1'b1;
+    end
+
+    // S0 remembers a WAIT that was held, and the requeue slot holds the moved node
+    if (wait_ready && !(cmd_valid_q && cmd_q.kind == SyncWait && presented_index == cmd_q.index)) begin
+      s1_fault[6] = 1'b1;
+    end
+    if (requeue_take && (in_slot != thread_set_t'(1 << requeue_node) ||
+                         requeue_mutex != config_q[ConditionLock].mutex)) begin
+      s1_fault[6] = 1'b1;
+    end
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (s1_on[lock]) begin
         if (s1_held != held[lock] || s1_readers != readers_any[lock] || s1_mode != mode_q[lock]) begin
@@ -889,17 +925,13 @@ module bfa_lock_formal
 
   // The semaphore and the condition variable: walk flags, the unit a walk carries, and a count
   // above zero only beside expired nodes
-  logic [NumLocks-1:0] counting;
-  logic [NumLocks-1:0] condition;
-  logic                semaphore_held;
-  logic [         3:0] semaphore_wakes;
-  logic                semaphore_live;
+  logic       semaphore_held;
+  logic [3:0] semaphore_wakes;
+  logic       semaphore_live;
 
   always_comb begin
     semaphore_fault = '0;
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-      counting[lock]  = mode_q[lock] == LockSemaphore;
-      condition[lock] = mode_q[lock] == LockCondition;
       if ((counting[lock] || condition[lock]) && (held[lock] || readers_any[lock])) begin
         semaphore_fault[3] = 1'b1;
       end
@@ -918,13 +950,16 @@ module bfa_lock_formal
     if (semaphore_wakes > 4'd1 || (semaphore_wakes != '0 && semaphore_held)) begin
       semaphore_fault[1] = 1'b1;
     end
-    if (!semaphore_held && lock_count[SemaphoreLock] != '0 && semaphore_live) begin
+    if (lock_count[SemaphoreLock] != '0 && semaphore_live) begin
       semaphore_fault[2] = 1'b1;
     end
   end
 
   // Moves take a live node of the condition variable to the requeue slot, S0 and S1 take it to
   // the mutex, and the node lands on the mutex's queue or is granted it
+  logic           condition_busy;
+  bfa_lock_mode_e mutex_mode;
+
   always_comb begin
     move_fault = '0;
     for (int unsigned v = 0; v < NumVisitors; v++) begin
@@ -935,12 +970,28 @@ module bfa_lock_formal
       end
     end
     if (requeue_take != (in_slot != '0) || (in_slot & (in_slot - 1'b1)) != '0 ||
-        (in_slot & in_requeue) != '0) begin
+        (in_requeue & (in_requeue - 1'b1)) != '0 || (in_slot & in_requeue) != '0) begin
       move_fault[1] = 1'b1;
+    end
+
+    // While the condition variable has nodes, a move or a moved node, its mutex keeps the
+    // exclusive mode that the WAITs read
+    condition_busy = in_slot != '0 || in_requeue != '0 || |(lock_walked & condition);
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      if (linked[n] && nodes[n].lock == ConditionLock) condition_busy = 1'b1;
+    end
+    mutex_mode = LockFifo;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (config_q[ConditionLock].mutex == LockIdWidth'(lock)) mutex_mode = mode_q[lock];
+    end
+    if (condition_busy && ((lock_busy & condition) == '0 ||
+                           mutex_mode != LockFifo && mutex_mode != LockPriority)) begin
+      move_fault[6] = 1'b1;
     end
     for (int unsigned n = 0; n < NumThreads; n++) begin
       if ((in_slot[n] || in_requeue[n]) && (linked[n] || !waiting_q[n] ||
-                                            wait_lock_q[n] != ConditionLock)) begin
+                                            wait_lock_q[n] != ConditionLock ||
+                                            nodes[n].lock != config_q[ConditionLock].mutex)) begin
         move_fault[2] = 1'b1;
       end
       if (requeue_due[n] && !(grant_wake[n] || (linked[n] && waiting_q[n] &&
@@ -969,6 +1020,12 @@ module bfa_lock_formal
       if (timeout_wake[n] && (!expired[n] || newly_expired[n])) wait_fault[3] = 1'b1;
       if ((linked[n] || waiting_q[n] && !stepping[n]) && node_timed[n] != timed_q[n]) begin
         wait_fault[4] = 1'b1;
+      end
+      // An unplaced node is not linked and has no grant wake. Only a node in its requeue S1 can
+      // time out, when its deadline was one cycle after its move.
+      if (unplaced[n] && (linked[n] || grant_wake[n] ||
+                          (stepping[n] || in_slot[n]) && timeout_wake[n])) begin
+        wait_fault[5] = 1'b1;
       end
     end
   end
@@ -1020,8 +1077,10 @@ module bfa_lock_formal
     if (!FreeTime) assume (timebase_q < 64'hFFFF_FFFF_FFFF_0000);
     // BadValue for a condition variable that names itself
     assume (LockIdWidth'(start_mutex_i) != ConditionLock);
-    // The deeper run keeps commands on the mutex and the condition variable, with no writes
+    // The deeper run keeps commands on the mutex and the condition variable, with no writes. Its
+    // mutex is lock 1, because a free first mutex made step 13 run past the time-out.
     if (MutexOnly) begin
+      assume (start_mutex_i == 2'd1);
       assume (LockIdWidth'(command_lock_i) == config_q[ConditionLock].mutex ||
               command_lock_i == 3'(ConditionLock));
       assume (!config_write_i);

@@ -34,8 +34,8 @@ mutex: timeout 900
 cover: timeout 300
 broadcast: timeout 300
 prove: timeout 120
-induct: timeout 1800
-pdr: timeout 3600
+induct: timeout 900
+pdr: timeout 900
 
 [engines]
 bmc: smtbmc bitwuzla

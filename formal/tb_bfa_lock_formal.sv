@@ -119,8 +119,10 @@ module tb_bfa_lock_formal;
     config_lock = 2'($urandom);
     config_mode = bfa_lock_mode_e'($urandom_range(0, 2));
     config_count = 2'($urandom);
-    config_high = $urandom_range(0, 7) == 0;
-    config_mutex = 2'($urandom);
+    config_high = overflows < 8 && $urandom_range(0, 3) == 0;
+    // A mutex on the semaphore or on the condition variable itself is rare, because WAITs on it
+    // fail
+    config_mutex = $urandom_range(0, 7) == 0 ? 2'($urandom_range(2, 3)) : 2'($urandom_range(0, 1));
   endtask
 
   always @(posedge clk) begin
@@ -147,7 +149,7 @@ module tb_bfa_lock_formal;
     broadcasts = 0;
     overflows = 0;
     timebase_start = {32'($urandom), 32'($urandom)} >> 2;
-    start_mutex = 2'($urandom_range(0, 2));
+    start_mutex = 2'($urandom_range(0, 1));
     drive();
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
