@@ -527,6 +527,10 @@ module bfa_lock_formal
   bfa_lock_pkg::bfa_walk_t        [  NumVisitors-1:0]                    walks;
   logic                                                                  s1_valid;
   logic                                                                  wait_ready;
+  logic                                                                  s1_alt;
+  bfa_lock_mode_e                                                        s1_alt_mode;
+  logic                                                                  s1_alt_held;
+  logic                                                                  s1_alt_holds;
   logic                           [  LockIdWidth-1:0]                    presented_index;
   logic                           [ThreadIdWidth-1:0]                    requeue_node;
   logic                           [  LockIdWidth-1:0]                    requeue_mutex;
@@ -563,6 +567,10 @@ module bfa_lock_formal
   assign walks           = u_lock_engine.walks;
   assign s1_valid        = u_lock_engine.s1_valid_q;
   assign wait_ready      = u_lock_engine.u_intake.wait_ready_q;
+  assign s1_alt          = u_lock_engine.s1_alt_q;
+  assign s1_alt_mode     = u_lock_engine.s1_alt_mode_q;
+  assign s1_alt_held     = u_lock_engine.s1_alt_held_q;
+  assign s1_alt_holds    = u_lock_engine.s1_alt_holder_q;
   assign presented_index = u_lock_engine.u_intake.index_q;
   assign requeue_node    = u_lock_engine.requeue_node;
   assign requeue_mutex   = u_lock_engine.requeue_mutex;
@@ -745,7 +753,7 @@ module bfa_lock_formal
       s1_fault[0] = 1'b1;
     end
     if (!s1_requeue && in_requeue != '0) s1_fault[0] = 1'b1;
-    if (s1_step && !s1_second) s1_fault[0] = 1'b1;
+    if (s1_step && !s1_second || s1_second && s1_valid) s1_fault[0] = 1'b1;
     // A move holds WAITs at S0, so a WAIT in S1 meets no move and no moved node
     if ((s1_second || s1_valid && s1_cmd_q.kind == SyncWait) &&
         (in_slot != '0 || in_requeue != '0 || |(lock_walked & condition))) begin
@@ -770,6 +778,16 @@ module bfa_lock_formal
             s1_others != |(reader_row[lock] & ~s1_thread_hit)) begin
           s1_fault[2] = 1'b1;
         end
+      end
+    end
+    // The second read, of the mutex, serves a WAIT's first cycle and a requeue. Only the WAIT's
+    // copy is held to the descriptor, because the requeue's copy was seen to differ from it.
+    if (s1_alt != (s1_requeue || s1_valid && s1_cmd_q.kind == SyncWait)) s1_fault[1] = 1'b1;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (s1_valid && s1_alt && s1_lock == LockIdWidth'(lock) &&
+          (s1_alt_mode != mode_q[lock] || s1_alt_held != held[lock] ||
+           s1_alt_holds != (held[lock] && holder[lock] == s1_engine_cmd.thread))) begin
+        s1_fault[2] = 1'b1;
       end
     end
     for (int unsigned v = 0; v < NumVisitors; v++) begin
