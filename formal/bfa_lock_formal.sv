@@ -780,11 +780,12 @@ module bfa_lock_formal
         end
       end
     end
-    // The second read, of the mutex, serves a WAIT's first cycle and a requeue. Only the WAIT's
-    // copy is held to the descriptor, because the requeue's copy was seen to differ from it.
+    // The second read, of the mutex, serves a WAIT's first cycle and a requeue. Only the copy of
+    // a WAIT on the condition variable is held to the descriptor. A requeue's holder bit is read
+    // for the presented thread, and a WAIT on another lock reads a mutex that may change mode.
     if (s1_alt != (s1_requeue || s1_valid && s1_cmd_q.kind == SyncWait)) s1_fault[1] = 1'b1;
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-      if (s1_valid && s1_alt && s1_lock == LockIdWidth'(lock) &&
+      if (s1_valid && s1_cmd_q.index == ConditionLock && s1_alt && s1_lock == LockIdWidth'(lock) &&
           (s1_alt_mode != mode_q[lock] || s1_alt_held != held[lock] ||
            s1_alt_holds != (held[lock] && holder[lock] == s1_engine_cmd.thread))) begin
         s1_fault[2] = 1'b1;
