@@ -62,7 +62,7 @@ unbounded: flatten
 unbounded: cutpoint w:u_lock_engine.u_deadline_sched.deadline_q w:u_lock_engine.u_deadline_sched.ahead_q
 unbounded: opt_clean
 prove: chformal -remove bfa_lock_formal/a_one_writer bfa_lock_formal/a_writer_alone bfa_lock_formal/a_wake_owed bfa_lock_formal/a_one_wake_kind bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/a_count_conserved bfa_lock_formal/a_semaphore_grants_first bfa_lock_formal/a_semaphore_no_idle_unit bfa_lock_formal/a_mutex_after_grant bfa_lock_formal/a_move_sound bfa_lock_formal/a_requeue_on_time bfa_lock_formal/a_requeue_lands bfa_lock_formal/a_overflow_refused
-unbounded: chformal -remove bfa_lock_formal/a_semaphore_no_idle_unit bfa_lock_formal/a_move_sound bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/h_deadlines_sound
+unbounded: chformal -remove bfa_lock_formal/a_semaphore_no_idle_unit bfa_lock_formal/a_move_sound bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/h_deadlines_sound bfa_lock_formal/s_grant_in_time bfa_lock_formal/s_timeout_on_time bfa_lock_formal/s_wait_bounded bfa_lock_formal/s_deadlines
 
 [files]
 lock.f
