@@ -22,8 +22,9 @@ Lock engine
 
 ``bfa_lock_formal`` instantiates ``bfa_lock_engine``, which contains the lock table, the hand-off
 visitors (S2 and the two walkers, in ``bfa_lock_visitors``), the waiter pool and the deadline
-scheduler. Of the four locks, lock 2 is a counting semaphore and lock 3 a condition variable
-whose mutex is lock 0. Locks 0 and 1 take the other modes.
+scheduler. Of the four locks, lock 2 is a counting semaphore and lock 3 a condition variable.
+Locks 0 and 1 take the first three modes, and the condition variable's mutex can be any of locks
+0 to 2.
 
 Environment
 -----------
@@ -43,10 +44,14 @@ Environment
   access cycle. A write is refused while ``lock_busy_o`` of its lock is high, while the lock is a
   semaphore whose count differs from its initial count, and while it is the mutex of a condition
   variable whose ``lock_busy_o`` is high. A write that is not refused pulses
-  ``count_load_valid_i`` with its initial count (0 to 3).
-- Lock 0 takes FIFO or priority mode and lock 1 FIFO, priority or reader-writer mode. Locks 2 and
-  3 keep their modes, and a write to them only loads a new initial count. After reset every
-  initial count is 0, locks 0 and 1 are FIFO locks, and the mutex of lock 3 is lock 0.
+  ``count_load_valid_i`` with its initial count, which is 0 to 3 or 65,532 to 65,535, so that a
+  post can meet a full count within a few steps.
+- Locks 0 and 1 take FIFO, priority or reader-writer mode. Lock 2 keeps semaphore mode, and a
+  write to it only loads a new initial count. Lock 3 keeps condition-variable mode, and a write
+  to it names a new mutex from 0 to 2 (a mutex of 3 is refused with BadValue). After reset every
+  initial count is 0 and locks 0 and 1 are FIFO locks. The first mutex is a free choice from 0
+  to 2, taken during reset. A mutex that is not a FIFO or priority lock makes every WAIT fail
+  with WrongMode.
 - ``thread_waiting_i`` is the monitor's own view: set by a WAITING status write and cleared by
   the thread's grant or timeout wake.
 
@@ -112,6 +117,9 @@ table.
    * - ``a_semaphore_no_idle_unit``
      - In every cycle in which no walk visits the semaphore, a count above zero never stands
        beside a live waiter on it.
+   * - ``a_overflow_refused``
+     - A RELEASE of the semaphore by a valid thread that is not waiting is refused with
+       CountOverflow when ``lock_count_o`` is 65,535, and otherwise ends with an IDLE status.
    * - ``a_grant_not_waiting``
      - A GRANTED status is never written at S1 for a waiting thread, so a moved thread is
        granted only by its wake.
@@ -149,6 +157,8 @@ The covers show that these are reached within the cover depth:
      - A moved node that expired in the requeue slot and queues on the mutex expired.
    * - ``c_wait_refused``
      - A WAIT refused at its first S1 because its deadline had passed.
+   * - ``c_count_overflow``
+     - A post refused with CountOverflow.
 
 Progress bound
 --------------
@@ -294,10 +304,9 @@ Induction helpers
 
 The lock monitor also holds invariants on the engine's own state, so that an induction step
 starts only from states the engine can reach. They are compiled only when ``LOCK_HELPERS`` is
-defined, which the ``lock_induct``, ``lock_pdr`` and ``lockstep`` trials do
-(``make -C formal lockstep``). None of them is part of ``make formal`` (see One-step proofs and
-Induction below). Every
-internal signal the helpers read is taken in the ``ENGINE STATE`` block of
+defined, which the ``lock_induct``, ``lock_pdr`` and ``lockstep`` trials and the ``formal_lock``
+test do. No proof of ``make formal`` includes them (see One-step proofs and Induction below).
+Every internal signal the helpers read is taken in the ``ENGINE STATE`` block of
 ``bfa_lock_formal.sv``. Pointers and lock numbers are compared against every node and lock
 rather than used as indexes, which keeps wide multiplexers out of the proof.
 
@@ -307,18 +316,25 @@ rather than used as indexes, which keeps wide multiplexers out of the proof.
 
    * - Signal
      - Unit
-   * - ``nodes``, ``expired``, ``queued``, ``walks``, ``s1_valid_q``, ``s1_cmd_q``,
-       ``s1_thread_q``, ``s1_mode_q``, ``s1_held_q``, ``s1_holder_q``, ``s1_readers_q``,
-       ``s1_reader_q``, ``s1_others_q``, ``s1_visited_q``, ``node_readers_q``,
-       ``node_walked_q``
+   * - ``nodes``, ``expired``, ``queued``, ``walks``, ``s1_valid_q``, ``s1_second_q``,
+       ``s1_step_q``, ``s1_requeue_q``, ``s1_lock_q``, ``s1_cmd_q``, ``s1_thread_q``,
+       ``s1_mode_q``, ``s1_held_q``, ``s1_holder_q``, ``s1_readers_q``, ``s1_reader_q``,
+       ``s1_others_q``, ``s1_visited_q``, ``node_readers_q``, ``node_walked_q``
      - ``bfa_lock_engine``
    * - ``held_q``, ``holder_q``, ``readers_any_q``, ``readers_q``
      - ``bfa_lock_table``
+   * - ``requeue_node``, ``requeue_mutex``
+     - ``bfa_lock_engine`` (outputs of ``bfa_lock_intake``)
+   * - ``wait_ready_q``, ``index_q``
+     - ``bfa_lock_intake``
    * - ``match_q``
      - ``bfa_waiter_pool``
    * - ``reached_q``, ``close_q``, ``time_q``, ``ahead_q``, ``deadline_q``, ``timed_q``,
        ``newly_expired_q``
      - ``bfa_deadline_sched``
+
+Because ``formal_lock`` compiles the helpers, a change to any of these names in the engine stops
+that test from building until the ``ENGINE STATE`` block is mended to match.
 
 ``walks`` is the engine's view of the three walk registers in ``bfa_lock_visitors``, after each
 walker has applied the S1 insertion of the cycle before. The helpers constrain only that view,
@@ -332,15 +348,21 @@ because the next walk is computed from it alone.
      - Invariant
    * - ``h_descriptors_sound``
      - No descriptor has a writer and readers, the reader flag matches the reader set, a holder
-       is a real thread, only reader-writer locks have readers, no lock has the reserved mode,
-       and neither the command source nor S1 holds an ARRIVE.
+       is a real thread, only reader-writer locks have readers, every lock has a mode and the
+       condition variable a mutex that the monitor's writes allow, and neither the command
+       source nor S1 holds an ARRIVE.
    * - ``h_holders_seen``
      - The monitor's holders equal the descriptors, apart from grants whose wake is in flight,
        and a queued thread holds nothing on its own lock.
    * - ``h_s1_current``
-     - S1's command equals the monitor's copy, its descriptor copies equal the descriptor, it
-       knows which visitors walk its lock, the pool's match is the node lock compare, and a
-       refused or close deadline is a real one.
+     - A command's S1 cycles (both cycles of a WAIT) hold the monitor's copy of the command, and
+       a requeue S1 holds the moved thread's ACQUIRE of the mutex. S1 works on the mutex in a
+       WAIT's first cycle and in a requeue, and on the named lock otherwise. Its descriptor
+       copies equal the descriptor, it knows which visitors walk its lock, the pool's match is
+       the node lock compare for every linked node, and a refused or close deadline is a real
+       one. No move, moved node or second WAIT cycle meets a WAIT in S1. S0 remembers a WAIT
+       only while that WAIT is still presented, and the requeue slot holds the moved node and
+       the mutex.
    * - ``h_walks_sound``
      - A walk visits a linked node of its own lock, which has no writer, with an exact copy of
        the node and its expired bit, a resume point on another linked node of that lock at the
@@ -354,70 +376,80 @@ because the next walk is computed from it alone.
        walk flags current.
    * - ``h_waits_sound``
      - A thread waits exactly while its node is linked and live, from expiry to its timeout
-       wake, or until its grant wake. A grant wake goes to an unlinked live node, a newly
-       expired node is linked, a timeout wake never meets a new expiry, and the scheduler knows
-       whether the thread queued with a deadline.
+       wake, until its grant wake, or while its node is unplaced: in the requeue slot, in the
+       requeue S1, or in the second S1 cycle of the WAIT that queues it. A grant wake goes to an
+       unlinked live node, a newly expired node is linked or unplaced, a timeout wake never
+       meets a new expiry, and the scheduler knows whether the thread queued with a deadline.
+       An unplaced node is unlinked and has no grant wake, and only a node in its requeue S1 can
+       time out.
+   * - ``h_semaphore_sound``
+     - A walk carries the semaphore flag exactly when its lock is a semaphore. At most one grant
+       wake on the semaphore is in flight, and never during a walk on it. A count above zero
+       never stands beside a linked node that the scheduler has not expired, during a walk as
+       well. Neither a semaphore nor a condition variable has a holder or readers.
+   * - ``h_moves_sound``
+     - A walk is a move exactly when its lock is a condition variable, only a move is a
+       BROADCAST, and a move carries the condition variable's mutex. ``requeue_take_o`` is high
+       exactly when one moved node is in the requeue slot, and a node in the slot or its S1 is
+       unlinked, carries the mutex's number and belongs to a thread that waits on the condition
+       variable. A node three cycles after its move has its grant wake or is linked on the
+       mutex, which its thread waits on. A linked node of a waiting thread is on the lock the
+       thread waits on, and a move takes only a linked node of the condition variable that the
+       scheduler has not expired. While the condition variable has nodes, a move or a moved
+       node, ``lock_busy_o`` shows it busy and its mutex is a FIFO or priority lock.
    * - ``h_deadlines_sound``
      - From the second cycle after reset the scheduler's timebase copies lag and lead the
        timebase by one, its S1 checks agree with the deadline, its deadlines equal the ones the
        threads queued with, and expiry, timeout wake and grant fall on the cycles these give.
 
-The helpers describe the engine as it was before the semaphore and the condition variable, and
-they held then in 20 seeds of the ``formal_lock`` testbench (20,000 cycles each), compiled in
-Verilator with ``+define+LOCK_HELPERS`` so that they run as concurrent SVA, and in the base cases
-of ``lock_induct`` and ``lockstep``. That build is not in the test list. Checked as assertions in
-``lock_bmc`` they made each step several times slower, so the bounded runs leave them out.
-
-They have not been extended to the new modes. In the simulator, with ``LOCK_HELPERS`` defined and
-seed 1, ``h_descriptors_sound``, ``h_walks_sound`` and ``h_queues_sound`` still hold, while
-``h_s1_current``, ``h_holders_seen``, ``h_waits_sound`` and ``h_deadlines_sound`` fail. These
-four read S1 as one cycle per command, take holders for locks that now have none, and tie a
-wait to a linked node, which a WAIT's first S1 cycle, a move and the requeue slot do not
-follow. Until they are extended, the one-step runs below are out of date and were not repeated.
+``formal/lock_tb.f`` defines ``LOCK_HELPERS``, so ``formal_lock`` checks every helper as
+concurrent SVA in the simulator and in Verilator, with all five lock modes and every mutex. The
+helpers that a move, the requeue slot and a WAIT's two S1 cycles had broken (``h_s1_current``,
+``h_holders_seen``, ``h_waits_sound`` and ``h_deadlines_sound``) were rewritten for them, and
+they held with the two new helpers in seeds 1 to 6 of the testbench (20,000 cycles each). A
+holder is now taken only for FIFO, priority and reader-writer locks. Checked as assertions in
+``lock_bmc`` the helpers make each step several times slower, so the bounded runs of
+``make formal`` leave them out.
 
 One-step proofs
 ---------------
 
-The properties that need no deadline arithmetic (``a_one_writer``, ``a_writer_alone``,
-``a_wake_owed``, ``a_queue_fresh`` and ``a_one_wake_kind``) are tried unbounded with
-``FreeTime`` set. The timebase then takes a free value in every cycle, so any linked node with a
-deadline can expire in any cycle and any timed acquire can be refused or written expired. This
-contains every trace of the counting timebase, so a proof here holds for it as well. The
-scheduler's deadline and look-ahead registers are cut (their outputs are free), which leaves one
-free compare per node in place of 64-bit registers. The timing properties and
-``h_deadlines_sound`` are left out of this set.
+The properties that need no deadline arithmetic are tried unbounded with ``FreeTime`` set:
+``a_one_writer``, ``a_writer_alone``, ``a_wake_owed``, ``a_queue_fresh``, ``a_one_wake_kind``,
+``a_count_conserved``, ``a_semaphore_grants_first``, ``a_overflow_refused``,
+``a_grant_not_waiting``, ``a_mutex_after_grant``, ``a_requeue_on_time`` and
+``a_requeue_lands``. The timebase then takes a free value in every cycle, so any linked node
+with a deadline can expire in any cycle and any timed acquire can be refused or written
+expired. This contains every trace of the counting timebase, so a proof here holds for it as
+well. The scheduler's deadline and look-ahead registers are cut (their outputs are free), which
+leaves one free compare per node in place of 64-bit registers. The timing properties,
+``h_deadlines_sound`` and the two properties that compare a deadline with the timebase
+(``a_semaphore_no_idle_unit`` and ``a_move_sound``) are left out of this set. Their unbounded
+forms, which read the scheduler's expired bits instead, are part of ``h_semaphore_sound`` and
+``h_moves_sound``.
 
-One induction step on the conjunction of the set does not finish (see Induction below), so the
+One induction step on the conjunction of the set does not close (see Induction below), so the
 monitor also asserts each member of the set alone, after a cycle in which the whole set held
-(``s_one_writer`` to ``s_waits``). ``formal/lockstep.sby`` proves each of these by one induction
+(``s_one_writer`` to ``s_moves``). ``formal/lockstep.sby`` proves each of these by one induction
 step, and its ``base`` task checks the set in the first cycles after reset. Once every one of
 these passes, they prove the set for every reachable state: it holds after reset, and from any
 state in which it holds every member holds in the next cycle. Each query asks about one member
 only, so it is far smaller than the step on the conjunction. The walk and queue helpers are also
-asserted one fault bit at a time (``s_walk_bit`` and ``s_queue_bit``), because their whole
-queries did not finish in 10 minutes.
+asserted one fault bit at a time (``s_walk_bit`` and ``s_queue_bit``).
 
-Of the 31 runs, 21 passed, each in 48 s to 5.4 minutes including about one minute to build the
-model. Three reached their 25-minute time-out: fault bit 2 of ``h_walks_sound`` (a walk's exact
-copy of the node it visits) and fault bits 3 and 5 of ``h_queues_sound`` (a node's links to the
-next and to the previous node, with the next node's level, reader and run caches). Bits 7, 8,
-10 and 11 of ``h_queues_sound`` (run leaders, the heads and tails of each queue, and
-reachability from the head) were stopped after 18 to 24 minutes, and bits 12 to 14 were not
-run. Until all of them pass, the set is not proved, and its properties rest on ``lock_bmc``.
-The remaining walk and queue facts are the next to split, by node, visitor and field.
+Each step task keeps its one target by removing every other ``s_`` and ``g_`` assertion. The two
+groups must be joined (``%u``) before the target is subtracted. Without the join, Yosys 0.69
+subtracts the target from the ``g_`` group only and removes it with the ``s_`` group, so the
+task of every property and of every whole helper holds no assertion and passes as soon as its
+model is built. We found this in the model of ``lockstep_onewriter``, which had no assertion
+left. The earlier passes of those nine tasks (``onewriter`` to ``waits``) are therefore no
+proofs. The walk and queue bit tasks kept their targets, which sit in the ``g_`` group. Every
+step task now ends with ``select -assert-count 1`` on the remaining ``s_`` and ``g_``
+assertions, so a task that loses its target fails with an error.
 
-The timing properties (``a_grant_in_time``, ``a_timeout_on_time`` and ``a_wait_bounded``) and
-``h_deadlines_sound`` have one-step checks of their own with the counting timebase, each after a
-cycle in which they and the set above held (``s_grant_in_time`` to ``s_deadlines``). The members
-of the first set would need no second proof there, because every transition of the counting
-timebase is also one of the free timebase. The step of ``a_grant_in_time`` did not finish in 16
-minutes and that of ``h_deadlines_sound`` in 13, so the timing properties stay bounded, and
-these tasks (with ``timedbase``, ``timeoutontime`` and ``waitbounded``, which were not run to
-the end) are left as trials.
-
-.. list-table:: One-step runs of the free-timebase set
+.. list-table:: One-step runs of the free-timebase set (``make -C formal lockstep``)
    :header-rows: 1
-   :widths: 16 52 10 22
+   :widths: 18 50 10 22
 
    * - Task
      - Member
@@ -425,136 +457,179 @@ the end) are left as trials.
      - Result
    * - ``base``
      - whole set after reset (bmc, depth 3)
-     - 169 s
+     - 24 s
      - PASS
    * - ``onewriter``
      - ``a_one_writer``
-     - 95 s
+     - 18 s
      - PASS
    * - ``writeralone``
      - ``a_writer_alone``
-     - 103 s
+     - 19 s
      - PASS
    * - ``wakeowed``
      - ``a_wake_owed``
-     - 97 s
+     - 19 s
      - PASS
    * - ``queuefresh``
      - ``a_queue_fresh``
-     - 124 s
+     - 20 s
      - PASS
    * - ``onewakekind``
      - ``a_one_wake_kind``
-     - 117 s
+     - 22 s
      - PASS
+   * - ``countconserved``
+     - ``a_count_conserved``
+     - 25 s
+     - counterexample to the step
+   * - ``grantsfirst``
+     - ``a_semaphore_grants_first``
+     - 19 s
+     - PASS
+   * - ``overflow``
+     - ``a_overflow_refused``
+     - 19 s
+     - PASS
+   * - ``grantnotwaiting``
+     - ``a_grant_not_waiting``
+     - 18 s
+     - PASS
+   * - ``mutexaftergrant``
+     - ``a_mutex_after_grant``
+     - 19 s
+     - counterexample to the step
+   * - ``requeueontime``
+     - ``a_requeue_on_time``
+     - 18 s
+     - PASS
+   * - ``requeuelands``
+     - ``a_requeue_lands``
+     - 18 s
+     - counterexample to the step
    * - ``descriptors``
      - ``h_descriptors_sound``
-     - 80 s
-     - PASS
+     - 22 s
+     - counterexample to the step
    * - ``holders``
      - ``h_holders_seen``
-     - 79 s
-     - PASS
+     - 23 s
+     - counterexample to the step
    * - ``stage1``
      - ``h_s1_current``
-     - 81 s
-     - PASS
+     - 26 s
+     - counterexample to the step
    * - ``waits``
      - ``h_waits_sound``
-     - 82 s
-     - PASS
+     - 21 s
+     - counterexample to the step
+   * - ``semaphore``
+     - ``h_semaphore_sound``
+     - 28 s
+     - counterexample to the step
+   * - ``moves``
+     - ``h_moves_sound``
+     - 24 s
+     - counterexample to the step
    * - ``walkbit0``
      - ``h_walks_sound``, fault bit 0
-     - 174 s
-     - PASS
+     - 22 s
+     - counterexample to the step
    * - ``walkbit1``
      - ``h_walks_sound``, fault bit 1
-     - 177 s
+     - 21 s
      - PASS
    * - ``walkbit2``
      - ``h_walks_sound``, fault bit 2
-     - 1501 s
-     - time-out
+     - 27 s
+     - counterexample to the step
    * - ``walkbit3``
      - ``h_walks_sound``, fault bit 3
-     - 256 s
-     - PASS
+     - 24 s
+     - counterexample to the step
    * - ``walkbit4``
      - ``h_walks_sound``, fault bit 4
-     - 245 s
+     - 43 s
      - PASS
    * - ``walkbit5``
      - ``h_walks_sound``, fault bit 5
-     - 151 s
-     - PASS
+     - 32 s
+     - counterexample to the step
    * - ``walkbit8``
      - ``h_walks_sound``, fault bit 8
-     - 161 s
-     - PASS
+     - 29 s
+     - counterexample to the step
    * - ``queuebit0``
      - ``h_queues_sound``, fault bit 0
-     - 125 s
-     - PASS
+     - 27 s
+     - counterexample to the step
    * - ``queuebit1``
      - ``h_queues_sound``, fault bit 1
-     - 322 s
-     - PASS
+     - 28 s
+     - counterexample to the step
    * - ``queuebit2``
      - ``h_queues_sound``, fault bit 2
-     - 124 s
-     - PASS
+     - 28 s
+     - counterexample to the step
    * - ``queuebit3``
      - ``h_queues_sound``, fault bit 3
-     - 1501 s
-     - time-out
+     - 21 s
+     - counterexample to the step
    * - ``queuebit5``
      - ``h_queues_sound``, fault bit 5
-     - 1501 s
-     - time-out
+     - 23 s
+     - counterexample to the step
    * - ``queuebit6``
      - ``h_queues_sound``, fault bit 6
-     - 48 s
+     - 23 s
      - PASS
    * - ``queuebit7``
      - ``h_queues_sound``, fault bit 7
-     - -
-     - stopped after 24 min
+     - 24 s
+     - counterexample to the step
    * - ``queuebit8``
      - ``h_queues_sound``, fault bit 8
-     - -
-     - stopped after 19 min
+     - 21 s
+     - counterexample to the step
    * - ``queuebit9``
      - ``h_queues_sound``, fault bit 9
-     - 73 s
+     - 42 s
      - PASS
    * - ``queuebit10``
      - ``h_queues_sound``, fault bit 10
-     - -
-     - stopped after 19 min
+     - 21 s
+     - counterexample to the step
    * - ``queuebit11``
      - ``h_queues_sound``, fault bit 11
-     - -
-     - stopped after 18 min
+     - 21 s
+     - counterexample to the step
    * - ``queuebit12``
      - ``h_queues_sound``, fault bit 12
-     - -
-     - not run
+     - 33 s
+     - PASS
    * - ``queuebit13``
      - ``h_queues_sound``, fault bit 13
-     - -
-     - not run
+     - 28 s
+     - counterexample to the step
    * - ``queuebit14``
      - ``h_queues_sound``, fault bit 14
-     - -
-     - not run
+     - 54 s
+     - PASS
 
-``make -C formal lockstep`` runs the free-timebase set. It is not part of ``make formal``: the
-24 runs that ended took 7,386 s of run time together, and the four that were stopped ran for
-80 minutes more, two to eight at a time on the shared machine under a load of 20 to 50.
-``lock_induct`` (one step on the whole conjunction), ``lock_pdr`` (``abc pdr`` on one output
-that ORs every assertion), the whole ``walks`` and ``queues`` steps, and ``walkbit2bz`` and
-``queuebit3bz`` (the two first time-outs again with ``smtbmc bitwuzla``, stopped after 8
-minutes) stay in the ``.sby`` files as trials that did not finish.
+The last run of every task took 523 s of wall time, two tasks at a time
+(``make -k -C formal -j2``) under a load of about 20, with each task bounded at 600 s by its
+``timeout``. The base
+case and 15 steps passed, 24 steps ended with a counterexample to the step (UNKNOWN), and none
+reached the bound. Such a counterexample is a state in which every member holds but which is not
+known to be reachable, so it shows that the set is not yet inductive rather than a fault in the
+engine, and it is no pass. A passing step proves its member only together with every other
+step, so the set is not proved, and all its members rest on the bounded runs.
+
+``make -C formal lockstep`` runs the set. It stays outside ``make formal``, because its
+counterexamples would stop the CI target although no run of the engine fails. The tasks
+``walks``, ``queues``, ``walkbit2bz``, ``queuebit3bz``, ``timedbase``, ``grantintime``,
+``timeoutontime``, ``waitbounded`` and ``deadlines`` stay in ``formal/lockstep.sby`` as trials
+and were not run again.
 
 Results
 =======
@@ -573,69 +648,74 @@ Results
      - bmc
      - ``smtbmc bitwuzla``
      - 11
-     - 508 s
+     - 219 s
      - PASS
    * - ``lock_mutex``
      - bmc
      - ``smtbmc bitwuzla``
      - 14
-     - 370 s
+     - 180 s
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
      - 13
-     - 81 s
-     - PASS, a WAIT refused, a timeout wake and a semaphore walk ending with a post at
-       step 6, a hand-off grant at step 7, a moved node expired in the requeue slot at step 11
-       and a SIGNAL's requeue grant wake at step 12
+     - 41 s
+     - PASS, a post refused at a full count at step 4, a WAIT refused, a timeout
+       wake and a semaphore walk ending with a post at step 6, a hand-off grant at step 7, a
+       moved node expired in the requeue slot at step 11 and a SIGNAL's requeue grant wake at
+       step 12
    * - ``lock_broadcast``
      - cover
      - ``smtbmc yices``
      - 15
-     - 87 s
+     - 28 s
      - PASS, the second node of a BROADCAST moved, at step 14
    * - ``lock_prove``
      - prove
      - ``smtbmc yices``
      - 1
-     - 37 s
+     - 11 s
      - PASS, ``a_queue_fresh`` and ``a_grant_not_waiting`` unbounded
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
      - 19
-     - 213 s
+     - 71 s
      - PASS
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
      - 22
-     - 294 s
+     - 125 s
      - PASS, a snoop passing over the D queue's head at step 5, eight requests outstanding at
        step 11, second response on one line at step 19
    * - ``mem_prove``
      - prove
      - ``smtbmc yices``
      - 2
-     - 28 s
+     - 10 s
      - PASS, ``a_one_accept``, ``a_snoop_passes_once``, ``a_head_waits_once``,
        ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
 
-Every row comes from the last ``make formal`` run, on the final state of the lock engine. It
-took 15 minutes 49 seconds with two runs at a time, on a shared 8-core machine under a load of
-48 to 86, and every run ended in PASS. The run before it, on the engine before its last change,
-took 5 minutes 29 seconds under a load of about 42 and also passed (``lock_bmc`` 114 s,
-``lock_mutex`` 178 s, ``lock_cover`` 32 s, ``lock_broadcast`` 36 s, ``lock_prove`` 10 s,
-``mem_bmc`` 50 s, ``mem_cover`` 84 s, ``mem_prove`` 8 s). A run on this machine therefore
-takes two to four times as long under heavy load. Each run has a time-out in its ``.sby`` file:
+Every row comes from ``make formal`` on the final state of the monitors. It took 7 minutes
+1 second with two runs at a time on the shared 8-core machine, under a load of about 20 while
+two or three trial runs shared it, and every run ended in PASS. The run on the monitors before
+these changes (the same engine, the mutex always lock 0 and initial counts 0 to 3) took 4
+minutes 2 seconds under a load of 10 to 15 and also passed (``lock_bmc`` 100 s, ``lock_mutex``
+125 s, ``lock_cover`` 31 s, ``lock_broadcast`` 22 s, ``lock_prove`` 7 s, ``mem_bmc`` 43 s,
+``mem_cover`` 67 s, ``mem_prove`` 7 s). The two lock bmc runs took 1.4 to 2.2 times as long at
+about twice the load, so we cannot tell how much of that the free mutex and the near-full counts
+cost. Each run has a time-out in its ``.sby`` file:
 900 s for ``lock_bmc`` and ``lock_mutex``, 600 s for ``mem_bmc``, 300 s for ``lock_cover`` and
 ``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for
 ``mem_prove``.
 
-Two deliberate test bugs were planted, each in a copy of the RTL and never in the design, to
-check that the new properties can fail. Each was caught by the proof and by the ``formal_lock``
-testbench in the simulator.
+Deliberate test bugs were planted, each in a copy of the RTL and never in the design, to check
+that the properties can fail. The proofs of the helpers are bounded runs to depth 12 with
+``LOCK_HELPERS`` defined and every assertion but the named helper removed. The simulator column
+lists the monitor's assertions that ``formal_lock`` (seed 1) reported, leaving out the engine's
+own. The first two rows come from the run before these changes and were not repeated.
 
 .. list-table:: Planted faults (deliberate test bugs)
    :header-rows: 1
@@ -650,6 +730,33 @@ testbench in the simulator.
    * - A requeue S1 grants the moved node without checking that the mutex is free (lock engine)
      - ``lock_mutex``, ``a_one_writer`` at step 13
      - ``a_one_writer`` on lock 0
+   * - S1 never finds the semaphore's count full, so a post at 65,535 wraps it to 0 (lock
+       checks)
+     - ``lock_bmc``, ``a_overflow_refused`` at step 4
+     - ``a_overflow_refused``, ``h_s1_current``
+   * - An ACQUIRE of the semaphore granted at S1 also sets the lock's holder (lock checks)
+     - ``h_semaphore_sound`` at step 5
+     - ``h_semaphore_sound``, ``h_holders_seen``, ``h_s1_current``, ``h_walks_sound``
+   * - S1 grants an ACQUIRE of the semaphore only above a count of one (lock checks)
+     - ``h_semaphore_sound`` at step 5
+     - ``h_semaphore_sound``, ``a_semaphore_grants_first``, ``a_semaphore_no_idle_unit``,
+       ``h_s1_current``
+   * - A move carries mutex 0, whatever mutex the condition variable names (lock checks)
+     - ``h_moves_sound`` at step 9
+     - ``h_moves_sound``, ``a_one_writer``, ``a_writer_alone``, ``a_requeue_on_time``,
+       ``a_requeue_lands``, ``a_handoff_bounded`` and five other helpers
+   * - A move also takes expired nodes (walker)
+     - ``h_moves_sound`` at step 9
+     - ``h_moves_sound``, ``a_move_sound``, ``a_wait_bounded``, ``a_handoff_bounded``,
+       ``h_waits_sound``
+   * - A requeue S1 that grants the mutex sends no grant wake (lock engine)
+     - ``lock_mutex``, ``a_requeue_lands`` at step 12. ``h_moves_sound`` did not fail within
+       depth 12 of the full environment.
+     - ``h_moves_sound``, ``a_requeue_lands``, ``a_mutex_after_grant``, ``a_wait_bounded``,
+       ``a_handoff_bounded``, ``h_holders_seen``, ``h_waits_sound``
+   * - S0 keeps a WAIT marked as presented after accepting it (intake)
+     - ``h_s1_current`` at step 5
+     - ``h_s1_current``
 
 Depth
 -----
@@ -662,20 +769,22 @@ Reset takes step 0, and the first command or request is accepted at step 2.
   engine, Progress bound). On the semaphore it reaches immediate grants, queued and refused
   ACQUIREs, posts with and without a walk, and a walk that ends with a post (step 5). On the
   condition variable it reaches a WAIT's two S1 cycles and the first visit of a SIGNAL's move
-  (step 8), but not its requeue. Each further step costs two to four times the one before. In
-  the ``lock_bmc`` run above step 10 took 364 s (81 s in the run before it, under a lighter
-  load). Taken to depth 12, step 11 alone ran for more than 10 minutes under a load of 10 to 35
-  and was stopped, so depth 12 does not fit the 900 s time-out. Before the semaphore and the condition variable
-  were added, the same run took 71 s at depth 11, and a run taken further finished step 11
-  after 207 s.
+  (step 8), but not its requeue. A LockMode write of an initial count of 65,535 followed by a
+  post reaches the CountOverflow refusal at step 4 (``c_count_overflow``). The mutex is free
+  from reset and can be renamed by a write to lock 3, so every mutex from 0 to 2 is inside this
+  run. Each further step costs two to four times the one before. Taken to depth 12 in an earlier
+  run, step 11 alone ran for more than 10 minutes and was stopped, so depth 12 does not fit the
+  900 s time-out.
 - ``lock_mutex`` runs the same checks with every command on the mutex or the condition variable
-  and no LockMode writes, which lets it go to depth 14. A WAIT accepted at step 4 uses S1 at
+  and no LockMode writes, which lets it go to depth 14. Its mutex is lock 1. With a free first
+  mutex (0 to 2) step 13 ran past the 900 s time-out, so this run names one mutex other than
+  lock 0, and ``lock_bmc`` covers the others to depth 11. A WAIT accepted at step 4 uses S1 at
   steps 5 and 6, a SIGNAL accepted at step 6 moves the node at step 8, S0 takes it at step 9 and
   its requeue S1 at step 10 grants it, with the grant wake at step 11. So the requeue checks
   (``a_requeue_on_time``, ``a_requeue_lands``, ``a_grant_in_time`` of a moved node) are inside
   this depth, and so is the first move of a BROADCAST over two waiters (step 12), but not its
-  second move (step 13). The semaphore and the
-  reader-writer mode are outside this run and rest on ``lock_bmc``.
+  second move (step 13). The semaphore, lock 0 and the reader-writer mode are outside this run
+  and rest on ``lock_bmc``.
 - The covers are reported by the solver in the step after the cycle that reaches them. The
   SIGNAL's requeue grant wake is reported at step 12 and the second move of a BROADCAST at step
   14, which needs the broadcast task's depth of 15. Because one cover run to depth 15 took
@@ -706,7 +815,21 @@ restricting the search to states without commands in S0 and S1, or without walks
 ``abc pdr`` on one output for the conjunction (``lock_pdr``) reached frame 6 in 26 minutes and
 was stopped. Split into one query per member, the step closes for all members apart from the
 two listed in Induction helpers, One-step proofs. These runs shared the 8-core machine at a load
-of 35 to 50.
+of 35 to 50. That last finding rested on step tasks that held no assertion (see One-step
+proofs).
+
+With semaphores and condition variables, and the step tasks repaired, the counterexamples to
+one step that we closed were: a semaphore or condition variable in a mode the monitor never
+writes, a WAIT held at S0 with a different command presented, a WAIT's second S1 cycle beside
+a new command or beside a move, a requeue S1 with no moved thread, a moved node that times out
+in the requeue slot, a mutex that changes mode while the condition variable holds nodes, and
+S1's copy of the mutex that differs from the descriptor. Each new helper fact was first run in
+the simulator. ``lock_induct`` and ``lock_pdr`` were run again with a 900 s bound each (the
+``timeout`` of their tasks), on the final monitor. ``lock_induct`` ended after 33 s with a
+counterexample to the step of ``a_count_conserved`` (UNKNOWN). ``lock_pdr`` reached frame 5 and
+stopped at the 900 s bound (TIMEOUT). Neither is a pass. An earlier ``lock_pdr`` run found a
+trace for ``s_deadlines``, a check of the counting timebase that the free-timebase tasks had not
+removed, and those checks are now left out of both tasks.
 
 The memory pipeline has no helpers in the proofs that run, and only ``a_one_accept``, which holds
 in every state, closes. We also tried nine helper invariants on the pipeline's internal state,
@@ -725,12 +848,12 @@ Not covered
   releasing. ``a_handoff_bounded`` bounds the wait once the release is accepted. An untimed
   waiter on the semaphore or the condition variable waits for a post or a signal, and has no
   bound at all.
-- The semaphore's count stays far below 65,535 within the depths (initial counts are 0 to 3), so
-  CountOverflow is never reached.
-- The condition variable's mutex is always lock 0, which is always a FIFO or priority lock. A
-  WAIT is therefore never refused for its mutex's mode, and a move never meets a changed mutex
-  number.
-- ``lock_mutex`` leaves out the semaphore, lock 1 and LockMode writes, so its deeper traces say
+- A count reaches 65,535 only from an initial count of 65,532 to 65,535. The counts in between
+  and the wrap of the shadow count are not reached, and a count near its maximum meets few
+  waiters within the depth.
+- Only lock 3 is a condition variable and only lock 2 a semaphore. A mutex change is reached
+  only while lock 3 is idle, because the write is refused otherwise.
+- ``lock_mutex`` leaves out the semaphore, lock 0 and LockMode writes, so its deeper traces say
   nothing about them.
 - Evictions never happen, because three lines fit in eight line slots.
 - Data values, write-through messages and snoop response data are not checked.
