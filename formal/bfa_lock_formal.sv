@@ -527,6 +527,8 @@ module bfa_lock_formal
   bfa_lock_pkg::bfa_walk_t        [  NumVisitors-1:0]                    walks;
   logic                                                                  s1_valid;
   logic                                                                  wait_ready;
+  logic                           [  LockIdWidth-1:0]                    requeue_source;
+  logic                           [  LockIdWidth-1:0]                    s1_source;
   logic                                                                  s1_alt;
   bfa_lock_mode_e                                                        s1_alt_mode;
   logic                                                                  s1_alt_held;
@@ -567,6 +569,8 @@ module bfa_lock_formal
   assign walks           = u_lock_engine.walks;
   assign s1_valid        = u_lock_engine.s1_valid_q;
   assign wait_ready      = u_lock_engine.u_intake.wait_ready_q;
+  assign requeue_source  = u_lock_engine.requeue_source;
+  assign s1_source       = u_lock_engine.s1_source;
   assign s1_alt          = u_lock_engine.s1_alt_q;
   assign s1_alt_mode     = u_lock_engine.s1_alt_mode_q;
   assign s1_alt_held     = u_lock_engine.s1_alt_held_q;
@@ -765,9 +769,11 @@ module bfa_lock_formal
       s1_fault[6] = 1'b1;
     end
     if (requeue_take && (in_slot != thread_set_t'(1 << requeue_node) ||
-                         requeue_mutex != config_q[ConditionLock].mutex)) begin
+                         requeue_mutex != config_q[ConditionLock].mutex ||
+                         requeue_source != ConditionLock)) begin
       s1_fault[6] = 1'b1;
     end
+    if (s1_requeue && s1_source != ConditionLock) s1_fault[6] = 1'b1;
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (s1_on[lock]) begin
         if (s1_held != held[lock] || s1_readers != readers_any[lock] || s1_mode != mode_q[lock]) begin
@@ -810,6 +816,9 @@ module bfa_lock_formal
 
   // A walk visits a linked node of its own free lock, with a current copy of it, one walk per
   // lock, and S2 and a RELEASE in S1 always find a walker
+  thread_set_t walk_reach;
+  thread_set_t walk_further;
+
   always_comb begin
     logic [3:0] committed;
     walk_fault = '0;
@@ -842,6 +851,25 @@ module bfa_lock_formal
       end
     end
     if (committed > 4'(Cfg.num_walkers)) walk_fault[8] = 1'b1;
+
+    // A walk passes only expired nodes, so every node ahead of its position is expired. A
+    // priority queue is left out, because S1 can link a live node ahead of the walk there.
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      walk_reach = walk_at[v];
+      for (int unsigned step = 1; step < NumThreads; step++) begin
+        walk_further = walk_reach;
+        for (int unsigned n = 0; n < NumThreads; n++) begin
+          if (walk_reach[n]) walk_further |= next_of[n];
+        end
+        walk_reach = walk_further;
+      end
+      for (int unsigned n = 0; n < NumThreads; n++) begin
+        if (walks[v].valid && linked[n] && nodes[n].lock == walks[v].lock && !walk_reach[n] &&
+            !expired[n] && mode_q[nodes[n].lock] != LockPriority) begin
+          walk_fault[6] = 1'b1;
+        end
+      end
+    end
   end
 
   // Linked nodes form one list per lock, and the per-node copies match their lock
