@@ -317,13 +317,14 @@ rather than used as indexes, which keeps wide multiplexers out of the proof.
    * - Signal
      - Unit
    * - ``nodes``, ``expired``, ``queued``, ``walks``, ``s1_valid_q``, ``s1_second_q``,
-       ``s1_step_q``, ``s1_requeue_q``, ``s1_lock_q``, ``s1_cmd_q``, ``s1_thread_q``,
-       ``s1_mode_q``, ``s1_held_q``, ``s1_holder_q``, ``s1_readers_q``, ``s1_reader_q``,
-       ``s1_others_q``, ``s1_visited_q``, ``node_readers_q``, ``node_walked_q``
+       ``s1_step_q``, ``s1_requeue_q``, ``s1_lock_q``, ``s1_alt_q``, ``s1_alt_mode_q``,
+       ``s1_alt_held_q``, ``s1_alt_holder_q``, ``s1_cmd_q``, ``s1_thread_q``, ``s1_mode_q``,
+       ``s1_held_q``, ``s1_holder_q``, ``s1_readers_q``, ``s1_reader_q``, ``s1_others_q``,
+       ``s1_visited_q``, ``node_readers_q``, ``node_walked_q``
      - ``bfa_lock_engine``
    * - ``held_q``, ``holder_q``, ``readers_any_q``, ``readers_q``
      - ``bfa_lock_table``
-   * - ``requeue_node``, ``requeue_mutex``
+   * - ``requeue_node``, ``requeue_mutex``, ``requeue_source``, ``s1_source``
      - ``bfa_lock_engine`` (outputs of ``bfa_lock_intake``)
    * - ``wait_ready_q``, ``index_q``
      - ``bfa_lock_intake``
@@ -360,14 +361,16 @@ because the next walk is computed from it alone.
        WAIT's first cycle and in a requeue, and on the named lock otherwise. Its descriptor
        copies equal the descriptor, it knows which visitors walk its lock, the pool's match is
        the node lock compare for every linked node, and a refused or close deadline is a real
-       one. No move, moved node or second WAIT cycle meets a WAIT in S1. S0 remembers a WAIT
-       only while that WAIT is still presented, and the requeue slot holds the moved node and
-       the mutex.
+       one. S1's second read, of the mutex, is current for a WAIT on the condition variable.
+       No move, moved node or second WAIT cycle meets a WAIT in S1. S0 remembers a WAIT only
+       while that WAIT is still presented, and the requeue slot and its S1 hold the moved node,
+       the mutex and the condition variable it left.
    * - ``h_walks_sound``
      - A walk visits a linked node of its own lock, which has no writer, with an exact copy of
        the node and its expired bit, a resume point on another linked node of that lock at the
        recorded level, at most one walk per lock, and no more walks (with a RELEASE in S1)
-       than walkers.
+       than walkers. Every node ahead of a walk's position is expired, except on a priority
+       lock, where S1 can link a live node ahead of it.
    * - ``h_queues_sound``
      - Linked nodes form one doubly linked list per lock, reached from its only head, with the
        level, reader and run caches of each link current, link fields behind a clear valid bit
@@ -461,169 +464,173 @@ assertions, so a task that loses its target fails with an error.
      - PASS
    * - ``onewriter``
      - ``a_one_writer``
-     - 18 s
+     - 15 s
      - PASS
    * - ``writeralone``
      - ``a_writer_alone``
-     - 19 s
+     - 15 s
      - PASS
    * - ``wakeowed``
      - ``a_wake_owed``
-     - 19 s
+     - 15 s
      - PASS
    * - ``queuefresh``
      - ``a_queue_fresh``
-     - 20 s
+     - 15 s
      - PASS
    * - ``onewakekind``
      - ``a_one_wake_kind``
-     - 22 s
+     - 14 s
      - PASS
    * - ``countconserved``
      - ``a_count_conserved``
-     - 25 s
+     - 24 s
      - counterexample to the step
    * - ``grantsfirst``
      - ``a_semaphore_grants_first``
-     - 19 s
+     - 16 s
      - PASS
    * - ``overflow``
      - ``a_overflow_refused``
-     - 19 s
+     - 16 s
      - PASS
    * - ``grantnotwaiting``
      - ``a_grant_not_waiting``
-     - 18 s
+     - 15 s
      - PASS
    * - ``mutexaftergrant``
      - ``a_mutex_after_grant``
-     - 19 s
+     - 16 s
      - counterexample to the step
    * - ``requeueontime``
      - ``a_requeue_on_time``
-     - 18 s
+     - 16 s
      - PASS
    * - ``requeuelands``
      - ``a_requeue_lands``
-     - 18 s
+     - 17 s
      - counterexample to the step
    * - ``descriptors``
      - ``h_descriptors_sound``
-     - 22 s
+     - 14 s
      - counterexample to the step
    * - ``holders``
      - ``h_holders_seen``
-     - 23 s
+     - 15 s
      - counterexample to the step
    * - ``stage1``
      - ``h_s1_current``
-     - 26 s
+     - 15 s
      - counterexample to the step
    * - ``waits``
      - ``h_waits_sound``
-     - 21 s
+     - 16 s
      - counterexample to the step
    * - ``semaphore``
      - ``h_semaphore_sound``
-     - 28 s
+     - 26 s
      - counterexample to the step
    * - ``moves``
      - ``h_moves_sound``
-     - 24 s
+     - 27 s
      - counterexample to the step
    * - ``walkbit0``
      - ``h_walks_sound``, fault bit 0
-     - 22 s
+     - 16 s
      - counterexample to the step
    * - ``walkbit1``
      - ``h_walks_sound``, fault bit 1
-     - 21 s
+     - 16 s
      - PASS
    * - ``walkbit2``
      - ``h_walks_sound``, fault bit 2
-     - 27 s
+     - 18 s
      - counterexample to the step
    * - ``walkbit3``
      - ``h_walks_sound``, fault bit 3
-     - 24 s
+     - 15 s
      - counterexample to the step
    * - ``walkbit4``
      - ``h_walks_sound``, fault bit 4
-     - 43 s
+     - 20 s
      - PASS
    * - ``walkbit5``
      - ``h_walks_sound``, fault bit 5
-     - 32 s
+     - 15 s
+     - counterexample to the step
+   * - ``walkbit6``
+     - ``h_walks_sound``, fault bit 6
+     - 13 s
      - counterexample to the step
    * - ``walkbit8``
      - ``h_walks_sound``, fault bit 8
-     - 29 s
+     - 18 s
      - counterexample to the step
    * - ``queuebit0``
      - ``h_queues_sound``, fault bit 0
-     - 27 s
+     - 17 s
      - counterexample to the step
    * - ``queuebit1``
      - ``h_queues_sound``, fault bit 1
-     - 28 s
+     - 17 s
      - counterexample to the step
    * - ``queuebit2``
      - ``h_queues_sound``, fault bit 2
-     - 28 s
+     - 17 s
      - counterexample to the step
    * - ``queuebit3``
      - ``h_queues_sound``, fault bit 3
-     - 21 s
+     - 18 s
      - counterexample to the step
    * - ``queuebit5``
      - ``h_queues_sound``, fault bit 5
-     - 23 s
+     - 17 s
      - counterexample to the step
    * - ``queuebit6``
      - ``h_queues_sound``, fault bit 6
-     - 23 s
+     - 10 s
      - PASS
    * - ``queuebit7``
      - ``h_queues_sound``, fault bit 7
-     - 24 s
+     - 17 s
      - counterexample to the step
    * - ``queuebit8``
      - ``h_queues_sound``, fault bit 8
-     - 21 s
+     - 16 s
      - counterexample to the step
    * - ``queuebit9``
      - ``h_queues_sound``, fault bit 9
-     - 42 s
+     - 21 s
      - PASS
    * - ``queuebit10``
      - ``h_queues_sound``, fault bit 10
-     - 21 s
+     - 14 s
      - counterexample to the step
    * - ``queuebit11``
      - ``h_queues_sound``, fault bit 11
-     - 21 s
+     - 14 s
      - counterexample to the step
    * - ``queuebit12``
      - ``h_queues_sound``, fault bit 12
-     - 33 s
+     - 17 s
      - PASS
    * - ``queuebit13``
      - ``h_queues_sound``, fault bit 13
-     - 28 s
+     - 17 s
      - counterexample to the step
    * - ``queuebit14``
      - ``h_queues_sound``, fault bit 14
-     - 54 s
+     - 32 s
      - PASS
 
-The last run of every task took 523 s of wall time, two tasks at a time
-(``make -k -C formal -j2``) under a load of about 20, with each task bounded at 600 s by its
-``timeout``. The base
-case and 15 steps passed, 24 steps ended with a counterexample to the step (UNKNOWN), and none
-reached the bound. Such a counterexample is a state in which every member holds but which is not
-known to be reachable, so it shows that the set is not yet inductive rather than a fault in the
-engine, and it is no pass. A passing step proves its member only together with every other
-step, so the set is not proved, and all its members rest on the bounded runs.
+The last run of every task took 361 s of wall time, two tasks at a time
+(``make -k -C formal -j2``) under a load of about 7, with each task bounded at 600 s by its
+``timeout``, and ``walkbit6`` was run alone afterwards. The base case and 15 steps passed, 25
+steps ended with a counterexample to the step (UNKNOWN), and none reached the bound. Such a
+counterexample is a state in which every member holds but which is not known to be reachable,
+so it shows that the set is not yet inductive rather than a fault in the engine, and it is no
+pass. A passing step proves its member only together with every other step, so the set is not
+proved, and all its members rest on the bounded runs.
 
 ``make -C formal lockstep`` runs the set. It stays outside ``make formal``, because its
 counterexamples would stop the CI target although no run of the engine fails. The tasks
@@ -711,11 +718,14 @@ cost. Each run has a time-out in its ``.sby`` file:
 ``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for
 ``mem_prove``.
 
-Deliberate test bugs were planted, each in a copy of the RTL and never in the design, to check
-that the properties can fail. The proofs of the helpers are bounded runs to depth 12 with
+Deliberate test bugs were planted, each in a copy of the RTL and never in the design, to check that
+the properties can fail. The proofs of the helpers are bounded runs to depth 12 with
 ``LOCK_HELPERS`` defined and every assertion but the named helper removed. The simulator column
-lists the monitor's assertions that ``formal_lock`` (seed 1) reported, leaving out the engine's
-own. The first two rows come from the run before these changes and were not repeated.
+lists the monitor's assertions that ``formal_lock`` (seed 1) reported on the final monitor, leaving
+out the engine's own. The helper proofs ran on the monitor before its last helper change, which
+added the walk and requeue-source facts to ``h_walks_sound`` and ``h_s1_current`` and left
+``h_semaphore_sound`` and ``h_moves_sound`` as they were. The first two rows come from the run
+before these changes and were not repeated.
 
 .. list-table:: Planted faults (deliberate test bugs)
    :header-rows: 1
@@ -733,14 +743,13 @@ own. The first two rows come from the run before these changes and were not repe
    * - S1 never finds the semaphore's count full, so a post at 65,535 wraps it to 0 (lock
        checks)
      - ``lock_bmc``, ``a_overflow_refused`` at step 4
-     - ``a_overflow_refused``, ``h_s1_current``
+     - ``a_overflow_refused``
    * - An ACQUIRE of the semaphore granted at S1 also sets the lock's holder (lock checks)
      - ``h_semaphore_sound`` at step 5
-     - ``h_semaphore_sound``, ``h_holders_seen``, ``h_s1_current``, ``h_walks_sound``
+     - ``h_semaphore_sound``, ``h_holders_seen``, ``h_walks_sound``
    * - S1 grants an ACQUIRE of the semaphore only above a count of one (lock checks)
      - ``h_semaphore_sound`` at step 5
-     - ``h_semaphore_sound``, ``a_semaphore_grants_first``, ``a_semaphore_no_idle_unit``,
-       ``h_s1_current``
+     - ``h_semaphore_sound``, ``a_semaphore_grants_first``, ``a_semaphore_no_idle_unit``
    * - A move carries mutex 0, whatever mutex the condition variable names (lock checks)
      - ``h_moves_sound`` at step 9
      - ``h_moves_sound``, ``a_one_writer``, ``a_writer_alone``, ``a_requeue_on_time``,
@@ -757,6 +766,10 @@ own. The first two rows come from the run before these changes and were not repe
    * - S0 keeps a WAIT marked as presented after accepting it (intake)
      - ``h_s1_current`` at step 5
      - ``h_s1_current``
+   * - A walk goes on past a live node (walker)
+     - not run
+     - ``h_walks_sound`` (its bit for nodes ahead of a walk among others), ``h_semaphore_sound``,
+       ``a_one_writer``, ``a_writer_alone``, ``a_count_conserved`` and three other helpers
 
 Depth
 -----
@@ -818,18 +831,19 @@ two listed in Induction helpers, One-step proofs. These runs shared the 8-core m
 of 35 to 50. That last finding rested on step tasks that held no assertion (see One-step
 proofs).
 
-With semaphores and condition variables, and the step tasks repaired, the counterexamples to
-one step that we closed were: a semaphore or condition variable in a mode the monitor never
-writes, a WAIT held at S0 with a different command presented, a WAIT's second S1 cycle beside
-a new command or beside a move, a requeue S1 with no moved thread, a moved node that times out
-in the requeue slot, a mutex that changes mode while the condition variable holds nodes, and
-S1's copy of the mutex that differs from the descriptor. Each new helper fact was first run in
-the simulator. ``lock_induct`` and ``lock_pdr`` were run again with a 900 s bound each (the
-``timeout`` of their tasks), on the final monitor. ``lock_induct`` ended after 33 s with a
-counterexample to the step of ``a_count_conserved`` (UNKNOWN). ``lock_pdr`` reached frame 5 and
-stopped at the 900 s bound (TIMEOUT). Neither is a pass. An earlier ``lock_pdr`` run found a
-trace for ``s_deadlines``, a check of the counting timebase that the free-timebase tasks had not
-removed, and those checks are now left out of both tasks.
+With semaphores and condition variables, and the step tasks repaired, the counterexamples to one
+step that we closed were: a semaphore or condition variable in a mode the monitor never writes, a
+WAIT held at S0 with a different command presented, a WAIT's second S1 cycle beside a new command or
+beside a move, a requeue S1 with no moved thread, a moved node that times out in the requeue slot, a
+mutex that changes mode while the condition variable holds nodes, a requeue slot that names another
+lock as its source, S1's copy of the mutex that differs from the descriptor, and a semaphore walk
+that posts its unit while a live node waits ahead of it. Each new helper fact was first run in the
+simulator. ``lock_induct`` and ``lock_pdr`` were run again with a 900 s bound each (the ``timeout``
+of their tasks), on the final monitor. ``lock_induct`` ended after 17 s with a counterexample to the
+step of several walk and queue helpers (UNKNOWN). ``lock_pdr`` reached frame 5 and stopped at the
+900 s bound (TIMEOUT). Neither is a pass. An earlier ``lock_pdr`` run found a trace for
+``s_deadlines``, a check of the counting timebase that the free-timebase tasks had not removed, and
+those checks are now left out of both tasks.
 
 The memory pipeline has no helpers in the proofs that run, and only ``a_one_accept``, which holds
 in every state, closes. We also tried nine helper invariants on the pipeline's internal state,

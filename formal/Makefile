@@ -6,7 +6,7 @@ TRIALS := lock_induct
 TRIALS += lock_pdr
 LOCK_STEPS := base onewriter writeralone wakeowed queuefresh onewakekind countconserved grantsfirst \
 	overflow grantnotwaiting mutexaftergrant requeueontime requeuelands descriptors holders semaphore moves \
-	stage1 waits walkbit0 walkbit1 walkbit2 walkbit3 walkbit4 walkbit5 walkbit8 queuebit0 \
+	stage1 waits walkbit0 walkbit1 walkbit2 walkbit3 walkbit4 walkbit5 walkbit6 walkbit8 queuebit0 \
 	queuebit1 queuebit2 queuebit3 queuebit5 queuebit6 queuebit7 queuebit8 queuebit9 queuebit10 \
 	queuebit11 queuebit12 queuebit13 queuebit14
 LOCK_TRIED := walks queues walkbit2bz queuebit3bz timedbase grantintime timeoutontime \

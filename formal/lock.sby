@@ -5,7 +5,7 @@
 # moving its second node, in the mutex task's environment. The prove task closes the properties
 # that hold in every state. The induct and pdr tasks try the properties that need no deadline
 # arithmetic unbounded, with the engine helpers and a free timebase. They are not part of
-# make formal, because neither finished in its time.
+# make formal, because neither closes within its 900 s bound.
 [tasks]
 bmc
 mutex

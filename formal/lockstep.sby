@@ -30,6 +30,7 @@ walkbit2 : free step
 walkbit3 : free step
 walkbit4 : free step
 walkbit5 : free step
+walkbit6 : free step
 walkbit8 : free step
 queuebit0 : free step
 queuebit1 : free step
@@ -105,6 +106,7 @@ walkbit2: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* %u bfa_lock_f
 walkbit3: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* %u bfa_lock_formal/g_walk_step?3?.s_walk_bit %d
 walkbit4: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* %u bfa_lock_formal/g_walk_step?4?.s_walk_bit %d
 walkbit5: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* %u bfa_lock_formal/g_walk_step?5?.s_walk_bit %d
+walkbit6: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* %u bfa_lock_formal/g_walk_step?6?.s_walk_bit %d
 walkbit8: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* %u bfa_lock_formal/g_walk_step?8?.s_walk_bit %d
 queuebit0: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* %u bfa_lock_formal/g_queue_step?0?.s_queue_bit %d
 queuebit1: chformal -remove bfa_lock_formal/s_* bfa_lock_formal/g_* %u bfa_lock_formal/g_queue_step?1?.s_queue_bit %d
