@@ -409,7 +409,9 @@ because the next walk is computed from it alone.
 concurrent SVA in the simulator and in Verilator, with all five lock modes and every mutex. The
 helpers that a move, the requeue slot and a WAIT's two S1 cycles had broken (``h_s1_current``,
 ``h_holders_seen``, ``h_waits_sound`` and ``h_deadlines_sound``) were rewritten for them, and
-they held with the two new helpers in seeds 1 to 6 of the testbench (20,000 cycles each). A
+they held with the two new helpers in seeds 1 to 16 of the testbench in the simulator (20,000
+cycles each). Seeds 10 and 15 then stop at the testbench's check for thin semaphore or
+condition-variable traffic, with no assertion failed, and the registered seed is 1. A
 holder is now taken only for FIFO, priority and reader-writer locks. Checked as assertions in
 ``lock_bmc`` the helpers make each step several times slower, so the bounded runs of
 ``make formal`` leave them out.
@@ -655,19 +657,19 @@ Results
      - bmc
      - ``smtbmc bitwuzla``
      - 11
-     - 219 s
+     - 121 s
      - PASS
    * - ``lock_mutex``
      - bmc
      - ``smtbmc bitwuzla``
      - 14
-     - 180 s
+     - 162 s
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
      - 13
-     - 41 s
+     - 27 s
      - PASS, a post refused at a full count at step 4, a WAIT refused, a timeout
        wake and a semaphore walk ending with a post at step 6, a hand-off grant at step 7, a
        moved node expired in the requeue slot at step 11 and a SIGNAL's requeue grant wake at
@@ -676,47 +678,48 @@ Results
      - cover
      - ``smtbmc yices``
      - 15
-     - 28 s
+     - 25 s
      - PASS, the second node of a BROADCAST moved, at step 14
    * - ``lock_prove``
      - prove
      - ``smtbmc yices``
      - 1
-     - 11 s
+     - 9 s
      - PASS, ``a_queue_fresh`` and ``a_grant_not_waiting`` unbounded
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
      - 19
-     - 71 s
+     - 40 s
      - PASS
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
      - 22
-     - 125 s
+     - 87 s
      - PASS, a snoop passing over the D queue's head at step 5, eight requests outstanding at
        step 11, second response on one line at step 19
    * - ``mem_prove``
      - prove
      - ``smtbmc yices``
      - 2
-     - 10 s
+     - 8 s
      - PASS, ``a_one_accept``, ``a_snoop_passes_once``, ``a_head_waits_once``,
        ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
 
-Every row comes from ``make formal`` on the final state of the monitors. It took 7 minutes
-1 second with two runs at a time on the shared 8-core machine, under a load of about 20 while
-two or three trial runs shared it, and every run ended in PASS. The run on the monitors before
-these changes (the same engine, the mutex always lock 0 and initial counts 0 to 3) took 4
-minutes 2 seconds under a load of 10 to 15 and also passed (``lock_bmc`` 100 s, ``lock_mutex``
-125 s, ``lock_cover`` 31 s, ``lock_broadcast`` 22 s, ``lock_prove`` 7 s, ``mem_bmc`` 43 s,
-``mem_cover`` 67 s, ``mem_prove`` 7 s). The two lock bmc runs took 1.4 to 2.2 times as long at
-about twice the load, so we cannot tell how much of that the free mutex and the near-full counts
-cost. Each run has a time-out in its ``.sby`` file:
-900 s for ``lock_bmc`` and ``lock_mutex``, 600 s for ``mem_bmc``, 300 s for ``lock_cover`` and
-``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for
-``mem_prove``.
+Every row comes from ``make formal`` on the final state of the monitors. It took 5 minutes 4 seconds
+with two runs at a time on the shared 8-core machine, under a load of 4 to 7 while one trial run
+(``lock_pdr``) shared it, and every run ended in PASS. The same proofs on an earlier commit, whose
+proof models were the same, took 7 minutes 1 second under a load of about 20 and also passed. The
+run on the monitors before these changes (the same engine, the mutex always lock 0 and initial
+counts 0 to 3) took 4 minutes 2 seconds under a load of 10 to 15 and passed as well (``lock_bmc``
+100 s, ``lock_mutex`` 125 s, ``lock_cover`` 31 s, ``lock_broadcast`` 22 s, ``lock_prove`` 7 s,
+``mem_bmc`` 43 s, ``mem_cover`` 67 s, ``mem_prove`` 7 s). At a lower load ``lock_bmc`` now takes
+about a fifth longer and ``lock_mutex`` about a third longer, which we take to be the cost of the
+free mutex, the near-full counts and lock 1 as the deeper run's mutex. Each run has a time-out in
+its ``.sby`` file: 900 s for ``lock_bmc`` and ``lock_mutex``, 600 s for ``mem_bmc``, 300 s for
+``lock_cover`` and ``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s
+for ``mem_prove``.
 
 Deliberate test bugs were planted, each in a copy of the RTL and never in the design, to check that
 the properties can fail. The proofs of the helpers are bounded runs to depth 12 with
