@@ -839,14 +839,15 @@ step that we closed were: a semaphore or condition variable in a mode the monito
 WAIT held at S0 with a different command presented, a WAIT's second S1 cycle beside a new command or
 beside a move, a requeue S1 with no moved thread, a moved node that times out in the requeue slot, a
 mutex that changes mode while the condition variable holds nodes, a requeue slot that names another
-lock as its source, S1's copy of the mutex that differs from the descriptor, and a semaphore walk
-that posts its unit while a live node waits ahead of it. Each new helper fact was first run in the
-simulator. ``lock_induct`` and ``lock_pdr`` were run again with a 900 s bound each (the ``timeout``
-of their tasks), on the final monitor. ``lock_induct`` ended after 17 s with a counterexample to the
-step of several walk and queue helpers (UNKNOWN). ``lock_pdr`` reached frame 5 and stopped at the
-900 s bound (TIMEOUT). Neither is a pass. An earlier ``lock_pdr`` run found a trace for
-``s_deadlines``, a check of the counting timebase that the free-timebase tasks had not removed, and
-those checks are now left out of both tasks.
+lock as its source, and S1's copy of the mutex that differs from the descriptor. We also added a
+fact against a semaphore walk that posts its unit while a live node waits ahead of it, after which
+the semaphore's step still ends with a counterexample that we did not study. Each new helper fact
+was first run in the simulator. ``lock_induct`` and ``lock_pdr`` were run again with a 900 s bound
+each (the ``timeout`` of their tasks), on the final monitor. ``lock_induct`` ended after 17 s with a
+counterexample to the step of several walk and queue helpers (UNKNOWN). ``lock_pdr`` reached frame 4
+and stopped at the 900 s bound (TIMEOUT). Neither is a pass. An earlier ``lock_pdr`` run found a
+trace for ``s_deadlines``, a check of the counting timebase that the free-timebase tasks had not
+removed, and those checks are now left out of both tasks.
 
 The memory pipeline has no helpers in the proofs that run, and only ``a_one_accept``, which holds
 in every state, closes. We also tried nine helper invariants on the pipeline's internal state,
