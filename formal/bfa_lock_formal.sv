@@ -25,6 +25,9 @@ module bfa_lock_formal
     input logic           [          1:0] config_lock_i,
     input bfa_lock_mode_e                 config_mode_i,
     input logic           [          1:0] config_count_i,
+    input logic                           config_high_i,
+    input logic           [          1:0] config_mutex_i,
+    input logic           [          1:0] start_mutex_i,
     input logic           [TimeWidth-1:0] timebase_choice_i
 );
 
@@ -32,8 +35,7 @@ module bfa_lock_formal
   localparam int unsigned NumLocks = Cfg.num_locks;
   localparam int unsigned NumVisitors = Cfg.num_walkers + 1;
 
-  // Lock 0 is the mutex of the condition variable, and lock 1 takes the other exclusive modes
-  localparam logic [LockIdWidth-1:0] MutexLock = LockIdWidth'(0);
+  // Locks 0 and 1 take the first three modes, and any lock but itself can be the mutex
   localparam logic [LockIdWidth-1:0] SemaphoreLock = LockIdWidth'(2);
   localparam logic [LockIdWidth-1:0] ConditionLock = LockIdWidth'(3);
 
@@ -91,9 +93,10 @@ module bfa_lock_formal
 
   // LOCK CONFIGURATION
   // One LockMode write per cycle, checked and committed in that cycle as the register block does
-  // in its first access cycle. Lock 2 stays a semaphore and lock 3 a condition variable on lock 0,
-  // so a write to them only loads a new initial count. Lock 0 takes FIFO or priority mode, and
-  // lock 1 any mode of the first three.
+  // in its first access cycle. Lock 2 stays a semaphore and lock 3 a condition variable, so a
+  // write to them loads a new initial count or names a new mutex. Locks 0 and 1 take any mode of
+  // the first three. An initial count is 0 to 3, or 65,532 to 65,535 so that a post can meet a
+  // full count.
   bfa_lock_cfg_t  [NumLocks-1:0] config_q;
   bfa_lock_mode_e [NumLocks-1:0] mode_q;
   logic           [NumLocks-1:0] lock_busy;
@@ -119,13 +122,14 @@ module bfa_lock_formal
     end
 
     config_next = config_q[config_lock_i];
-    config_next.initial_count = count_t'(config_count_i);
+    config_next.initial_count = config_high_i ? SemCountMax - count_t'(3) + count_t'(config_count_i) :
+        count_t'(config_count_i);
     config_legal = 1'b1;
-    if (LockIdWidth'(config_lock_i) == MutexLock) begin
-      config_next.mode = config_mode_i;
-      config_legal = config_mode_i == LockFifo || config_mode_i == LockPriority;
-    end else if (LockIdWidth'(config_lock_i) != SemaphoreLock &&
-                 LockIdWidth'(config_lock_i) != ConditionLock) begin
+    if (LockIdWidth'(config_lock_i) == ConditionLock) begin
+      // BadValue for a mutex equal to the lock's own number
+      config_next.mutex = LockIdWidth'(config_mutex_i);
+      config_legal = LockIdWidth'(config_mutex_i) != ConditionLock;
+    end else if (LockIdWidth'(config_lock_i) != SemaphoreLock) begin
       config_next.mode = config_mode_i;
       config_legal = config_mode_i == LockFifo || config_mode_i == LockPriority ||
           config_mode_i == LockReaderWriter;
@@ -133,12 +137,13 @@ module bfa_lock_formal
     config_take = config_write_i && config_legal && !config_busy;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The first mutex is a free choice, loaded during reset as the timebase is
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       config_q <= '0;
       config_q[SemaphoreLock].mode <= LockSemaphore;
       config_q[ConditionLock].mode <= LockCondition;
-      config_q[ConditionLock].mutex <= MutexLock;
+      config_q[ConditionLock].mutex <= LockIdWidth'(start_mutex_i);
     end else if (config_take) begin
       config_q[config_lock_i] <= config_next;
     end
@@ -430,6 +435,22 @@ module bfa_lock_formal
     end
   end
 
+  // A post that passes every check before the count's own, which S1 must refuse at a full count
+  logic post_checked;
+  logic post_full;
+  logic post_refused;
+
+  always_comb begin
+    post_checked = done_valid && s1_cmd_q.kind == SyncRelease && s1_cmd_q.index == SemaphoreLock &&
+        32'(s1_cmd_q.thread) < NumThreads;
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      if (s1_cmd_q.thread == ThreadIdWidth'(thread) && waiting_q[thread]) post_checked = 1'b0;
+    end
+    post_full = lock_count[SemaphoreLock] == SemCountMax;
+    post_refused = status_valid && status.state == StatusError &&
+        status.error == SyncErrCountOverflow;
+  end
+
   // MOVES AND REQUEUES
   // Cycles since a node was moved, up to the grant wake of a requeue that grants it. The requeue
   // S1 comes two cycles after the move.
@@ -485,7 +506,8 @@ module bfa_lock_formal
     end
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       mutex_waiter[thread] = waiting_q[thread] && !grant_wake[thread] &&
-          (wait_lock_q[thread] == ConditionLock || wait_lock_q[thread] == MutexLock);
+          (wait_lock_q[thread] == ConditionLock ||
+           wait_lock_q[thread] == config_q[ConditionLock].mutex);
       requeue_due[thread] = requeue_age_q[thread] == 2'(RequeueGrant);
     end
   end
@@ -494,63 +516,91 @@ module bfa_lock_formal
   // ENGINE STATE
   // The helpers read the engine's own state, and every internal name they use is taken here,
   // so a change inside the engine is mended in this block alone.
-  bfa_lock_pkg::bfa_waiter_node_t [ NumThreads-1:0]                    nodes;
-  thread_set_t                                                         linked;
-  thread_set_t                                                         expired;
-  logic                           [   NumLocks-1:0]                    held;
-  logic                           [   NumLocks-1:0][ThreadIdWidth-1:0] holder;
-  logic                           [   NumLocks-1:0]                    readers_any;
-  thread_set_t                    [   NumLocks-1:0]                    reader_row;
-  logic                           [   NumLocks-1:0]                    queued_any;
-  bfa_lock_pkg::bfa_walk_t        [NumVisitors-1:0]                    walks;
-  logic                                                                s1_valid;
-  bfa_sync_cmd_t                                                       s1_engine_cmd;
-  thread_set_t                                                         s1_thread_hit;
-  bfa_lock_mode_e                                                      s1_mode;
-  logic                                                                s1_held;
-  logic                                                                s1_holds;
-  logic                                                                s1_readers;
-  logic                                                                s1_reads;
-  logic                                                                s1_others;
-  logic                           [NumVisitors-1:0]                    s1_visited;
-  thread_set_t                                                         s1_match;
-  logic                                                                s1_reached;
-  logic                                                                s1_close;
-  thread_set_t                                                         node_readers;
-  thread_set_t                                                         node_walked;
-  logic                           [  TimeWidth-1:0]                    time_copy;
-  logic                           [  TimeWidth-1:0]                    ahead;
-  logic                           [ NumThreads-1:0][    TimeWidth-1:0] node_deadline;
-  thread_set_t                                                         node_timed;
-  thread_set_t                                                         newly_expired;
+  bfa_lock_pkg::bfa_waiter_node_t [   NumThreads-1:0]                    nodes;
+  thread_set_t                                                           linked;
+  thread_set_t                                                           expired;
+  logic                           [     NumLocks-1:0]                    held;
+  logic                           [     NumLocks-1:0][ThreadIdWidth-1:0] holder;
+  logic                           [     NumLocks-1:0]                    readers_any;
+  thread_set_t                    [     NumLocks-1:0]                    reader_row;
+  logic                           [     NumLocks-1:0]                    queued_any;
+  bfa_lock_pkg::bfa_walk_t        [  NumVisitors-1:0]                    walks;
+  logic                                                                  s1_valid;
+  logic                                                                  wait_ready;
+  logic                           [  LockIdWidth-1:0]                    requeue_source;
+  logic                           [  LockIdWidth-1:0]                    s1_source;
+  logic                                                                  s1_alt;
+  bfa_lock_mode_e                                                        s1_alt_mode;
+  logic                                                                  s1_alt_held;
+  logic                                                                  s1_alt_holds;
+  logic                           [  LockIdWidth-1:0]                    presented_index;
+  logic                           [ThreadIdWidth-1:0]                    requeue_node;
+  logic                           [  LockIdWidth-1:0]                    requeue_mutex;
+  logic                                                                  s1_second;
+  logic                                                                  s1_step;
+  logic                                                                  s1_requeue;
+  logic                           [  LockIdWidth-1:0]                    s1_lock;
+  bfa_sync_cmd_t                                                         s1_engine_cmd;
+  thread_set_t                                                           s1_thread_hit;
+  bfa_lock_mode_e                                                        s1_mode;
+  logic                                                                  s1_held;
+  logic                                                                  s1_holds;
+  logic                                                                  s1_readers;
+  logic                                                                  s1_reads;
+  logic                                                                  s1_others;
+  logic                           [  NumVisitors-1:0]                    s1_visited;
+  thread_set_t                                                           s1_match;
+  logic                                                                  s1_reached;
+  logic                                                                  s1_close;
+  thread_set_t                                                           node_readers;
+  thread_set_t                                                           node_walked;
+  logic                           [    TimeWidth-1:0]                    time_copy;
+  logic                           [    TimeWidth-1:0]                    ahead;
+  logic                           [   NumThreads-1:0][    TimeWidth-1:0] node_deadline;
+  thread_set_t                                                           node_timed;
+  thread_set_t                                                           newly_expired;
 
-  assign nodes         = u_lock_engine.nodes;
-  assign expired       = u_lock_engine.expired;
-  assign held          = u_lock_engine.u_lock_table.held_q;
-  assign holder        = u_lock_engine.u_lock_table.holder_q;
-  assign readers_any   = u_lock_engine.u_lock_table.readers_any_q;
-  assign queued_any    = u_lock_engine.queued;
-  assign walks         = u_lock_engine.walks;
-  assign s1_valid      = u_lock_engine.s1_valid_q;
-  assign s1_engine_cmd = u_lock_engine.s1_cmd_q;
-  assign s1_thread_hit = u_lock_engine.s1_thread_q;
-  assign s1_mode       = u_lock_engine.s1_mode_q;
-  assign s1_held       = u_lock_engine.s1_held_q;
-  assign s1_holds      = u_lock_engine.s1_holder_q;
-  assign s1_readers    = u_lock_engine.s1_readers_q;
-  assign s1_reads      = u_lock_engine.s1_reader_q;
-  assign s1_others     = u_lock_engine.s1_others_q;
-  assign s1_visited    = u_lock_engine.s1_visited_q;
-  assign s1_match      = u_lock_engine.u_waiter_pool.match_q;
-  assign s1_reached    = u_lock_engine.u_deadline_sched.reached_q;
-  assign s1_close      = u_lock_engine.u_deadline_sched.close_q;
-  assign node_readers  = u_lock_engine.node_readers_q;
-  assign node_walked   = u_lock_engine.node_walked_q;
-  assign time_copy     = u_lock_engine.u_deadline_sched.time_q;
-  assign ahead         = u_lock_engine.u_deadline_sched.ahead_q;
-  assign node_deadline = u_lock_engine.u_deadline_sched.deadline_q;
-  assign node_timed    = u_lock_engine.u_deadline_sched.timed_q;
-  assign newly_expired = u_lock_engine.u_deadline_sched.newly_expired_q;
+  assign nodes           = u_lock_engine.nodes;
+  assign expired         = u_lock_engine.expired;
+  assign held            = u_lock_engine.u_lock_table.held_q;
+  assign holder          = u_lock_engine.u_lock_table.holder_q;
+  assign readers_any     = u_lock_engine.u_lock_table.readers_any_q;
+  assign queued_any      = u_lock_engine.queued;
+  assign walks           = u_lock_engine.walks;
+  assign s1_valid        = u_lock_engine.s1_valid_q;
+  assign wait_ready      = u_lock_engine.u_intake.wait_ready_q;
+  assign requeue_source  = u_lock_engine.requeue_source;
+  assign s1_source       = u_lock_engine.s1_source;
+  assign s1_alt          = u_lock_engine.s1_alt_q;
+  assign s1_alt_mode     = u_lock_engine.s1_alt_mode_q;
+  assign s1_alt_held     = u_lock_engine.s1_alt_held_q;
+  assign s1_alt_holds    = u_lock_engine.s1_alt_holder_q;
+  assign presented_index = u_lock_engine.u_intake.index_q;
+  assign requeue_node    = u_lock_engine.requeue_node;
+  assign requeue_mutex   = u_lock_engine.requeue_mutex;
+  assign s1_second       = u_lock_engine.s1_second_q;
+  assign s1_step         = u_lock_engine.s1_step_q;
+  assign s1_requeue      = u_lock_engine.s1_requeue_q;
+  assign s1_lock         = u_lock_engine.s1_lock_q;
+  assign s1_engine_cmd   = u_lock_engine.s1_cmd_q;
+  assign s1_thread_hit   = u_lock_engine.s1_thread_q;
+  assign s1_mode         = u_lock_engine.s1_mode_q;
+  assign s1_held         = u_lock_engine.s1_held_q;
+  assign s1_holds        = u_lock_engine.s1_holder_q;
+  assign s1_readers      = u_lock_engine.s1_readers_q;
+  assign s1_reads        = u_lock_engine.s1_reader_q;
+  assign s1_others       = u_lock_engine.s1_others_q;
+  assign s1_visited      = u_lock_engine.s1_visited_q;
+  assign s1_match        = u_lock_engine.u_waiter_pool.match_q;
+  assign s1_reached      = u_lock_engine.u_deadline_sched.reached_q;
+  assign s1_close        = u_lock_engine.u_deadline_sched.close_q;
+  assign node_readers    = u_lock_engine.node_readers_q;
+  assign node_walked     = u_lock_engine.node_walked_q;
+  assign time_copy       = u_lock_engine.u_deadline_sched.time_q;
+  assign ahead           = u_lock_engine.u_deadline_sched.ahead_q;
+  assign node_deadline   = u_lock_engine.u_deadline_sched.deadline_q;
+  assign node_timed      = u_lock_engine.u_deadline_sched.timed_q;
+  assign newly_expired   = u_lock_engine.u_deadline_sched.newly_expired_q;
 
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_row
     assign reader_row[lock] = u_lock_engine.u_lock_table.readers_q[lock];
@@ -571,6 +621,22 @@ module bfa_lock_formal
     end
   end
 
+  // Threads without a linked node that still wait: a moved node in the requeue slot or its S1,
+  // and a WAIT's node in the second S1 cycle that queues it
+  thread_set_t in_slot;
+  thread_set_t in_requeue;
+  thread_set_t stepping;
+  thread_set_t unplaced;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      in_slot[n]    = requeue_age_q[n] == 2'd1;
+      in_requeue[n] = requeue_age_q[n] == 2'd2;
+    end
+    stepping = s1_thread_hit & {NumThreads{s1_step}};
+    unplaced = in_slot | in_requeue | stepping;
+  end
+
   // INDUCTION HELPERS
   // Pointers and lock numbers are compared against every node and lock rather than used as
   // indexes, which keeps wide multiplexers out of the proof.
@@ -583,6 +649,8 @@ module bfa_lock_formal
   logic [NumVisitors-1:0][NumLocks-1:0] walk_on;
   thread_set_t [NumVisitors-1:0] walk_at;
   thread_set_t [NumVisitors-1:0] resume_at;
+  logic [NumLocks-1:0] counting;
+  logic [NumLocks-1:0] condition;
 
   always_comb begin
     for (int unsigned n = 0; n < NumThreads; n++) begin
@@ -597,6 +665,8 @@ module bfa_lock_formal
     end
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       s1_on[lock] = s1_valid && s1_cmd_q.index == LockIdWidth'(lock);
+      counting[lock] = mode_q[lock] == LockSemaphore;
+      condition[lock] = mode_q[lock] == LockCondition;
     end
     lock_walked = '0;
     for (int unsigned v = 0; v < NumVisitors; v++) begin
@@ -614,27 +684,39 @@ module bfa_lock_formal
 
   logic [ 4:0] descriptor_fault;
   logic [ 3:0] holder_fault;
-  logic [ 5:0] s1_fault;
+  logic [ 6:0] s1_fault;
   logic [ 8:0] walk_fault;
   logic [14:0] queue_fault;
-  logic [ 4:0] wait_fault;
+  logic [ 5:0] wait_fault;
   logic [ 6:0] deadline_fault;
+  logic [ 3:0] semaphore_fault;
+  logic [ 6:0] move_fault;
 
   // Descriptors and the holders that the outputs have shown
   always_comb begin
     descriptor_fault = '0;
     holder_fault = '0;
     descriptor_fault[4] = cmd_q.kind == SyncArrive || s1_cmd_q.kind == SyncArrive;
+    if (32'(config_q[ConditionLock].mutex) >= NumLocks ||
+        config_q[ConditionLock].mutex == ConditionLock) begin
+      descriptor_fault[3] = 1'b1;
+    end
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (held[lock] && readers_any[lock]) descriptor_fault[0] = 1'b1;
       if (readers_any[lock] != (reader_row[lock] != '0)) descriptor_fault[1] = 1'b1;
       if (held[lock] && 32'(holder[lock]) >= NumThreads) descriptor_fault[2] = 1'b1;
       if (readers_any[lock] && mode_q[lock] != LockReaderWriter) descriptor_fault[3] = 1'b1;
       if (32'(mode_q[lock]) > 32'(LockCondition)) descriptor_fault[3] = 1'b1;
+      // The modes and the mutex that the monitor's writes allow
+      if (LockIdWidth'(lock) == SemaphoreLock ? mode_q[lock] != LockSemaphore :
+          LockIdWidth'(lock) == ConditionLock ? mode_q[lock] != LockCondition :
+          32'(mode_q[lock]) > 32'(LockReaderWriter)) begin
+        descriptor_fault[3] = 1'b1;
+      end
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         logic pending;
         logic holds;
-        pending = grant_wake[thread] && wake_lock[thread] == LockIdWidth'(lock);
+        pending = owned[lock] && grant_wake[thread] && wake_lock[thread] == LockIdWidth'(lock);
         holds   = held[lock] && holder[lock] == ThreadIdWidth'(thread);
         if (holds != (writer_q[lock][thread] || (pending && !wake_shared[thread]))) begin
           holder_fault[0] = 1'b1;
@@ -651,10 +733,47 @@ module bfa_lock_formal
   end
 
   // S1 holds the descriptor as it is now, before the visitors' writes of this cycle
+  logic [LockIdWidth-1:0] s1_wait_mutex;
+
   always_comb begin
     s1_fault = '0;
-    if (s1_engine_cmd != s1_cmd_q) s1_fault[0] = 1'b1;
-    if (s1_valid && s1_thread_hit != thread_set_t'(1 << s1_cmd_q.thread)) s1_fault[0] = 1'b1;
+    // A requeue S1 holds the moved thread's ACQUIRE of the mutex, and a WAIT's first cycle works
+    // on the mutex
+    if ((s1_valid || s1_second) && s1_engine_cmd != s1_cmd_q) s1_fault[0] = 1'b1;
+    if ((s1_valid || s1_second) && s1_thread_hit != thread_set_t'(1 << s1_cmd_q.thread)) begin
+      s1_fault[0] = 1'b1;
+    end
+    s1_wait_mutex = '0;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (s1_cmd_q.index == LockIdWidth'(lock)) s1_wait_mutex = config_q[lock].mutex;
+    end
+    if (s1_valid && s1_lock != (s1_cmd_q.kind == SyncWait ? s1_wait_mutex : s1_cmd_q.index)) begin
+      s1_fault[0] = 1'b1;
+    end
+    if (s1_second && (s1_lock != s1_cmd_q.index || s1_cmd_q.kind != SyncWait)) s1_fault[0] = 1'b1;
+    if (s1_requeue && (s1_valid || s1_second || s1_thread_hit != in_requeue || in_requeue == '0 ||
+                       s1_engine_cmd.kind != SyncAcquire || s1_lock != s1_engine_cmd.index ||
+                       s1_lock != config_q[ConditionLock].mutex)) begin
+      s1_fault[0] = 1'b1;
+    end
+    if (!s1_requeue && in_requeue != '0) s1_fault[0] = 1'b1;
+    if (s1_step && !s1_second || s1_second && s1_valid) s1_fault[0] = 1'b1;
+    // A move holds WAITs at S0, so a WAIT in S1 meets no move and no moved node
+    if ((s1_second || s1_valid && s1_cmd_q.kind == SyncWait) &&
+        (in_slot != '0 || in_requeue != '0 || |(lock_walked & condition))) begin
+      s1_fault[0] = 1'b1;
+    end
+
+    // S0 remembers a WAIT that was held, and the requeue slot holds the moved node
+    if (wait_ready && !(cmd_valid_q && cmd_q.kind == SyncWait && presented_index == cmd_q.index)) begin
+      s1_fault[6] = 1'b1;
+    end
+    if (requeue_take && (in_slot != thread_set_t'(1 << requeue_node) ||
+                         requeue_mutex != config_q[ConditionLock].mutex ||
+                         requeue_source != ConditionLock)) begin
+      s1_fault[6] = 1'b1;
+    end
+    if (s1_requeue && s1_source != ConditionLock) s1_fault[6] = 1'b1;
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (s1_on[lock]) begin
         if (s1_held != held[lock] || s1_readers != readers_any[lock] || s1_mode != mode_q[lock]) begin
@@ -667,13 +786,27 @@ module bfa_lock_formal
         end
       end
     end
+    // The second read, of the mutex, serves a WAIT's first cycle and a requeue. Only the copy of
+    // a WAIT on the condition variable is held to the descriptor. A requeue's holder bit is read
+    // for the presented thread, and a WAIT on another lock reads a mutex that may change mode.
+    if (s1_alt != (s1_requeue || s1_valid && s1_cmd_q.kind == SyncWait)) s1_fault[1] = 1'b1;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (s1_valid && s1_cmd_q.index == ConditionLock && s1_alt && s1_lock == LockIdWidth'(lock) &&
+          (s1_alt_mode != mode_q[lock] || s1_alt_held != held[lock] ||
+           s1_alt_holds != (held[lock] && holder[lock] == s1_engine_cmd.thread))) begin
+        s1_fault[2] = 1'b1;
+      end
+    end
     for (int unsigned v = 0; v < NumVisitors; v++) begin
       if (s1_valid && s1_visited[v] != (walks[v].valid && walks[v].lock == s1_cmd_q.index)) begin
         s1_fault[3] = 1'b1;
       end
     end
     for (int unsigned n = 0; n < NumThreads; n++) begin
-      if (s1_match[n] != (s1_valid && nodes[n].lock == s1_cmd_q.index)) s1_fault[4] = 1'b1;
+      if (linked[n] && s1_match[n] != ((s1_valid || s1_second || s1_requeue) &&
+                                       nodes[n].lock == s1_lock)) begin
+        s1_fault[4] = 1'b1;
+      end
     end
     if (s1_valid && ((s1_reached && s1_close) ||
                      ((s1_reached || s1_close) && s1_cmd_q.deadline == NoDeadline))) begin
@@ -683,6 +816,9 @@ module bfa_lock_formal
 
   // A walk visits a linked node of its own free lock, with a current copy of it, one walk per
   // lock, and S2 and a RELEASE in S1 always find a walker
+  thread_set_t walk_reach;
+  thread_set_t walk_further;
+
   always_comb begin
     logic [3:0] committed;
     walk_fault = '0;
@@ -715,6 +851,25 @@ module bfa_lock_formal
       end
     end
     if (committed > 4'(Cfg.num_walkers)) walk_fault[8] = 1'b1;
+
+    // A walk passes only expired nodes, so every node ahead of its position is expired. A
+    // priority queue is left out, because S1 can link a live node ahead of the walk there.
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      walk_reach = walk_at[v];
+      for (int unsigned step = 1; step < NumThreads; step++) begin
+        walk_further = walk_reach;
+        for (int unsigned n = 0; n < NumThreads; n++) begin
+          if (walk_reach[n]) walk_further |= next_of[n];
+        end
+        walk_reach = walk_further;
+      end
+      for (int unsigned n = 0; n < NumThreads; n++) begin
+        if (walks[v].valid && linked[n] && nodes[n].lock == walks[v].lock && !walk_reach[n] &&
+            !expired[n] && mode_q[nodes[n].lock] != LockPriority) begin
+          walk_fault[6] = 1'b1;
+        end
+      end
+    end
   end
 
   // Linked nodes form one list per lock, and the per-node copies match their lock
@@ -815,19 +970,110 @@ module bfa_lock_formal
     end
   end
 
+  // The semaphore and the condition variable: walk flags, the unit a walk carries, and a count
+  // above zero only beside expired nodes
+  logic       semaphore_held;
+  logic [3:0] semaphore_wakes;
+  logic       semaphore_live;
+
+  always_comb begin
+    semaphore_fault = '0;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if ((counting[lock] || condition[lock]) && (held[lock] || readers_any[lock])) begin
+        semaphore_fault[3] = 1'b1;
+      end
+    end
+    semaphore_held = |(lock_walked & counting);
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (walks[v].valid && walks[v].semaphore != |(walk_on[v] & counting))
+        semaphore_fault[0] = 1'b1;
+    end
+    semaphore_wakes = '0;
+    semaphore_live  = 1'b0;
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      if (grant_wake[n] && wake_lock[n] == SemaphoreLock) semaphore_wakes++;
+      if (linked[n] && nodes[n].lock == SemaphoreLock && !expired[n]) semaphore_live = 1'b1;
+    end
+    if (semaphore_wakes > 4'd1 || (semaphore_wakes != '0 && semaphore_held)) begin
+      semaphore_fault[1] = 1'b1;
+    end
+    if (lock_count[SemaphoreLock] != '0 && semaphore_live) begin
+      semaphore_fault[2] = 1'b1;
+    end
+  end
+
+  // Moves take a live node of the condition variable to the requeue slot, S0 and S1 take it to
+  // the mutex, and the node lands on the mutex's queue or is granted it
+  logic           condition_busy;
+  bfa_lock_mode_e mutex_mode;
+
+  always_comb begin
+    move_fault = '0;
+    for (int unsigned v = 0; v < NumVisitors; v++) begin
+      if (walks[v].valid && (walks[v].move != |(walk_on[v] & condition) ||
+                             (walks[v].broadcast && !walks[v].move) ||
+                             (walks[v].move && walks[v].mutex != config_q[ConditionLock].mutex))) begin
+        move_fault[0] = 1'b1;
+      end
+    end
+    if (requeue_take != (in_slot != '0) || (in_slot & (in_slot - 1'b1)) != '0 ||
+        (in_requeue & (in_requeue - 1'b1)) != '0 || (in_slot & in_requeue) != '0) begin
+      move_fault[1] = 1'b1;
+    end
+
+    // While the condition variable has nodes, a move or a moved node, its mutex keeps the
+    // exclusive mode that the WAITs read
+    condition_busy = in_slot != '0 || in_requeue != '0 || |(lock_walked & condition);
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      if (linked[n] && nodes[n].lock == ConditionLock) condition_busy = 1'b1;
+    end
+    mutex_mode = LockFifo;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (config_q[ConditionLock].mutex == LockIdWidth'(lock)) mutex_mode = mode_q[lock];
+    end
+    if (condition_busy && ((lock_busy & condition) == '0 ||
+                           mutex_mode != LockFifo && mutex_mode != LockPriority)) begin
+      move_fault[6] = 1'b1;
+    end
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      if ((in_slot[n] || in_requeue[n]) && (linked[n] || !waiting_q[n] ||
+                                            wait_lock_q[n] != ConditionLock ||
+                                            nodes[n].lock != config_q[ConditionLock].mutex)) begin
+        move_fault[2] = 1'b1;
+      end
+      if (requeue_due[n] && !(grant_wake[n] || (linked[n] && waiting_q[n] &&
+                                                nodes[n].lock == config_q[ConditionLock].mutex &&
+                                                wait_lock_q[n] == nodes[n].lock))) begin
+        move_fault[3] = 1'b1;
+      end
+      if (linked[n] && waiting_q[n] && wait_lock_q[n] != nodes[n].lock) move_fault[4] = 1'b1;
+      if (moved_now[n] && !(linked[n] && nodes[n].lock == ConditionLock && !expired[n])) begin
+        move_fault[5] = 1'b1;
+      end
+    end
+  end
+
   // A thread waits while its node is linked and live, from its expiry until its timeout wake,
   // and until its grant wake
   always_comb begin
     wait_fault = '0;
     for (int unsigned n = 0; n < NumThreads; n++) begin
-      if (waiting_q[n] != ((linked[n] && (!expired[n] || newly_expired[n])) ||
+      if (waiting_q[n] != ((linked[n] && (!expired[n] || newly_expired[n])) || unplaced[n] ||
                            timeout_wake[n] || grant_wake[n])) begin
         wait_fault[0] = 1'b1;
       end
       if (grant_wake[n] && (linked[n] || expired[n])) wait_fault[1] = 1'b1;
-      if (newly_expired[n] && !(linked[n] && expired[n])) wait_fault[2] = 1'b1;
+      if (newly_expired[n] && !((linked[n] || unplaced[n]) && expired[n])) wait_fault[2] = 1'b1;
       if (timeout_wake[n] && (!expired[n] || newly_expired[n])) wait_fault[3] = 1'b1;
-      if ((linked[n] || waiting_q[n]) && node_timed[n] != timed_q[n]) wait_fault[4] = 1'b1;
+      if ((linked[n] || waiting_q[n] && !stepping[n]) && node_timed[n] != timed_q[n]) begin
+        wait_fault[4] = 1'b1;
+      end
+      // An unplaced node is not linked and has no grant wake. Only a node in its requeue S1 can
+      // time out, when its deadline was one cycle after its move.
+      if (unplaced[n] && (linked[n] || grant_wake[n] ||
+                          (stepping[n] || in_slot[n]) && timeout_wake[n])) begin
+        wait_fault[5] = 1'b1;
+      end
     end
   end
 
@@ -846,7 +1092,8 @@ module bfa_lock_formal
       deadline_fault[1] = 1'b1;
     end
     for (int unsigned n = 0; n < NumThreads; n++) begin
-      if ((linked[n] || waiting_q[n]) && timed_q[n] && node_deadline[n] != deadline_q[n]) begin
+      if ((linked[n] || waiting_q[n] && !stepping[n]) && timed_q[n] &&
+          node_deadline[n] != deadline_q[n]) begin
         deadline_fault[2] = 1'b1;
       end
       if (linked[n] && timed_q[n] && !expired[n] && deadline_q[n] <= timebase_q) begin
@@ -875,9 +1122,14 @@ module bfa_lock_formal
       assume (!rst_ni);
       else assume (rst_ni);
     if (!FreeTime) assume (timebase_q < 64'hFFFF_FFFF_FFFF_0000);
-    // The deeper run keeps commands and writes on the mutex and the condition variable
+    // BadValue for a condition variable that names itself
+    assume (LockIdWidth'(start_mutex_i) != ConditionLock);
+    // The deeper run keeps commands on the mutex and the condition variable, with no writes. Its
+    // mutex is lock 1, because a free first mutex made step 13 run past the time-out.
     if (MutexOnly) begin
-      assume (command_lock_i == 3'(MutexLock) || command_lock_i == 3'(ConditionLock));
+      assume (start_mutex_i == 2'd1);
+      assume (LockIdWidth'(command_lock_i) == config_q[ConditionLock].mutex ||
+              command_lock_i == 3'(ConditionLock));
       assume (!config_write_i);
     end
   end
@@ -900,6 +1152,7 @@ module bfa_lock_formal
   logic move_sound;
   logic requeue_on_time;
   logic requeue_lands;
+  logic overflow_refused;
 
   always_comb begin
     one_writer   = 1'b1;
@@ -943,6 +1196,8 @@ module bfa_lock_formal
         lock_count[SemaphoreLock] == '0;
     semaphore_no_idle_unit = semaphore_walked || lock_count[SemaphoreLock] == '0 ||
         semaphore_waiter == '0;
+    overflow_refused = !post_checked || (post_full ? post_refused :
+                                         status_valid && status.state == StatusIdle);
 
     // Mutex and moves
     grant_not_waiting = (granted_now & waiting_q) == '0;
@@ -1020,6 +1275,9 @@ module bfa_lock_formal
   a_requeue_lands :
   assert property (@(posedge clk_i) !rst_ni || requeue_lands);
 
+  a_overflow_refused :
+  assert property (@(posedge clk_i) !rst_ni || overflow_refused);
+
 `ifdef LOCK_HELPERS
   h_descriptors_sound :
   assert property (@(posedge clk_i) !rst_ni || descriptor_fault == '0);
@@ -1042,6 +1300,12 @@ module bfa_lock_formal
   h_deadlines_sound :
   assert property (@(posedge clk_i) !rst_ni || deadline_fault == '0);
 
+  h_semaphore_sound :
+  assert property (@(posedge clk_i) !rst_ni || semaphore_fault == '0);
+
+  h_moves_sound :
+  assert property (@(posedge clk_i) !rst_ni || move_fault == '0);
+
   // ONE-STEP CHECKS
   // Each holds one property or helper of the free-timebase set after a cycle in which all of
   // them held. Proving each alone by one induction step proves the whole set, and each query
@@ -1050,8 +1314,10 @@ module bfa_lock_formal
   logic held_before_q;
 
   assign untimed_ok = one_writer && writer_alone && wake_owed && queue_fresh && one_wake_kind &&
-      descriptor_fault == '0 && holder_fault == '0 && s1_fault == '0 && walk_fault == '0 &&
-      queue_fault == '0 && wait_fault == '0;
+      count_conserved && semaphore_grants_first && overflow_refused && grant_not_waiting &&
+      mutex_after_grant && requeue_on_time && requeue_lands && descriptor_fault == '0 &&
+      holder_fault == '0 && s1_fault == '0 && walk_fault == '0 && queue_fault == '0 &&
+      wait_fault == '0 && semaphore_fault == '0 && move_fault == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1076,6 +1342,27 @@ module bfa_lock_formal
   s_one_wake_kind :
   assert property (@(posedge clk_i) !rst_ni || !held_before_q || one_wake_kind);
 
+  s_count_conserved :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || count_conserved);
+
+  s_semaphore_grants_first :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || semaphore_grants_first);
+
+  s_overflow_refused :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || overflow_refused);
+
+  s_grant_not_waiting :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || grant_not_waiting);
+
+  s_mutex_after_grant :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || mutex_after_grant);
+
+  s_requeue_on_time :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || requeue_on_time);
+
+  s_requeue_lands :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || requeue_lands);
+
   s_descriptors :
   assert property (@(posedge clk_i) !rst_ni || !held_before_q || descriptor_fault == '0);
 
@@ -1093,6 +1380,12 @@ module bfa_lock_formal
 
   s_waits :
   assert property (@(posedge clk_i) !rst_ni || !held_before_q || wait_fault == '0);
+
+  s_semaphore :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || semaphore_fault == '0);
+
+  s_moves :
+  assert property (@(posedge clk_i) !rst_ni || !held_before_q || move_fault == '0);
 
   // The two largest helpers also one fault bit at a time, for queries that the whole helper
   // makes too large
@@ -1154,6 +1447,9 @@ module bfa_lock_formal
   c_requeue_expired :
   cover property (@(posedge clk_i) rst_ni && (requeued & ~live) != '0);
 
+  c_count_overflow :
+  cover property (@(posedge clk_i) rst_ni && post_checked && post_refused);
+
   c_wait_refused :
   cover property (@(posedge clk_i) rst_ni && status_valid && done_valid &&
                   s1_cmd_q.kind == SyncWait && status.state == StatusTimeout);
@@ -1180,6 +1476,12 @@ module bfa_lock_formal
 
   h_deadlines_sound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deadline_fault == '0);
+
+  h_semaphore_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) semaphore_fault == '0);
+
+  h_moves_sound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) move_fault == '0);
 `endif
 
   for (genvar lock = 0; lock < NumLocks; lock++) begin : g_lock_check
@@ -1256,6 +1558,10 @@ module bfa_lock_formal
   a_semaphore_no_idle_unit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !semaphore_walked && lock_count[SemaphoreLock] != '0 |-> semaphore_waiter == '0);
+
+  a_overflow_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    post_checked |-> (post_full ? post_refused : status_valid && status.state == StatusIdle));
 `endif
 
 endmodule

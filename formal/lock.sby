@@ -5,7 +5,7 @@
 # moving its second node, in the mutex task's environment. The prove task closes the properties
 # that hold in every state. The induct and pdr tasks try the properties that need no deadline
 # arithmetic unbounded, with the engine helpers and a free timebase. They are not part of
-# make formal, because neither finished in its time.
+# make formal, because neither closes within its 900 s bound.
 [tasks]
 bmc
 mutex
@@ -34,8 +34,8 @@ mutex: timeout 900
 cover: timeout 300
 broadcast: timeout 300
 prove: timeout 120
-induct: timeout 1800
-pdr: timeout 3600
+induct: timeout 900
+pdr: timeout 900
 
 [engines]
 bmc: smtbmc bitwuzla
@@ -61,8 +61,8 @@ broadcast: chformal -cover -remove bfa_lock_formal/c_* bfa_lock_formal/c_broadca
 unbounded: flatten
 unbounded: cutpoint w:u_lock_engine.u_deadline_sched.deadline_q w:u_lock_engine.u_deadline_sched.ahead_q
 unbounded: opt_clean
-prove: chformal -remove bfa_lock_formal/a_one_writer bfa_lock_formal/a_writer_alone bfa_lock_formal/a_wake_owed bfa_lock_formal/a_one_wake_kind bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/a_count_conserved bfa_lock_formal/a_semaphore_grants_first bfa_lock_formal/a_semaphore_no_idle_unit bfa_lock_formal/a_mutex_after_grant bfa_lock_formal/a_move_sound bfa_lock_formal/a_requeue_on_time bfa_lock_formal/a_requeue_lands
-unbounded: chformal -remove bfa_lock_formal/a_semaphore_no_idle_unit bfa_lock_formal/a_move_sound bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/h_deadlines_sound
+prove: chformal -remove bfa_lock_formal/a_one_writer bfa_lock_formal/a_writer_alone bfa_lock_formal/a_wake_owed bfa_lock_formal/a_one_wake_kind bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/a_count_conserved bfa_lock_formal/a_semaphore_grants_first bfa_lock_formal/a_semaphore_no_idle_unit bfa_lock_formal/a_mutex_after_grant bfa_lock_formal/a_move_sound bfa_lock_formal/a_requeue_on_time bfa_lock_formal/a_requeue_lands bfa_lock_formal/a_overflow_refused
+unbounded: chformal -remove bfa_lock_formal/a_semaphore_no_idle_unit bfa_lock_formal/a_move_sound bfa_lock_formal/a_grant_in_time bfa_lock_formal/a_timeout_on_time bfa_lock_formal/a_wait_bounded bfa_lock_formal/a_handoff_bounded bfa_lock_formal/h_deadlines_sound bfa_lock_formal/s_grant_in_time bfa_lock_formal/s_timeout_on_time bfa_lock_formal/s_wait_bounded bfa_lock_formal/s_deadlines
 
 [files]
 lock.f
