@@ -9,22 +9,24 @@ Testbench with the fault they show.
 Timing margins
 --------------
 
-- **Full design: 35 ps of margin by the estimate only.** ``make synth`` of the design with
-  semaphores and condition variables meets the clock at the slow corner with 35.0 ps (814,787
-  cells), by the synthesis estimate of the layout (wires, clock tree and port buffers), on the
-  path from a walker's ``walk_q`` into the waiter pool's node update (``u_waiter_pool.node_q``).
-  Before the lock engine's S1 timing change the same design missed by 11.0 ps (818,404 cells),
-  and two runs on earlier states of that work met with 13.9 ps and 19.2 ps, so the estimate
-  moves by about 30 ps between runs of similar logic. The lock engine is laid out only at 24
-  threads and 8 locks (``make pnr-lock``), where its worst full-size paths are far shallower, so
-  the full-size margin is unconfirmed after layout.
+- **Full design: 38.5 ps of margin by the estimate only.** ``make synth`` of the design with
+  semaphores and condition variables meets the clock at the slow corner with 38.5 ps (821,044
+  cells), by the synthesis estimate of the layout (wires, clock tree and port buffers), on a
+  memory-pipeline path from the line tracker's slot into the issue stage's R register. The lock
+  engine's worst path has 40.2 ps (the sync lane's command register into the S1 registers).
+  Before the lock engine's S1 timing change the design missed by 11.0 ps (818,404 cells), and
+  after it met with 35.0 ps (814,787 cells) on a walker's ``walk_q`` into the waiter pool's node
+  update. Runs of similar logic move the estimate by about 30 ps, so the margin is small. The
+  lock engine is laid out only at 24 threads and 8 locks (``make pnr-lock``), where its worst
+  full-size paths are far shallower, so the full-size margin is unconfirmed after layout.
 - Before repair, with ideal clocks and wires by fan-out alone, the worst path misses by a few
   hundred picoseconds, and the figure moves from run to run, because the unrepaired netlist
-  drives some high-fan-out nets with weak cells. Three runs before semaphores and condition variables
-  gave -313 ps, -488 ps and -586 ps, the worst of them on a lock path (a walker's insertion flag
-  into the waiter pool's node update). With them the run gave -398 ps (S1 into the waiter pool),
-  and after the S1 timing change -389 ps (a walker's insertion flag into the lock table's reader
-  sets). No path of the memory pipeline is among the 100 worst endpoints.
+  drives some high-fan-out nets with weak cells. Three runs before semaphores and condition
+  variables gave -313 ps, -488 ps and -586 ps, the worst of them on a lock path (a walker's
+  insertion flag into the waiter pool's node update). With them the run gave -398 ps (S1 into
+  the waiter pool), after the S1 timing change -389 ps (a walker's insertion flag into the lock
+  table's reader sets), and on the final RTL -386 ps (the issue stage's R register into its own
+  slot state).
 - The unit runs carry 0.40 of the period on every port, which is harsher than the units see
   inside the top. ``make synth-unit UNIT=bfa_mem_pipe`` misses by 132 ps (the tracker's line
   through the page attribute to the write-clean take output). Its worst path between registers
@@ -47,7 +49,7 @@ Timing margins
   table at its smallest macro size), because the 512-bit line paths and the 256-entry per-ID
   tables of a port do not shrink with the configuration struct. The block is laid out unit by
   unit, so no layout covers the paths between units or the top's own port boundary as one
-  piece. The units at the port boundary (``axi_port``, ``coh_agent``, ``regs``,
+  piece. The units at the port boundary (``axi_port``, ``coh_agent``, ``regs_all_locks``,
   ``thread_status``) are laid out with the same SDC.
 - At ``BfaLayoutTopCfg`` Verilator reports width warnings in ``bfa_barrier``, ``bfa_regs`` and
   ``bfa_coh_agent`` (bit selects whose indexes are wider than 8 threads, 4 locks and 2 barriers
@@ -57,48 +59,41 @@ Timing margins
 Semaphores and condition variables
 ----------------------------------
 
-- The register block's layout no longer fits its pins (see Checks not yet built), so the
-  closure of this feature is open. The full-design clock is met by the estimate only (see Timing
-  margins).
-- Under memory traffic on four ports (``sync_semaphore_traffic``) the semaphore post walks pass
-  at most one expired node. Longer walks (k up to 5) are checked only without memory traffic
-  (``sync_post_timing``).
-- The induction helpers of the lock proofs describe only the first three lock modes, and the
-  unbounded trials (``lockstep``, ``lock_induct``, ``lock_pdr``) were not run again. The requeue
-  checks are bounded and reached only in the setup with commands on the mutex and the
-  condition variable alone (``lock_mutex`` to depth 14, ``lock_broadcast`` to depth 15). The
-  proofs never reach a count of 65,535, and the mutex is always lock 0.
-- **Mutant rows on the new lines are not in the table yet.** Twelve rows were drawn on the lines
-  that this feature added or changed (``dv/mutants/draw.sh -c`` from the commit before it, seed
-  39, ids m039 to m050). In a run on a heavily loaded machine, m047, m048 and m050 were killed,
-  m042 was shown not equivalent, and seven rows ran out of time, which is no kill. m049 was
-  proved equivalent with the register block's count-load outputs compared only while their
-  valid bit is high. m043, m044 and m046 set reset values that look unreadable, and their proofs
-  did not finish (the lock engine proved from its ports ran past 15 minutes, and matching its
-  registers left false differences). With no waiver left, these rows would fail ``make
-  mutants``, so the draw is kept outside the table until each row is killed or proved, and it
-  then joins the table as drawn.
-- The last clean-clone ``.ci/run`` before this list was written passed lint, all 105 tests and
-  elab, and met the coverage figures (99.9% of lines, 100% of branches, 405 cover bins read),
-  but stopped on the lock monitor's cover statements, which have since left the simulator
-  build. ``make formal`` and ``make mutants`` were not run in that clone on the final design.
+- The full-design clock is met by the synthesis estimate only (see Timing margins). The lock
+  engine is laid out at 24 threads and 8 locks, so no layout holds its full-size S1 and walker
+  paths.
+- ``sync_traffic_walks`` reaches long walks under memory traffic on four ports (posts with k up
+  to 8, SIGNAL moves up to 6), but no hand-off in it is started by the unlinker, and on FIFO and
+  priority locks the second hand-off of a round always has k = 0, because the unlinker has
+  removed the expired nodes by then. A command is sent on a port with nothing queued when one
+  frees up within 12 cycles, because a command sent behind a port's queued writes often arrives
+  after the expired nodes are gone.
+- m044 and m046 (reset values of the lock intake's requeue source and presented lock number) are
+  proved equivalent at the lock intake's own ports, with three outputs compared only in the
+  cycles in which the lock engine reads them. Those cycles were found by reading the lock
+  engine's RTL, and a proof from the lock engine's ports was not tried. m043 left the table,
+  because the S1 timing change removed its line.
 - BadValue for a mutex number at or above ``num_locks`` cannot occur with 256 locks and an
   8-bit field, so no top-level test has it.
-- ``rtl/bfa_lock_engine.sv`` holds 645 lines before its assertions, a little over the 600 lines
-  at which a module is split. The S1 checks, the intake stage and the node flags are already
-  modules of their own, and what remains is mostly instances and their glue.
-- ``doc/layout.rst`` gives unit figures (Units not laid out) for the lock engine, its visitors
-  and walkers from before this feature. They were not measured again.
+- ``rtl/bfa_lock_engine.sv`` holds 630 lines before its assertions, a little over the 600 lines
+  at which a module is split. The S1 checks, the S1 registers, the intake stage and the node
+  flags are already modules of their own, and what remains is mostly instances and their glue.
+- The node-set functions (``decode`` and ``pick``) sit in a class of ``bfa_lock_pkg``
+  parameterized by the node count, because a package function cannot take a parameter. The
+  synthesis, lint, formal and equivalence flows of the project read it, but a tool that refuses
+  classes in synthesizable code would need them moved back into each module.
+- In the cycle in which ``rst_ni`` falls, Verilator and the simulator disagree on ``wake_o``
+  at the falling clock edge (low in Verilator, all ones in the simulator), because the reset is
+  asserted between edges. ``sync_cv_reset_first_cycle`` checks ``wake_o`` from the first whole
+  cycle of reset onward, which the specification's rule covers in both.
 
 Checks not yet built
 --------------------
 
-- **Register block layout.** With the LockMode fields and the LockCount registers, ``bfa_regs``
-  synthesizes to 53,830 cells, over the 40,000 cells that one layout may hold, and its layout
-  in ``make pnr`` stops at pin placement (PPL-0024: 23,046 ports for 20,364 pin places on the edge
-  of a die sized for its cells). It needs a reduced configuration or a wrapper, as the barrier
-  unit has. ``make pnr`` stops at that layout, and the other nine layouts were not run again
-  with semaphores and condition variables, nor were ``make equiv`` and ``make gates``.
+- **Register block at full size.** ``bfa_regs`` synthesizes to 53,830 cells with 23,046 ports,
+  over the 40,000 cells that one layout may hold, so it is laid out with every lock and 8 of its
+  64 barriers (``regs_all_locks``). The LockMode busy check and commit, its worst path at full
+  size, keep their full depth there, and the barrier select is three levels shallower.
 - **Units left out of layout.** ``make pnr`` lays out the units with registered ports at full
   size (see Layout, Units laid out). Units with a combinational path from an input port to an
   output port miss the SDC's port budgets by construction and are not laid out on their own,
@@ -114,14 +109,22 @@ Formal proofs
   table but does not drain it. An induction with nine helper invariants closed, but
   also passed a planted dispatcher fault that simulation catches, so it is not used (see Formal
   proofs, Induction).
-- Of the lock properties only ``a_queue_fresh`` is proved unbounded. The others are bounded to
-  depth 11, which lets eight commands reach S1 and fills at most seven nodes, while filling one
-  queue to eight nodes and draining it takes about 28 steps. The induction step for the
-  untimed properties, split into one query per helper fault bit with a free timebase
-  (``make -C formal lockstep``), passed for 21 of 31 queries. The walk's exact node copy and
-  the queue's link, run, head and reachability facts did not finish in 18 to 25 minutes or were
-  not run, so the set is not proved. The timing properties' steps did not finish in 13 to 16
-  minutes.
+- Of the lock properties only ``a_queue_fresh`` and ``a_grant_not_waiting`` are proved
+  unbounded. The others are bounded to depth 11 (``lock_bmc``), which lets eight commands reach
+  S1 and fills at most seven nodes, while filling one queue to eight nodes and draining it takes
+  about 28 steps. The induction step for the untimed properties, split into one query per
+  helper with a free timebase (``make -C formal lockstep``, 41 queries, 600 s each), passed for
+  15 and ended in a counterexample to the step for 25, so the set is not inductive and not
+  proved. ``lock_induct`` ended with a counterexample after 17 s and ``lock_pdr`` reached its
+  900 s time-out, so neither is a pass. The one-step passes recorded for these queries before
+  the semaphore and condition-variable helpers proved nothing, because the selection that kept
+  each query's target also removed it. Each query now fails unless exactly one assertion is
+  left.
+- The requeue checks of condition variables are bounded (``lock_mutex`` to depth 14 with the
+  mutex fixed at lock 1, ``lock_broadcast`` to depth 15). With a free mutex the 13th step of
+  ``lock_mutex`` ran past 900 s, so the other mutex choices are proved only to depth 11 in
+  ``lock_bmc``. The fault of a requeue grant that sends no wake escapes ``h_moves_sound`` within
+  depth 12 and is caught by ``a_requeue_lands`` at step 12 of ``lock_mutex``.
 - The progress bounds ``a_handoff_bounded`` (9 cycles) and ``a_response_in_time`` (431 cycles)
   lie beyond their proof depths, so only the simulation runs of ``formal_lock`` and
   ``formal_mem`` check them.

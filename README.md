@@ -19,9 +19,9 @@ threads on hardware locks and barriers, and wakes them on cycles that software c
 
 Release 1.0 had every feature of the first release in the RTL, tested at the top level, and
 each unit in `syn/layouts.txt` placed, routed and proved equal to its RTL. Counting semaphores
-and condition variables have been added since and are tested at the top level. With them the
-full design meets the clock in `make synth`, but the register block no longer fits its layout,
-so their closure is open (`doc/known_issues.rst`).
+and condition variables have been added since. They are tested at the top level, the full
+design with them meets the clock in `make synth`, and every layout of `syn/layouts.txt` is
+placed, routed and proved equal to its RTL again.
 
 The specification is `doc/interface.rst`. Design-review findings and their tests are in
 `doc/design_review.rst`, and open items are in `doc/known_issues.rst`.
@@ -56,27 +56,27 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Primary misses, 80-cycle home, write-through pages | at least 0.35 per cycle | 0.354 per cycle | `make test` (top_miss_rate_wt) |
 | Release to wake of the next waiter, full traffic on four ports | exactly 4 cycles, 4 + k with k expired nodes ahead | 367 of 367 hand-offs on target, k up to 28 | `make test` (sync_handoff) |
 | Timeout wake | timebase D + 2, all 128 in one cycle | every timeout on target, 128 in one cycle | `make test` (sync_timeout) |
-| Semaphore post to wake of the first live waiter | exactly 4 + k cycles, as a hand-off | every post on target, k from 0 to 5 without traffic, 529 of 529 under traffic on four ports with k up to 1 | `make test` (sync_post_timing, sync_semaphore_traffic) |
-| SIGNAL to wake of the moved waiter, free mutex | exactly 6 + k cycles | every SIGNAL on target, k from 0 to 3 | `make test` (sync_post_timing) |
+| Semaphore post to wake of the first live waiter | exactly 4 + k cycles, as a hand-off | every post on target, k from 0 to 5 without traffic, 40 of 40 under traffic on four ports with k up to 8 | `make test` (sync_post_timing, sync_traffic_walks) |
+| SIGNAL to wake of the moved waiter, free mutex | exactly 6 + k cycles | every SIGNAL on target, k from 0 to 3 without traffic, 21 of 21 under traffic on four ports with k up to 6 | `make test` (sync_post_timing, sync_traffic_walks) |
 | Timed and counting barriers | all participants in one cycle at max(R, a + 3) | 157 of 157 wakes on target, 128 in one cycle | `make test` (sync_barrier) |
 | Progress while the home snoops in every cycle its rules allow | every operation within the bound of the specification | every operation executed, longest wait 172 cycles, at most 0.011 of its bound | `make test` (top_snoop_storm) |
-| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 35.0 ps by the layout estimate of synthesis (814,787 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
-| Clock after layout, WC and BC, ten unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | release 1.0: all ten met, worst setup 41.4 ps (WC, `execute`), worst hold 9.9 ps (BC, `axi_port`); with semaphores and condition variables the register block's layout stops at pin placement (23,046 pins for 20,364 places), `lock` meets (68.2 ps WC setup, 24.1 ps BC hold, `make pnr-unit LAYOUT=lock`) and the other eight were not run again | `make pnr` |
+| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 38.5 ps by the layout estimate of synthesis (821,044 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
+| Clock after layout, WC and BC, ten unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all ten met, worst setup 33.2 ps (WC, `barrier_half`), worst hold 10.5 ps (BC, `issue`); the register block is laid out with 8 of its 64 barriers | `make pnr` |
 | Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
 | Line and branch coverage of `rtl/` | at least 90% each, every cover point | release 1.0: 99.9% of lines, 100% of branches, all 324 cover bins hit | `make coverage` |
-| Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns and no second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 19 memory) | `make formal` |
+| Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns, fresh queue nodes and no grant or second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 14 and 15 for condition-variable moves, 19 memory); 8 of 8 runs pass in about 5 minutes | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | release 1.0: 25 killed, 3 proved equivalent, 2 waived; 28 rows since two lines were rewritten, and the rows drawn on the new lines are not in the table yet | `make mutants` |
-| Equivalence of each routed netlist to its RTL | proved | release 1.0: all ten proved, 382 s; since then only `lock`, proved again in 60 s (`make equiv-lock`) | `make equiv` |
-| Synthesized full netlist, short top-level test with the scoreboard | passes | release 1.0: passed, 11 s; not run since | `make gates` |
-| Synthesized full netlist started from X, control outputs after reset | known in every cycle | release 1.0: known in all 500 cycles checked, 8 s; not run since | `make gates` |
+| Equivalence of each routed netlist to its RTL | proved | all ten proved, 284 s, and `lock` again after the lock engine's last change, 45 s | `make equiv` |
+| Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 4 s | `make gates` |
+| Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 4 s | `make gates` |
 
 The full-design clock figure is the synthesis tool's estimate of the layout. The block is about
-815,000 cells, so it is routed unit by unit, each layout under 40,000 cells as synthesized, and
+820,000 cells, so it is routed unit by unit, each layout under 40,000 cells as synthesized, and
 `doc/layout.rst` gives each layout's figures. We lay out at full size the units whose ports are
-registered and that fit: `bfa_axi_port`, `bfa_coh_agent`, `bfa_execute`, `bfa_regs`,
-`bfa_thread_status`, and `bfa_atomic_alu` and `bfa_snoop_intake` as short flow checks. The
-barrier unit is laid out with 32 of its 64 barriers, since each barrier has the same logic. The
-lock engine (24 threads, 8 locks, all four walkers) and the issue stage with its tables (32
+registered and that fit: `bfa_axi_port`, `bfa_coh_agent`, `bfa_execute`, `bfa_thread_status`,
+and `bfa_atomic_alu` and `bfa_snoop_intake` as short flow checks. The barrier unit is laid out
+with 32 of its 64 barriers, since each barrier has the same logic, and the register block with
+all 256 locks and 8 barriers, which keeps its lock-mode path whole. The lock engine (24 threads, 8 locks, all four walkers) and the issue stage with its tables (32
 trackers, 16 operations, 16 lines) hold the worst paths of the full synthesis and are laid out at
 reduced sizes, behind wrappers in `syn/` that register their inputs. No configuration brings the
 whole top under 40,000 cells, so it is not laid out as one piece.
@@ -91,9 +91,9 @@ needs and calls it). `make coverage` reads the Verilator runs that `make test` l
 runs after it. `make model` runs the Murphi models of the coherence messages and the memory
 pipeline (43 minutes on a heavily loaded machine), `make synth` synthesizes the full design and
 `make synth-unit UNIT=name` one unit. `make pnr` places and routes every layout of
-`syn/layouts.txt` and checks each from the router's reports (46 minutes on three cores), and
+`syn/layouts.txt` and checks each from the router's reports (22 minutes on three cores), and
 `make pnr-unit LAYOUT=name` one of them. `make equiv` proves the routed netlists equal to their
-RTL (382 s), and `make gates` runs the netlist of `make synth` (351 s) in a short top-level test
-and a reset check from unknown state (19 s). These four run outside CI, and the times were taken
-on a machine that ran the CI checks beside them. The tools behind each step, and their versions,
+RTL (284 s), and `make gates` runs the netlist of `make synth` (about three minutes) in a short
+top-level test and a reset check from unknown state (8 s). These four run outside CI, and the
+times were taken on a machine shared with other jobs. The tools behind each step, and their versions,
 are listed in `tools/README.rst`.
