@@ -171,6 +171,13 @@ Mutants
 Testbench
 ---------
 
+- In Verilator a fixed seed repeats a test's stimulus only for one build of the testbench.
+  Adding a test class to the package changed the stream of ``top_all_pressure``, which then
+  reached a testbench fault: its APB writer could enable the barrier that the lock workers'
+  stray ARRIVE relies on being disabled, so the ARRIVE was accepted and the worker, which does
+  not clear its wake-pending bit before a stray command, read WAITING after an older wake. The
+  writer now leaves that barrier alone. Other tests may hold faults that their present streams
+  do not reach.
 - While error windows overlap (an error is visible from one to four cycles after its
   handshake), the testbench accepts every record, count and sticky bit that some order of
   arrival gives, and it checks ``irq_o`` only in cycles in which every error is known to be

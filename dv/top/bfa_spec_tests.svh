@@ -1084,7 +1084,7 @@ class bfa_all_pressure extends bfa_spec_test;
                             lock) : pick_mode(), error);
             4:
             bench.apb.write(sync.barrier_reg(barrier, RegBarrierConfig),
-                            (barrier < 40) ? sync_env::barrier_config(
+                            (barrier < 40 || barrier == StrayBarrier) ? sync_env::barrier_config(
                             sync.model.bar_enable[barrier],
                             sync.model.bar_timed[barrier],
                             int'(sync.model.bar_participants[barrier])

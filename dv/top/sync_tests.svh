@@ -1,5 +1,8 @@
 // Base of the sync tests
 class sync_test extends bfa_test;
+  // Stray arrivals of the lock workers go to this barrier, which tests with lock workers keep disabled
+  localparam int StrayBarrier = 62;
+
   sync_env sync;
   int running;  // background thread tasks still going
   int traffic_running;
@@ -222,7 +225,7 @@ class sync_test extends bfa_test;
                 if (sync.model.lock_mode[lock] == LockReaderWriter) lock = 252;
                 worker.command(SyncAcquireShared, lock, random_deadline(0), 0, 0, resp, lost);
               end
-              default: worker.command(SyncArrive, 62, NoDeadline, 0, 0, resp, lost);
+              default: worker.command(SyncArrive, StrayBarrier, NoDeadline, 0, 0, resp, lost);
             endcase
             if (!lost) worker.outcome(value, lost);
             continue;
