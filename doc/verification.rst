@@ -53,15 +53,19 @@ and closing text. Keying on text keeps an entry in place while lines move.
   line still counts.
 
 The check fails when an entry drops nothing, which is what happens when its code has changed or
-has become reachable. Two line entries are in use: the barrier's bad-thread code and the
-coherence agent's unknown-tracker code. Their fields have exactly as many values as there are
-threads and trackers at the default configuration, and no bench runs those units smaller.
+has become reachable. Three line entries are in use. The barrier's bad-thread code and the
+coherence agent's unknown-tracker code are unreachable because their fields have exactly as many
+values as there are threads and trackers at the default configuration, and no bench runs those
+units smaller. The header of the node-set class in the lock package carries a point for the
+class's implicit constructor, and the class only holds static functions, so no object of it is
+ever made.
 
 Figures
 -------
 
-We measured these in a CI run (``.ci/run`` in a clean clone), in which all 87 data files of the
-``v`` tests were merged.
+We measured these after a CI run (``.ci/run`` in a clean clone, with an empty HOME), in which
+the data files of all 109 ``v`` tests were merged, with the exclusion of the node-set class
+header added to that run's list.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -73,15 +77,15 @@ We measured these in a CI run (``.ci/run`` in a clean clone), in which all 87 da
      - Make target
    * - Lines
      - at least 90%
-     - 99.9% (1,467 of 1,469)
+     - 99.9% (1,615 of 1,617)
      - ``make coverage``
    * - Branches
      - at least 90%
-     - 100.0% (915 of 915)
+     - 100.0% (979 of 979)
      - ``make coverage``
    * - Cover point bins
      - every bin
-     - 324 of 324 in 13 covergroups
+     - 407 of 407 in 14 covergroups
      - ``make coverage``
 
 The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The missed lines
@@ -698,9 +702,9 @@ registers of the response slots matched.
 Results
 -------
 
-The table holds 39 rows, and ``make mutants`` in CI runs all of them. The last full run,
-``JOBS=3 PROOF_JOBS=3 make mutants``, was made before semaphores and condition variables and
-passed. Rows m016 and m031 have since left the table, because the lock engine's split rewrote
+The table holds 39 rows, and ``make mutants`` in CI runs all of them. The last full run, in a
+CI run (``.ci/run`` in a clean clone) on the final RTL, gave the figures in the table below.
+Rows m016 and m031 have since left the table, because the lock engine's split rewrote
 their lines, which leaves 28 of those rows. Row m043 left it after its run, because the S1
 timing change removed its line (the unlinker no longer masks S1's match with the S1 valid
 bits).
@@ -714,8 +718,7 @@ every cycle. Top-level sync tests take 4 to 41 s, but each reaches fewer cases. 
 map to ``sync_cv_registers`` (5 s). The draw fell on the lock
 checks (4 rows), the lock intake (3), the registers (2), the lock engine, the lock table and the
 waiter pool (one each). We ran those twelve rows and m017, the older lock-table row whose test
-changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``. The table below counts the 28 older rows
-as the last full run left them and the rest from that run.
+changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``, before the CI run above ran all rows.
 
 .. list-table:: Mutant rows
    :header-rows: 1

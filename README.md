@@ -63,9 +63,9 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 38.5 ps by the layout estimate of synthesis (821,044 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
 | Clock after layout, WC and BC, ten unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all ten met, worst setup 33.2 ps (WC, `barrier_half`), worst hold 10.5 ps (BC, `issue`); the register block is laid out with 8 of its 64 barriers | `make pnr` |
 | Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
-| Line and branch coverage of `rtl/` | at least 90% each, every cover point | release 1.0: 99.9% of lines, 100% of branches, all 324 cover bins hit | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines (1,615 of 1,617), 100% of branches (979 of 979), all 407 cover bins hit | `make coverage` |
 | Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns, fresh queue nodes and no grant or second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 14 and 15 for condition-variable moves, 19 memory); 8 of 8 runs pass in about 5 minutes | `make formal` |
-| Mutants | 30 rows, each killed or proved equivalent, at most two waived | release 1.0: 25 killed, 3 proved equivalent, 2 waived; 28 rows since two lines were rewritten, and the rows drawn on the new lines are not in the table yet | `make mutants` |
+| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 39 rows: 32 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Equivalence of each routed netlist to its RTL | proved | all ten proved, 284 s, and `lock` again after the lock engine's last change, 45 s | `make equiv` |
 | Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 4 s | `make gates` |
 | Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 4 s | `make gates` |
