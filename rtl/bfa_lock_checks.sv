@@ -121,7 +121,8 @@ module bfa_lock_checks
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_fields = ^{s1_cmd_i.deadline, s1_cmd_i.sense, s1_cmd_i.stamp};
+  assign unused_fields = ^{s1_cmd_i.deadline, s1_cmd_i.sense, s1_cmd_i.forward, s1_cmd_i.peer,
+                           s1_cmd_i.stamp};
 
   // DESCRIPTOR
   // Writes of S2 and the walkers in this cycle are forwarded, so a walk ending now is seen.

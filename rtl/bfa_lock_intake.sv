@@ -62,7 +62,7 @@ module bfa_lock_intake
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_fields = ^{cmd_i.deadline, cmd_i.level, cmd_i.sense, cmd_i.tag, cmd_i.stamp,
                            s1_cmd_i.thread, s1_cmd_i.deadline, s1_cmd_i.level, s1_cmd_i.sense,
-                           s1_cmd_i.tag, s1_cmd_i.stamp};
+                           s1_cmd_i.forward, s1_cmd_i.peer, s1_cmd_i.tag, s1_cmd_i.stamp};
 
   logic wait_first;  // S1 holds the first cycle of a WAIT
   logic s1_release;

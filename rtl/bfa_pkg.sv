@@ -27,6 +27,8 @@ package bfa_pkg;
   localparam int unsigned SlotIdWidth = 6;
   localparam int unsigned LockIdWidth = 8;
   localparam int unsigned ThreadIdWidth = 7;
+  localparam int unsigned NodeIdWidth = ThreadIdWidth + 1;  // own and peer threads
+  localparam int unsigned FwdTagWidth = 4;
   localparam int unsigned BarrierIdWidth = 6;
   localparam int unsigned PageIdWidth = 8;
   localparam int unsigned SnoopIdWidth = 8;
@@ -40,6 +42,8 @@ package bfa_pkg;
     int unsigned num_lines;
     int unsigned num_locks;
     int unsigned num_threads;
+    int unsigned peer_threads;  // zero on a single die
+    int unsigned fwd_depth;  // forward-table entries, nonzero with peer threads
     int unsigned num_barriers;
     int unsigned num_walkers;
     int unsigned num_pages;
@@ -60,6 +64,31 @@ package bfa_pkg;
       num_lines: 64,
       num_locks: 256,
       num_threads: 128,
+      peer_threads: 0,
+      fwd_depth: 0,
+      num_barriers: 64,
+      num_walkers: 4,
+      num_pages: 256,
+      resp_slots: 64,
+      write_clean_credits: 8,
+      ack_queue_depth: 8,
+      atomic_base: 44'h000_4000_0000,
+      atomic_size: 44'h000_0010_0000,
+      sync_base: 44'h000_4010_0000,
+      sync_size: 44'h000_0001_0000,
+      id_value: 32'hBFA0_0100
+  };
+
+  // Dual-die package: the peer instance has as many threads as this one
+  localparam bfa_cfg_t BfaDualDieCfg = '{
+      num_ports: 4,
+      num_trackers: 32,
+      num_ops: 128,
+      num_lines: 64,
+      num_locks: 256,
+      num_threads: 128,
+      peer_threads: 128,
+      fwd_depth: 8,
       num_barriers: 64,
       num_walkers: 4,
       num_pages: 256,
@@ -81,6 +110,8 @@ package bfa_pkg;
       num_lines: 8,
       num_locks: 4,
       num_threads: 8,
+      peer_threads: 0,
+      fwd_depth: 0,
       num_barriers: 2,
       num_walkers: 2,
       num_pages: 256,
@@ -102,6 +133,8 @@ package bfa_pkg;
       num_lines: 16,
       num_locks: 4,
       num_threads: 8,
+      peer_threads: 0,
+      fwd_depth: 0,
       num_barriers: 2,
       num_walkers: 2,
       num_pages: 16,
@@ -123,6 +156,8 @@ package bfa_pkg;
       num_lines: 64,
       num_locks: 8,
       num_threads: 24,
+      peer_threads: 0,
+      fwd_depth: 0,
       num_barriers: 64,
       num_walkers: 4,
       num_pages: 256,
@@ -144,6 +179,8 @@ package bfa_pkg;
       num_lines: 16,
       num_locks: 256,
       num_threads: 128,
+      peer_threads: 0,
+      fwd_depth: 0,
       num_barriers: 64,
       num_walkers: 4,
       num_pages: 16,
@@ -165,6 +202,8 @@ package bfa_pkg;
       num_lines: 64,
       num_locks: 256,
       num_threads: 128,
+      peer_threads: 0,
+      fwd_depth: 0,
       num_barriers: 32,
       num_walkers: 4,
       num_pages: 256,
@@ -177,6 +216,11 @@ package bfa_pkg;
       sync_size: 44'h000_0001_0000,
       id_value: 32'hBFA0_0100
   };
+
+  // Link wake ports keep one bit on a single die, where they are inert
+  function automatic int unsigned peer_wake_width(input int unsigned peer_threads);
+    return peer_threads == 0 ? 1 : peer_threads;
+  endfunction
 
   // AXI5 ENCODINGS
   typedef enum logic [1:0] {
@@ -465,6 +509,8 @@ package bfa_pkg;
     logic [TimeWidth-1:0]     deadline;
     logic [1:0]               level;     // priority, 3 highest
     logic                     sense;
+    logic                     forward;   // offset bit 15, for a lock of the peer die
+    logic                     peer;      // forwarded in, thread of the peer die
     bfa_mem_tag_t             tag;
     logic [StampWidth-1:0]    stamp;
   } bfa_sync_cmd_t;
@@ -474,12 +520,13 @@ package bfa_pkg;
     logic         error;
   } bfa_sync_done_t;
 
-  // Sync aperture: offset[15:14] area, [13:12] command, [11:4] index, [3:0] zero.
+  // Sync aperture: offset[15] peer die, [14] area, [13:12] command, [11:4] index, [3:0] zero.
   // Command data: [63:0] deadline, [65:64] priority, [66] sense.
   localparam int unsigned SyncKindLsb = 12;
   localparam int unsigned SyncKindWidth = 3;
   localparam int unsigned SyncIndexLsb = 4;
   localparam int unsigned SyncAreaLsb = 14;
+  localparam int unsigned SyncPeerBit = 15;
   localparam int unsigned SyncPriorityLsb = 64;
   localparam int unsigned SyncSenseBit = 66;
 
@@ -505,7 +552,9 @@ package bfa_pkg;
     SyncErrBadIndex        = 4'd7,
     SyncErrBadThread       = 4'd8,
     SyncErrWrongMode       = 4'd9,
-    SyncErrCountOverflow   = 4'd10
+    SyncErrCountOverflow   = 4'd10,
+    SyncErrPeerDown        = 4'd11,
+    SyncErrPeerReset       = 4'd12
   } bfa_sync_error_e;
 
   typedef struct packed {
@@ -517,6 +566,25 @@ package bfa_pkg;
     logic                   barrier;
     bfa_status_state_e      state;
   } bfa_status_t;
+
+  // DIE-TO-DIE LINK
+  // A forwarded command or status read, tagged with the requester's forward-table entry
+  typedef struct packed {
+    logic                     read;      // status read, no command
+    bfa_sync_kind_e           kind;
+    logic [LockIdWidth-1:0]   index;
+    logic [ThreadIdWidth-1:0] thread;    // requester's own numbering
+    logic [TimeWidth-1:0]     deadline;
+    logic [1:0]               level;
+    logic [FwdTagWidth-1:0]   tag;
+  } bfa_fwd_req_t;
+
+  // The home's answer: the thread's status word after the command, or the word read
+  typedef struct packed {
+    logic [FwdTagWidth-1:0] tag;
+    logic                   error;
+    bfa_status_t            status;
+  } bfa_fwd_rsp_t;
 
   // LOCK AND BARRIER CONFIGURATION
   typedef enum logic [2:0] {
@@ -552,7 +620,8 @@ package bfa_pkg;
     ErrClassAccess   = 3'd1,  // malformed atomic or sync access, SLVERR
     ErrClassSync     = 3'd2,  // rejected sync command
     ErrClassConfig   = 3'd3,  // refused register write
-    ErrClassProtocol = 3'd4   // unexpected coherence message
+    ErrClassProtocol = 3'd4,  // unexpected coherence message
+    ErrClassPeer     = 3'd5   // clean-up after the peer die's reset
   } bfa_err_class_e;
 
   localparam int unsigned NumErrClasses = 5;
@@ -602,9 +671,11 @@ package bfa_pkg;
   localparam logic [ApbAddrWidth-1:0] RegErrInfo = 16'h0020;
   localparam logic [ApbAddrWidth-1:0] RegErrAddrLow = 16'h0024;
   localparam logic [ApbAddrWidth-1:0] RegErrAddrHigh = 16'h0028;
+  localparam logic [ApbAddrWidth-1:0] RegLinkStatus = 16'h0030;
   localparam logic [ApbAddrWidth-1:0] RegPageBase = 16'h0100;
   localparam logic [ApbAddrWidth-1:0] RegLockModeBase = 16'h0400;
   localparam logic [ApbAddrWidth-1:0] RegStatusBase = 16'h0800;
+  localparam logic [ApbAddrWidth-1:0] RegPeerStatusBase = 16'h0A00;
   localparam logic [ApbAddrWidth-1:0] RegLockCountBase = 16'h0C00;
   localparam logic [ApbAddrWidth-1:0] RegBarrierBase = 16'h1000;
   localparam int unsigned RegBarrierStride = 32;

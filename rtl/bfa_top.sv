@@ -10,7 +10,9 @@ module bfa_top
     parameter type coh_req_t = bfa_coh_req_t,
     parameter type coh_rsp_t = bfa_coh_rsp_t,
     parameter type coh_snp_t = bfa_coh_snp_t,
-    parameter type coh_ack_t = bfa_coh_ack_t
+    parameter type coh_ack_t = bfa_coh_ack_t,
+    parameter type fwd_req_t = bfa_fwd_req_t,
+    parameter type fwd_rsp_t = bfa_fwd_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,6 +34,26 @@ module bfa_top
     output logic     coh_ack_valid_o,
     input  logic     coh_ack_ready_i,
     output coh_ack_t coh_ack_o,
+
+    // Die-to-die link
+    output logic                                             fwd_req_valid_o,
+    input  logic                                             fwd_req_ready_i,
+    output fwd_req_t                                         fwd_req_o,
+    input  logic                                             fwd_req_valid_i,
+    output logic                                             fwd_req_ready_o,
+    input  fwd_req_t                                         fwd_req_i,
+    output logic                                             fwd_rsp_valid_o,
+    input  logic                                             fwd_rsp_ready_i,
+    output fwd_rsp_t                                         fwd_rsp_o,
+    input  logic                                             fwd_rsp_valid_i,
+    output logic                                             fwd_rsp_ready_o,
+    input  fwd_rsp_t                                         fwd_rsp_i,
+    output logic     [peer_wake_width(Cfg.peer_threads)-1:0] fwd_wake_o,
+    input  logic     [                  Cfg.num_threads-1:0] fwd_wake_i,
+    output logic                                             link_alive_o,
+    input  logic                                             link_alive_i,
+    output logic                                             link_ready_o,
+    input  logic                                             link_ready_i,
 
     // Configuration
     input  apb_req_t apb_req_i,
@@ -410,6 +432,23 @@ module bfa_top
       .error_i              (error_event),
       .irq_o                (irq_o)
   );
+
+  // DIE-TO-DIE LINK
+  if (Cfg.peer_threads == 0) begin : g_single_die
+    logic unused_link;
+    assign unused_link = ^{fwd_req_ready_i, fwd_req_valid_i, fwd_req_i, fwd_rsp_ready_i,
+                           fwd_rsp_valid_i, fwd_rsp_i, fwd_wake_i, link_alive_i, link_ready_i};
+
+    assign fwd_req_valid_o = 1'b0;
+    assign fwd_req_o = '0;
+    assign fwd_req_ready_o = 1'b0;
+    assign fwd_rsp_valid_o = 1'b0;
+    assign fwd_rsp_o = '0;
+    assign fwd_rsp_ready_o = 1'b0;
+    assign fwd_wake_o = '0;
+    assign link_alive_o = 1'b0;
+    assign link_ready_o = 1'b0;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -10,6 +10,8 @@ module bfa_layout_regs
         num_lines: 64,
         num_locks: 256,
         num_threads: 128,
+        peer_threads: 0,
+        fwd_depth: 0,
         num_barriers: 8,
         num_walkers: 4,
         num_pages: 256,

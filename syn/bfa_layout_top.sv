@@ -1,4 +1,4 @@
-// Whole block at the smallest configuration, with the ports of bfa_top unchanged.
+// Whole block at the smallest configuration, with the ports of bfa_top but the inert link.
 module bfa_layout_top
   import bfa_pkg::*;
 #(
@@ -53,6 +53,24 @@ module bfa_layout_top
       .coh_ack_valid_o(coh_ack_valid_o),
       .coh_ack_ready_i(coh_ack_ready_i),
       .coh_ack_o      (coh_ack_o),
+      .fwd_req_valid_o(),
+      .fwd_req_ready_i(1'b0),
+      .fwd_req_o      (),
+      .fwd_req_valid_i(1'b0),
+      .fwd_req_ready_o(),
+      .fwd_req_i      ('0),
+      .fwd_rsp_valid_o(),
+      .fwd_rsp_ready_i(1'b0),
+      .fwd_rsp_o      (),
+      .fwd_rsp_valid_i(1'b0),
+      .fwd_rsp_ready_o(),
+      .fwd_rsp_i      ('0),
+      .fwd_wake_o     (),
+      .fwd_wake_i     ('0),
+      .link_alive_o   (),
+      .link_alive_i   (1'b0),
+      .link_ready_o   (),
+      .link_ready_i   (1'b0),
       .apb_req_i      (apb_req_i),
       .apb_rsp_o      (apb_rsp_o),
       .timebase_i     (timebase_i),

@@ -22,7 +22,16 @@ module tb_reset_x;
   bfa_coh_ack_t coh_ack;
   bfa_apb_req_t apb_req;
   bfa_apb_rsp_t apb_rsp;
+  bfa_fwd_req_t fwd_req;
+  bfa_fwd_rsp_t fwd_rsp;
+  logic fwd_wake;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic fwd_req_valid;
+  logic fwd_req_ready;
+  logic fwd_rsp_valid;
+  logic fwd_rsp_ready;
+  logic link_alive;
+  logic link_ready;
   logic [127:0] wake;
   logic irq;
 
@@ -58,6 +67,24 @@ module tb_reset_x;
       .coh_ack_valid_o(coh_ack_valid),
       .coh_ack_ready_i(1'b0),
       .coh_ack_o      (coh_ack),
+      .fwd_req_valid_o(fwd_req_valid),
+      .fwd_req_ready_i(1'b0),
+      .fwd_req_o      (fwd_req),
+      .fwd_req_valid_i(1'b0),
+      .fwd_req_ready_o(fwd_req_ready),
+      .fwd_req_i      ('0),
+      .fwd_rsp_valid_o(fwd_rsp_valid),
+      .fwd_rsp_ready_i(1'b0),
+      .fwd_rsp_o      (fwd_rsp),
+      .fwd_rsp_valid_i(1'b0),
+      .fwd_rsp_ready_o(fwd_rsp_ready),
+      .fwd_rsp_i      ('0),
+      .fwd_wake_o     (fwd_wake),
+      .fwd_wake_i     ('0),
+      .link_alive_o   (link_alive),
+      .link_alive_i   (1'b0),
+      .link_ready_o   (link_ready),
+      .link_ready_i   (1'b0),
       .apb_req_i      (apb_req),
       .apb_rsp_o      (apb_rsp),
       .timebase_i     (timebase),
@@ -82,6 +109,12 @@ module tb_reset_x;
     if ($isunknown(coh_rsp_ready)) names = {names, " coh_rsp_ready"};
     if ($isunknown(coh_snp_ready)) names = {names, " coh_snp_ready"};
     if ($isunknown(coh_ack_valid)) names = {names, " coh_ack_valid"};
+    if ($isunknown(fwd_req_valid)) names = {names, " fwd_req_valid"};
+    if ($isunknown(fwd_req_ready)) names = {names, " fwd_req_ready"};
+    if ($isunknown(fwd_rsp_valid)) names = {names, " fwd_rsp_valid"};
+    if ($isunknown(fwd_rsp_ready)) names = {names, " fwd_rsp_ready"};
+    if ($isunknown(link_alive)) names = {names, " link_alive"};
+    if ($isunknown(link_ready)) names = {names, " link_ready"};
     if ($isunknown(apb_rsp.pready)) names = {names, " pready"};
     if ($isunknown(apb_rsp.pslverr)) names = {names, " pslverr"};
     if ($isunknown(wake)) names = {names, $sformatf(" wake (%0d bits)", $countbits(wake, 'x, 'z))};

@@ -64,6 +64,20 @@ module tb_top;
   end
 
   // DEVICE UNDER TEST
+  logic link_valid_out;
+  logic link_ready_out;
+  logic link_level_out;
+  logic fwd_req_valid;
+  logic fwd_req_ready;
+  logic fwd_rsp_valid;
+  logic fwd_rsp_ready;
+  logic fwd_wake;
+  logic link_alive;
+  logic link_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  bfa_fwd_req_t fwd_req;
+  bfa_fwd_rsp_t fwd_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The default configuration, so that a netlist, which has no parameters, fits here too
   bfa_top dut (
@@ -83,12 +97,38 @@ module tb_top;
       .coh_ack_valid_o(coh.ack_valid),
       .coh_ack_ready_i(coh.ack_ready),
       .coh_ack_o      (coh.ack),
+      .fwd_req_valid_o(fwd_req_valid),
+      .fwd_req_ready_i(1'b1),
+      .fwd_req_o      (fwd_req),
+      .fwd_req_valid_i(1'b0),
+      .fwd_req_ready_o(fwd_req_ready),
+      .fwd_req_i      ('0),
+      .fwd_rsp_valid_o(fwd_rsp_valid),
+      .fwd_rsp_ready_i(1'b1),
+      .fwd_rsp_o      (fwd_rsp),
+      .fwd_rsp_valid_i(1'b0),
+      .fwd_rsp_ready_o(fwd_rsp_ready),
+      .fwd_rsp_i      ('0),
+      .fwd_wake_o     (fwd_wake),
+      .fwd_wake_i     ('0),
+      .link_alive_o   (link_alive),
+      .link_alive_i   (1'b0),
+      .link_ready_o   (link_ready),
+      .link_ready_i   (1'b0),
       .apb_req_i      (apb.req),
       .apb_rsp_o      (apb.rsp),
       .timebase_i     (unit.timebase),
       .wake_o         (unit.wake),
       .irq_o          (unit.irq)
   );
+
+  // A single-die build drives nothing onto the link
+  assign link_valid_out = fwd_req_valid || fwd_rsp_valid || fwd_wake;
+  assign link_ready_out = fwd_req_ready || fwd_rsp_ready;
+  assign link_level_out = link_alive || link_ready;
+
+  a_link_inert :
+  assert property (@(posedge clk) !link_valid_out && !link_ready_out && !link_level_out);
 
   // Observation points of the memory pipeline that the specification names
 `ifdef GATE_LEVEL
