@@ -636,3 +636,93 @@ verifiers' tests, which found the text silent on which lock a WAIT works on in e
        cycles, whatever its outcome.
      - ``sync_cv_review`` (unlinker in a WAIT's first S1 cycle), ``sync_cv_timeout_edges``
        (unlinker in its second), ``sync_wait_busy_cycles``, ``sync_broadcast_waiters``
+
+Lock forwarding between dies
+----------------------------
+
+The plan for lock forwarding was reviewed before its text went into the interface specification,
+and the five cases LF-01 to LF-05 come from that review. Writing the specification turned up two
+more faults in the link levels, LF-06 and LF-07. Faults that a review of the specification finds
+are numbered on from LF-08. The tests named here are the directed dual-die tests that each case
+needs, and none of them is in the suite yet. Cases LF-02, LF-03 and LF-06 also belong in the
+forwarding protocol model.
+
+.. list-table:: Lock forwarding faults and fixes
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - LF-01
+     - high
+     - A forwarded ACQUIRE is granted at once at the home, but the answer carried only the error
+       flag and the tag. If the requester kept the thread peer-busy, its later RELEASE was
+       rejected as from a waiting thread and the lock stayed held. If it cleared the bit on OKAY,
+       a thread queued at the home could also queue locally and get two wakes.
+     - The answer carries the status word that the command's S1 wrote at the home. WAITING keeps
+       the peer-busy bit until the thread's peer wake, or clears it when that wake came first,
+       and any other state clears it.
+     - ``dual_answer_state`` (forwarded ACQUIREs granted at once, queued and refused at once,
+       each followed by a local and a bit-15 command of the same thread)
+   * - LF-02
+     - high
+     - The requester resets while its forwarded ACQUIRE waits in the home's intake behind four
+       port heads. The home's clean-up finds nothing, its ready rises, and the ACQUIRE then
+       grants the lock, or queues a live node, for a thread of a dead life.
+     - On the peer's alive falling the home sets a sticky peer-down flag, drops forwarded
+       commands not yet accepted and its answer FIFO, lets accepted ones leave S1, and only then
+       resets the peer status words and revokes the holds. Peer nodes count as expired from the
+       flag on.
+     - ``dual_requester_reset`` (forwarded commands in the home's intake, at S0, at S1 and in a
+       walk), the peer-down grant property of the formal proofs, protocol model
+   * - LF-03
+     - high
+     - With one link-up level that fell during a clean-up, a short reset of one side made the
+       other clean up, which the first saw as a new link down, so the two cleaned up in turn every
+       2L cycles and the answers of executed commands were turned into SLVERR.
+     - Two levels per side, alive and ready. A clean-up is started only by the peer's alive
+       falling, and after its own reset a side brings its link up only once it has seen the
+       peer's ready low and then high.
+     - ``dual_short_reset`` (resets shorter than L and back-to-back resets of each side under
+       traffic), protocol model (the link settles)
+   * - LF-04
+     - medium
+     - With fwd rsp stalled, the home's answers had nowhere to go. The requester's credits were
+       for room beyond the stall, stalling S1 would break t + 4 + k for the commands behind, and
+       dropping an answer loses a B.
+     - The home keeps an answer FIFO of F entries, as deep as the forward table, so each entry is
+       a credit for it. An assertion checks that it never overflows.
+     - ``dual_rsp_stall`` (fwd rsp held longer than F cycles with the forward table full, local
+       hand-offs checked for exact timing meanwhile)
+   * - LF-05
+     - medium
+     - A BROADCAST's requeues and the peer-loss revocations both claimed S0 in one cycle, and a
+       revocation that started a hand-off ignored the walker guarantee, so a moved node or a walk
+       could be lost.
+     - The revoke slot ranks below the requeue slot and ahead of the sync lane, and obeys every
+       S0 hold that a RELEASE obeys. Its t is the cycle in which S0 accepts it.
+     - ``dual_revoke_broadcast`` (peer reset during a BROADCAST over peer and local waiters with
+       all walkers busy, every wake checked)
+   * - LF-06
+     - high
+     - The home resets for three cycles with L = 10. The requester, which sees the reset only
+       L cycles later, forwards an ACQUIRE in between. It reaches the home after its reset, is
+       granted, and is then answered SLVERR by the requester's clean-up, so the lock is held by a
+       thread that believes it failed.
+     - After its own reset a home, like a requester, keeps its link down until it has seen the
+       peer's ready low and then high, and a side whose link is down takes every message offered
+       and drops it.
+     - ``dual_short_reset`` (bit-15 commands sent in every cycle around a home reset shorter than
+       L), protocol model
+   * - LF-07
+     - high
+     - One die is held in reset for longer than the other's clean-up. The other's ready falls and
+       rises again while the first is still in reset, so after its reset the first never sees
+       ready low and never brings its link up.
+     - Ready also requires the peer's alive, so it stays low until the peer is seen out of reset,
+       and the reset side always sees it low after its reset ends.
+     - ``dual_long_reset`` (each die held in reset for more than ten times L while the other's
+       threads sleep on its locks)

@@ -7,7 +7,9 @@ AXI5 ports. Memory operations to its atomic region execute in the unit, on up to
 owns through a small coherence protocol with the home node. Sync commands written to its sync
 aperture drive 256 hardware queue locks and 64 barriers, and the unit wakes sleeping threads
 through 128 wake lines on cycles that this document fixes. Configuration, thread status and
-error capture sit behind an APB4 port.
+error capture sit behind an APB4 port. On a dual-die package two instances are joined by a
+die-to-die link, and a thread of either die can use the locks of both (see `Lock forwarding
+between dies`_).
 
 The reference model and the tests are written from this document alone. Where it and the RTL
 disagree, this document decides which one is fixed.
@@ -92,6 +94,56 @@ struct of the same name in ``bfa_pkg``, and the testbench uses those structs as 
      - out
      - 566
      - Ack message (``bfa_coh_ack_t``).
+   * - ``fwd_req_valid_o``, ``fwd_req_ready_i``
+     - out, in
+     - 1, 1
+     - A forwarded command or status read is offered to the peer die, and the adapter takes it.
+   * - ``fwd_req_o``
+     - out
+     - 89
+     - Forwarded message (``bfa_fwd_req_t``).
+   * - ``fwd_req_valid_i``, ``fwd_req_ready_o``
+     - in, out
+     - 1, 1
+     - The adapter offers a message forwarded by the peer die, and the unit takes it.
+   * - ``fwd_req_i``
+     - in
+     - 89
+     - Message forwarded by the peer die (``bfa_fwd_req_t``).
+   * - ``fwd_rsp_valid_o``, ``fwd_rsp_ready_i``
+     - out, in
+     - 1, 1
+     - An answer to the peer die is offered, and the adapter takes it.
+   * - ``fwd_rsp_o``
+     - out
+     - 37
+     - Answer to a message of the peer die (``bfa_fwd_rsp_t``).
+   * - ``fwd_rsp_valid_i``, ``fwd_rsp_ready_o``
+     - in, out
+     - 1, 1
+     - The adapter offers the peer die's answer, and the unit takes it.
+   * - ``fwd_rsp_i``
+     - in
+     - 37
+     - Answer from the peer die (``bfa_fwd_rsp_t``).
+   * - ``fwd_wake_o``
+     - out
+     - ``peer_threads``
+     - Wake pulse of each peer thread (bit t is peer thread t), registered. One bit, held low,
+       when ``peer_threads`` is zero.
+   * - ``fwd_wake_i``
+     - in
+     - 128
+     - Wake pulses of this die's threads, from the peer die (bit n is thread n).
+   * - ``link_alive_o``, ``link_alive_i``
+     - out, in
+     - 1, 1
+     - This instance, and the peer, is out of reset.
+   * - ``link_ready_o``, ``link_ready_i``
+     - out, in
+     - 1, 1
+     - This instance, and the peer, is alive, sees the other alive and has finished its
+       clean-up.
    * - ``apb_req_i``
      - in
      - 58
@@ -118,12 +170,15 @@ struct of the same name in ``bfa_pkg``, and the testbench uses those structs as 
 
 Every valid-ready pair follows the usual rule. Once valid is high, the payload stays stable and
 valid stays high until the cycle in which ready is also high. The unit keeps this rule on its
-outputs and relies on it on its inputs.
+outputs and relies on it on its inputs. The link has one exception, given in `Link messages`_.
+
+When ``peer_threads`` is zero, every link output is low and every link input is ignored.
 
 Configuration
 -------------
 
-``Cfg`` is a ``bfa_cfg_t``. The top-level testbench runs with ``BfaDefaultCfg``. The formal builds
+``Cfg`` is a ``bfa_cfg_t``. The top-level testbench runs with ``BfaDefaultCfg``, and the
+dual-die testbench runs two instances with ``BfaDualDieCfg`` (see `Dual-die configuration`_). The formal builds
 use ``BfaFormalCfg`` (2 ports, 4 trackers, 8 operations, 4 locks, 8 threads, 2 barriers,
 2 walkers, 4 ack entries, 2 write-clean credits). Every count in this document is the default and scales with the field named here.
 
@@ -140,6 +195,12 @@ use ``BfaFormalCfg`` (2 ports, 4 trackers, 8 operations, 4 locks, 8 threads, 2 b
    * - ``num_threads``
      - 128
      - Threads, wake lines, status words and waiter nodes
+   * - ``peer_threads``
+     - 0
+     - Threads of the peer die, whose nodes and status words the home adds to its own
+   * - ``fwd_depth``
+     - 0
+     - Forward-table and answer-FIFO entries (F), nonzero exactly when ``peer_threads`` is
    * - ``num_locks``
      - 256
      - Locks
@@ -343,20 +404,22 @@ The unit has a single clock domain, and ``rst_ni`` resets all of it. A reset dis
 
 While ``rst_ni`` is low, no READY or VALID output is high: AWREADY, WREADY, BVALID, ARREADY and
 RVALID of every port, ``coh_req_valid_o``, ``coh_rsp_ready_o``, ``coh_snp_ready_o``,
-``coh_ack_valid_o`` and PREADY are all low, and so is ``irq_o``. A transfer that was in progress
+``coh_ack_valid_o``, PREADY, ``fwd_req_valid_o``, ``fwd_req_ready_o``, ``fwd_rsp_valid_o``,
+``fwd_rsp_ready_o``, ``link_alive_o`` and ``link_ready_o`` are all low, and so are ``irq_o`` and
+``fwd_wake_o``. A transfer that was in progress
 on any channel when reset was asserted is lost on both sides.
 
 The first cycle after reset is the cycle that ends with the first rising edge at which
 ``rst_ni`` is high. Every READY output comes from a register that is low in reset, so AWREADY
-and ARREADY of every port, ``coh_rsp_ready_o`` and ``coh_snp_ready_o`` are low in that cycle and
-rise at its end. They are high in the second cycle after reset, so an address or message
+and ARREADY of every port, ``coh_rsp_ready_o``, ``coh_snp_ready_o``, ``fwd_req_ready_o`` and
+``fwd_rsp_ready_o`` are low in that cycle and rise at its end. They are high in the second cycle after reset, so an address or message
 presented in the first cycle stays valid, as the handshake rule requires, and is taken at the
 end of the second. A port takes W beats only after their AW, so WREADY rises later. An APB
 transfer whose setup phase is in that cycle completes two cycles later, after its one wait
 state. Arrival stamps count from zero in that cycle (see `Ordering`_).
 
 ``wake_o`` is all ones while ``rst_ni`` is low and in the first cycle after reset, and it then
-follows the wake rules. Every status word reads RESET from reset until the thread's first
+follows the wake rules. ``fwd_wake_o`` stays low in that cycle. Every status word reads RESET from reset until the thread's first
 command changes it. A thread that was asleep when its queue was lost therefore wakes, reads
 RESET and knows that its wait was discarded.
 
@@ -480,6 +543,10 @@ A sync command is a write with all of these properties:
 - offset bit 15 (the offset is AWADDR minus ``sync_base``) equal to zero, and offset bits
   [14:12] other than 7.
 
+When ``peer_threads`` is not zero, offset bit 15 may also be one, and the command goes to the
+peer die (see `Lock forwarding between dies`_), except ARRIVE, because barriers are not forwarded.
+An ARRIVE with bit 15 set is refused as a malformed write.
+
 AWBURST, AWLOCK, AWCACHE, AWPROT and AWQOS are not checked. The offset and the write data carry
 the command (see `Sync commands`_), and AWUSER carries the thread number.
 
@@ -487,7 +554,10 @@ A status read is a read with ARLEN 0 and ARSIZE 2, 3 or 4, at any address in the
 any alignment. ARBURST and ARLOCK are not checked. It returns the status word of thread ARUSER
 in all four 32-bit lanes of RDATA, with RRESP OKAY. The word is sampled in one cycle between the
 AR handshake and the R handshake, so a status read returns a value that the thread's status held
-somewhere in that window. A thread number at or above ``num_threads`` reads as zero.
+somewhere in that window. A thread number at or above ``num_threads`` reads as zero. On a
+single die the offset, bit 15 included, does not matter. When ``peer_threads`` is not zero, a
+status read with offset bit 15 set returns the thread's status word at the peer die (see
+`Requester`_).
 
 Every other access to the aperture gets SLVERR and has no effect. It is captured in class ACCESS
 with code SyncAtomic (any write with AWATOP[5:4] other than 0, which also returns R beats as
@@ -774,7 +844,7 @@ still waiting, and otherwise from the cycle after the earlier one has left.
 
 The sync lane is a registered arbiter. In every cycle in which its output register is empty or
 its command is accepted, it takes the presented command with the oldest stamp (equal stamps in
-port order) and presents it to the lock engine, or to the barrier unit for ARRIVE, in the next
+port order, and a home's link intake after port 3, see `Home`_) and presents it to the lock engine, or to the barrier unit for ARRIVE, in the next
 cycle. With no contention and no hold, the command is accepted in cycle d + 2. The lane presents
 one command at a time, so a held command also holds every command behind it.
 
@@ -808,7 +878,9 @@ the thread number.
 
    * - Bits
      - Field
-   * - [15:14]
+   * - [15]
+     - Peer die (``SyncPeerBit``). It must be zero when ``peer_threads`` is zero.
+   * - [14]
      - Area, 0 or 1 (``SyncAreaLsb``)
    * - [13:12]
      - Command. In area 0: 0 ACQUIRE, 1 ACQUIRE_SHARED, 2 RELEASE, 3 ARRIVE. In area 1: 0 WAIT,
@@ -1008,6 +1080,12 @@ status read in the sync aperture. Software can read any word over APB (see `Regi
      - command's index
      - kind
      - kind
+   * - Start of a home clean-up in cycle g (peer status words only)
+     - g + 1
+     - RESET
+     - 0
+     - 0
+     - 0
 
 "kind" is 1 for ACQUIRE_SHARED (or ARRIVE in the barrier column), "hold" is 1 when the released
 hold was a reader hold, and S1 is the cycle after acceptance. The error field is zero in every
@@ -1036,7 +1114,8 @@ A thread is waiting up to the cycle before its wake. The wait starts in the cycl
 WAITING status of a queued acquire or of a WAIT becomes visible (S1 + 1, first S1 + 1 for a
 WAIT), or in the cycle after the acceptance of an ARRIVE that is not rejected (a + 1, one cycle before its WAITING status becomes visible). A
 rejected command overwrites the status word with ERROR but does not end the wait, so the thread
-stays waiting and its wake still comes.
+stays waiting and its wake still comes. On a dual-die configuration a thread that is peer-busy
+counts as waiting too (see `One wait per thread across the package`_).
 
 .. list-table:: Sync error codes (``bfa_sync_error_e``)
    :header-rows: 1
@@ -1054,6 +1133,7 @@ stays waiting and its wake still comes.
    * - 3
      - SyncErrThreadWaiting
      - Any command from a thread that is waiting (on a lock, a condition variable or a barrier)
+       or peer-busy
    * - 9
      - SyncErrWrongMode
      - ACQUIRE or RELEASE on a condition variable, WAIT, SIGNAL or BROADCAST on a lock that is not
@@ -1080,6 +1160,13 @@ stays waiting and its wake still comes.
      - SyncErrBarrierSense
      - ARRIVE whose sense differs from the barrier's sense, or whose sense still has a release
        pending
+   * - 11
+     - SyncErrPeerDown
+     - Bit-15 command while the link is down, checked only at the requester (see `Requester`_)
+   * - 12
+     - SyncErrPeerReset
+     - No command is rejected with it. It is the code of the PEER capture of a clean-up (see
+       `Home clean-up`_).
 
 Code 0 (SyncErrNone) means no error.
 
@@ -1277,6 +1364,13 @@ command is accepted in the first cycle in which none applies.
 - Second WAIT cycle. The lock engine accepts no command in the cycle after a WAIT's acceptance.
 - Requeue. In a cycle in which S0 takes a moved node (the cycle after each visit that moves a
   node), the sync lane hands on no command, to the lock engine or to the barrier unit.
+- Revocation. While the revoke slot of a home clean-up presents a revocation, the sync lane hands
+  on no command. The slot ranks below the requeue slot (see `Home clean-up`_).
+- Forward table. A bit-15 command is held while every forward-table entry is in use (see
+  `Requester`_). Of the cases above, only the second WAIT cycle, the requeue and the revocation
+  apply to a bit-15 command at the requester, because it starts no walk and reads no lock there.
+
+A forwarded command at its home is held exactly as a local command of its node.
 
 Commands that meet on one lock
 ------------------------------
@@ -1509,7 +1603,11 @@ thread is waiting from that cycle on, so the ARRIVE is rejected with SyncErrThre
 keeps a thread from waiting on a lock and a barrier at once. The sync lane hands on nothing else
 in the held cycle. In the same way, an ARRIVE is held while the lock engine accepted a WAIT from
 the same thread in either of the two cycles before, and it is rejected with SyncErrThreadWaiting
-when that WAIT was neither rejected nor refused.
+when that WAIT was neither rejected nor refused. On a dual-die configuration an ARRIVE is also
+held for one cycle when the lock engine accepted a bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT from the
+same thread in the cycle before, and it is rejected with SyncErrThreadWaiting when the thread is
+peer-busy at its acceptance (see `One wait per thread across the package`_). A bit-15 WAIT has one
+S1 cycle at the requester, so the two-cycle hold of a WAIT does not apply to it.
 
 .. list-table:: Example, counting barrier of two
    :header-rows: 1
@@ -1530,6 +1628,435 @@ when that WAIT was neither rejected nor refused.
      - Thread 9 reads WAITING.
    * - 105
      - ``wake_o`` bits 4 and 9 high, both read RELEASED, release no longer pending
+
+
+Lock forwarding between dies
+============================
+
+On a dual-die package one instance sits beside each die's cluster, and a thread of either die
+can use the locks of both. Each lock stays at the instance that owns it, its home, with its
+descriptor, its queue and its mode register. A command for a lock of the other die is sent over
+the die-to-die link to the home, which runs it in its own lock engine as it runs a local command.
+We call the instance that sends it the requester. Every instance is requester and home at once,
+and both run the same RTL. Barriers are not forwarded. Semaphores and condition variables are
+lock modes and are forwarded like any lock, and a condition variable and its mutex are always
+locks of one home.
+
+This section applies only when ``peer_threads`` is not zero. With ``peer_threads`` zero the link
+outputs are held low, the link inputs are ignored, and the block is exactly the single-die block
+that the rest of this document describes.
+
+Dual-die configuration
+----------------------
+
+Both instances of a package run with ``BfaDualDieCfg``, which is ``BfaDefaultCfg`` with these two
+fields changed:
+
+.. list-table:: Link fields of ``bfa_cfg_t``
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Field
+     - ``BfaDualDieCfg``
+     - Use
+   * - ``peer_threads``
+     - 128
+     - Threads of the peer die. Zero on a single die.
+   * - ``fwd_depth``
+     - 8
+     - F, the forward-table entries of the requester and the answer-FIFO entries of the home.
+       Zero on a single die.
+
+The two instances must agree: the ``peer_threads`` of each equals the ``num_threads`` of the
+other, both have the same F (1 to 16, because a tag has ``FwdTagWidth`` bits), and
+``num_threads + peer_threads`` is at most 256. Both run from one clock, and both see the same
+``timebase_i`` value in every cycle, so a deadline names the same cycle at both homes.
+
+At the home, peer thread t owns node ``num_threads + t``. Every structure indexed by node grows
+to both sets: waiter nodes, deadline comparators, reader sets, status words and wake vectors.
+At ``BfaDualDieCfg`` a home therefore has 256 nodes and 256 status words, and every rule of `Sync
+commands`_ that is written for a thread holds for a peer node too. Lock mode writes and LockCount
+reads stay at the home's own APB port.
+
+Link messages
+-------------
+
+The link has two message channels in each direction, a wake vector and two levels (see the port
+table in `Ports and reset`_).
+
+.. list-table:: Link channels
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Channel
+     - Flow
+     - Carries
+   * - fwd req
+     - valid-ready
+     - A forwarded command or status read, from requester to home (``bfa_fwd_req_t``)
+   * - fwd rsp
+     - valid-ready
+     - The home's answer to one fwd req message (``bfa_fwd_rsp_t``)
+   * - fwd wake
+     - one bit per thread, no handshake
+     - The wake pulses of the peer die's threads, from home to requester
+   * - alive
+     - level
+     - The instance is out of reset
+   * - ready
+     - level
+     - The instance is alive, sees the peer alive and has finished its clean-up
+
+.. list-table:: Message fields
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Struct and field
+     - Width
+     - Meaning
+   * - ``bfa_fwd_req_t.read``
+     - 1
+     - Status read. The other fields except ``thread`` and ``tag`` are then don't care.
+   * - ``bfa_fwd_req_t.kind``
+     - 3
+     - ``bfa_sync_kind_e`` of the command, never ARRIVE
+   * - ``bfa_fwd_req_t.index``
+     - 8
+     - Lock or condition-variable number at the home
+   * - ``bfa_fwd_req_t.thread``
+     - 7
+     - Thread number at the requester (AWUSER or ARUSER)
+   * - ``bfa_fwd_req_t.deadline``, ``level``
+     - 64, 2
+     - Deadline and priority, as in the command data
+   * - ``bfa_fwd_req_t.tag``
+     - 4
+     - Forward-table entry of the requester
+   * - ``bfa_fwd_rsp_t.tag``
+     - 4
+     - Tag of the message answered
+   * - ``bfa_fwd_rsp_t.error``
+     - 1
+     - The home rejected the command. Always zero for a read.
+   * - ``bfa_fwd_rsp_t.status``
+     - 32
+     - For a command, the status word that its S1 at the home wrote for the thread's node. For a
+       read, the word read.
+
+The unit takes every message that the adapter offers. ``fwd_req_ready_o`` and
+``fwd_rsp_ready_o`` are high in every cycle from the second after reset on, and messages that
+arrive while the link is down are taken and dropped (see `Link up and down`_).
+``fwd_req_valid_o`` and ``fwd_rsp_valid_o`` follow the handshake rule of `Ports and reset`_ with
+one exception. A message still offered when the link goes down at its sender is withdrawn without
+a handshake, in the cycle after the link goes down.
+
+The die-to-die adapter
+----------------------
+
+The adapter and its PHY are outside the block, and the testbench's link model stands for both.
+The block relies on these properties:
+
+- Every signal crosses with one fixed latency of L cycles, L at least 1. A message taken from a
+  sender's output in cycle c is offered at the receiver's input in cycle c + L, and a value that
+  a sender drives on fwd wake, alive or ready in cycle c appears at the receiver in cycle c + L.
+- Each direction is in order, and messages and levels keep their relative order.
+- fwd wake is never stalled, and each pulse is delivered once.
+- A message that would reach an instance while that instance is in reset is dropped. The adapter
+  may also drop a message in flight while either alive is low. The block does not rely on this.
+- The adapter's ready on fwd req and fwd rsp may be low for any number of cycles.
+
+A message therefore spends exactly L cycles in the adapter after its handshake at the sender,
+because the receiver always takes it. The testbench runs at least two values of L, with random
+backpressure on both message channels and none on fwd wake.
+
+Requester
+---------
+
+A command with offset bit 15 set (a bit-15 command) travels through its port and the sync lane
+like any sync command, and the local lock engine accepts it at S0 in its arrival order. There it
+is subject to the forward-table hold below and to the two holds that stop S0 as a whole (the
+cycle after a WAIT's acceptance, and a requeue or revocation taking S0). The holds that depend on
+a command's kind or lock do not apply to it. At S1 it runs only these checks, in this order:
+
+.. list-table:: Checks of a bit-15 command at the requester
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Code
+     - Rejected command
+   * - SyncErrBadThread
+     - Thread number at or above ``num_threads``. No status word is written.
+   * - SyncErrThreadWaiting
+     - The thread is waiting at this instance (on a lock, a condition variable or a barrier), or
+       is peer-busy (see `One wait per thread across the package`_)
+   * - SyncErrPeerDown
+     - The link is not up in the S1 cycle (see `Link up and down`_)
+
+A command rejected here is a rejected command of this instance. It gets SLVERR, its own status
+word reads ERROR with the code and the lock number from S1 + 1, and it is captured in class SYNC
+with the thread as source and the lock number as address. Otherwise S1 passes it to the link,
+which sends it on fwd req with its forward-table entry as tag. Such a command writes no status
+word here, starts no walk, names no lock for the busy rule and does not count for the walker
+guarantee. It signals done when its answer arrives.
+
+Forwarded commands leave on fwd req in the order of their S1 cycles. Forwarded status reads take
+any place between them. The cycles from S1 to the handshake on fwd req are not specified.
+
+The forward table has F entries, and each open message holds one. A bit-15 command takes an
+entry in the cycle in which S0 accepts it, and a bit-15 status read takes one when the link takes
+it from its port. An entry is free again from the cycle after its answer is taken on fwd rsp,
+after the S1 that rejects its command, or after the requester's clean-up. A bit-15 command is held
+at S0 while every entry is in use, and S0 goes first when it and a read want the last free entry
+in one cycle. Because each entry is also a credit for the home's answer FIFO, the home never
+waits for room for an answer.
+
+The answer taken on fwd rsp in cycle c is the command's done. B is OKAY when ``error`` is clear
+and SLVERR when it is set, and it leaves through the response slot that the command took at its
+port, at the earliest in cycle c + 1. The requester writes no status word and captures nothing
+for an answer. A command rejected at the home was captured there.
+
+A status read with offset bit 15 set has the form of any status read. While the link is up it is
+forwarded, and its R beat carries the answer's status word in all four 32-bit lanes with RRESP
+OKAY. The word is one that the thread's status word at the home held in some cycle from the
+read's handshake on fwd req at the home to its answer's handshake on fwd rsp at the home. When
+the link is down in every cycle from the read's AR handshake to its R handshake, the read is not
+forwarded, takes no entry and returns zero, which is the RESET word, with RRESP OKAY. When the
+link changes in that window either answer is allowed. A read whose entry is open at the
+requester's clean-up returns RDATA zero with RRESP SLVERR. A read from a thread number at or above
+``num_threads`` returns zero and is not forwarded, as a local status read does.
+
+Home
+----
+
+A forwarded command taken on fwd req in cycle h enters the link's intake queue in cycle h + 1 with
+stamp h + 1. The intake is a fifth source of the sync lane behind the four ports. It presents its
+commands in order, one at a time, so the command is presented from h + 1 when no earlier
+forwarded command is still waiting and otherwise from the cycle after the earlier one has left.
+The lane picks among the five sources by stamp, and equal stamps go in the order ports 0 to 3,
+then the intake. With no contention and no hold, the command is accepted in cycle h + 2.
+
+From acceptance on, a forwarded command is a command of node ``num_threads + t`` and is handled
+as a local command in every respect: checks, holds, timing, status, hand-offs and wakes. It is
+seen at the lock engine's observation point with ``cmd_i.peer`` set. Commands from one requester
+therefore execute at the home in the order of their S1 cycles at the requester.
+
+At its done (S1, or the first S1 cycle of a WAIT) the home puts the answer into its answer FIFO.
+The answer carries the command's tag, ``error`` set when S1 rejected it, and the status word that
+S1 wrote for the node, which the node's word shows from S1 + 1 unless a wake overwrites it in the
+same cycle. A command rejected at the home is captured there in class SYNC with the node number as
+source. A forwarded status read taken in cycle h puts its answer into the same FIFO, no earlier
+than h + 1, with the word of node ``num_threads + t`` sampled in a cycle from h + 1 up to that push.
+
+The answer FIFO has F entries and sends its answers in the order they entered, each on fwd rsp
+from the cycle after it entered at the earliest. The requester has at most F messages open, so the
+FIFO never overflows, however long the adapter stalls fwd rsp, and the lock engine never waits for
+it. An assertion checks this.
+
+Peer wakes
+----------
+
+The home's wake vector covers both node sets. Its own half drives ``wake_o`` as for a single die.
+The peer half is registered onto ``fwd_wake_o``, bit t for node ``num_threads + t``, one cycle
+after the cycle in which ``wake_o`` would pulse for a local thread. The requester registers
+``fwd_wake_i`` once more into its ``wake_o``. A peer thread therefore wakes exactly L + 2 cycles
+after the cycle in which a local thread woken by the same event would wake.
+
+.. list-table:: Wake cycle of a thread of the other die
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Event at the home
+     - Local waiter
+     - Peer waiter (its ``wake_o``)
+   * - Release or semaphore post accepted at t, k nodes visited before the granting visit
+     - t + 4 + k
+     - t + 4 + k + L + 2
+   * - Timeout, deadline D
+     - timebase D + 2
+     - timebase D + 2 + L + 2
+   * - SIGNAL accepted at t with a free mutex
+     - t + 6 + k
+     - t + 6 + k + L + 2
+   * - Grant at a visit or requeue in cycle v
+     - v + 2
+     - v + 2 + L + 2
+
+The peer thread's status word at the home changes in the local wake cycle, so a bit-15 status read
+can see GRANTED or TIMEOUT before the thread's wake. All 128 peer nodes can time out in one cycle,
+and all 128 peer threads then wake in one cycle. The hand-off and timeout targets hold for peer
+waiters in this form, under full traffic on both instances and with a busy link.
+
+``wake_o`` of a thread is the OR of its local wake and its registered ``fwd_wake_i`` bit, and the
+one-wait rule below keeps both from being due in one cycle. ``fwd_wake_i`` is ignored in every
+cycle in which the link is down.
+
+One wait per thread across the package
+--------------------------------------
+
+A thread waits on one thing at a time, on either die. The S1 checks of the home see only the
+home's own nodes, so the requester keeps a peer-busy bit for each of its threads.
+
+- A bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT that its S1 in cycle s passes to the link sets the bit,
+  which reads set from s + 1.
+- An answer taken in cycle c clears the bit from c + 1 when its status state is not WAITING.
+- An answer with state WAITING leaves the bit set, and the thread's ``fwd_wake_i`` pulse in a
+  later cycle w clears it from w + 1, the cycle of the thread's ``wake_o`` pulse.
+- A ``fwd_wake_i`` pulse in a cycle w while the bit is set and the answer has not yet been taken
+  (the answer's cycle c is w or later) is remembered. The answer then clears the bit from c + 1,
+  whatever its state, and the pulse reaches ``wake_o`` in w + 1 as usual.
+- The requester's clean-up clears every bit (see `Requester clean-up`_).
+
+Bit-15 RELEASE, SIGNAL and BROADCAST never set the bit.
+
+A thread is peer-busy in every cycle in which its bit reads set. A command of a peer-busy thread
+is rejected with SyncErrThreadWaiting: a local lock command at S1, a bit-15 command at S1 at the
+requester, and an ARRIVE at the barrier unit. A bit-15 command of a thread that is waiting locally
+is rejected in the same way at S1. S1 handles one command per cycle, so these checks cover every
+command already accepted and not yet at S1. The barrier unit holds an ARRIVE for one cycle when
+the lock engine accepted a bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT of the same thread in the
+cycle before, as it does for a local acquire, and the ARRIVE then sees the bit.
+
+The check at the home is unchanged. A peer node that is queued at the home is waiting there, and
+its thread can't reach the home with another command while it is peer-busy. The wake-pending rule
+applies to bit-15 commands as to local ones, and the status word that a bit-15 command leaves is
+the one at the home, read through bit 15.
+
+For example, with L = 10, thread 5 of die A sends a bit-15 ACQUIRE of lock 3, which S1 at A
+passes to the link in cycle 100. Thread 5 is peer-busy from 101. The home B queues the node and
+its answer, WAITING, reaches A in cycle 125. A release at B grants the node at a visit in cycle 140,
+``fwd_wake_o`` bit 5 of B pulses in 143, ``fwd_wake_i`` bit 5 of A in 153, and ``wake_o`` bit 5 of A
+in 154, from which the thread is no longer peer-busy. A local ACQUIRE of thread 5 at S1 in 153 is
+rejected, and one at S1 in 154 runs. Had fwd rsp been stalled until cycle 160, the pulse in 153
+would have been remembered and the answer would have cleared the bit from 161.
+
+Link up and down
+----------------
+
+Each instance drives two levels and watches the peer's two.
+
+- ``link_alive_o`` is low in reset and in the first cycle after it, and high from the second.
+- ``link_ready_o`` is high in a cycle when, in the cycle before, the instance was out of reset,
+  ``link_alive_i`` was high and the peer-down flag of `Home clean-up`_ was clear.
+
+The link is up at an instance in cycle c when ``link_ready_o`` and ``link_ready_i`` were both high
+in cycle c - 1 and ``link_ready_i`` has been low in at least one cycle since the instance's own
+reset ended. An instance forwards, takes forwarded commands and reads, answers, and honours
+``fwd_wake_i`` only while its link is up. While it is down it takes every message offered on fwd
+req and fwd rsp and drops it.
+
+These rules settle the link in both directions. After its own reset an instance sees the peer's
+ready fall, because the peer drops its ready while it sees this instance's alive low, so the link
+comes up only after the peer has cleaned up after the reset. Every message sent by either side
+before it learned of the other's reset arrives while the receiver's link is down and is dropped,
+and a reset shorter than L makes no difference. Ready follows alive, so a fall of alive also makes
+the link go down in the cycle after it is seen.
+
+The peer's alive falls in cycle f when ``link_alive_i`` is low in f and was high in f - 1 while
+the instance was out of reset. An instance that sees it runs both clean-ups below. A second fall
+before the home clean-up has ended joins the one in progress.
+
+Requester clean-up
+~~~~~~~~~~~~~~~~~~
+
+In cycle f + 1 the requester answers every open forward-table entry at once. A bit-15 command
+whose S1 was in f or earlier and whose answer was not taken by f gets B SLVERR, and an open read
+gets RDATA zero with RRESP SLVERR. Its status word does not change. A bit-15 command in S1 in
+f + 1 sees the link down and is rejected with SyncErrPeerDown. Every thread that is peer-busy in
+f + 1 gets one ``wake_o`` pulse in f + 2, and every peer-busy bit is clear from f + 2. All entries
+are free from f + 2.
+
+While the link stays down, bit-15 commands are rejected with SyncErrPeerDown and bit-15 status
+reads return the RESET word, which is what the peer's status word for the thread reads once the
+home has cleaned up.
+
+Home clean-up
+~~~~~~~~~~~~~
+
+The home sets its peer-down flag in cycle f + 1, and the flag stays set until the clean-up ends,
+whatever ``link_alive_i`` does meanwhile. While the flag is set:
+
+- S0 accepts no forwarded command. Those accepted in f or earlier go on, and the rest, in the
+  intake or presented at S0, are dropped. Forwarded reads not yet answered are dropped. The answer
+  FIFO is emptied in f + 1, and the answers of commands whose S1 falls later are dropped.
+  ``fwd_rsp_valid_o`` is low from f + 1.
+- ``fwd_wake_o`` is low from f + 1.
+- Every peer node counts as expired, whatever its deadline. No visit and no requeue grants it, a
+  moved peer node is queued on the mutex already expired, it makes no TIMEOUT wake, and the
+  unlinker removes it as it removes any expired node (lowest node number first, so local nodes go
+  ahead of peer nodes).
+
+The clean-up starts in cycle g, the first cycle after f in which S1 holds no forwarded command,
+in either S1 cycle of a WAIT. A forwarded command accepted in f can still be granted at once at S1
+in f + 1 or queue a node, which is then expired at once. In cycle g every peer status word is set
+to RESET, read from g + 1, and nothing changes it until the next forwarded command of that
+thread. Between f + 1 and g a peer status word may also show the result of an S1 in that window.
+
+From g on, the home revokes every hold of a peer node: each lock whose holder or writer is a peer
+node, and each peer node in the reader set of a lock. A revocation acts as a RELEASE of that lock
+by that node without the checks. It starts a hand-off when the lock becomes free and a node is
+linked, and its wakes follow t + 4 + k from the cycle t in which S0 accepts it. It sends no done
+and no answer, writes no status word and is not captured. Semaphore units taken by peer threads
+are not returned, because a semaphore has no owner, and a condition variable holds nothing.
+
+The revocations are made in increasing lock order, and the readers of one lock in increasing node
+order, one at a time through the revoke slot. The slot feeds S0 below the requeue slot and ahead
+of the sync lane, and a revocation obeys every S0 hold that a RELEASE obeys: the walker guarantee
+(a revocation in S1 counts as a RELEASE there), the cycle after a WAIT's acceptance, and a requeue
+taking S0. While a revocation is presented, the sync lane hands on no command, to the lock engine
+or to the barrier unit. The slot presents each revocation within ``num_locks`` cycles of the
+previous one's acceptance, or of g for the first. Its exact cycles are not predicted. The
+testbench takes each acceptance from the observation point in `Performance targets`_ and checks the
+order and the holds.
+
+The clean-up ends in the first cycle e at or after g in which no peer node is linked, none is in
+the requeue slot or in S1, no lock has a peer holder, writer or reader, and no revocation is
+waiting or in S1. The flag is clear from e + 1, and ``link_ready_o`` rises in e + 2 when
+``link_alive_i`` was high in e + 1. A fall of alive in e itself sets the flag again in e + 1.
+
+The home captures one error in class PEER (code SyncErrPeerReset, source 0, address 0) for each
+time its flag is set. It is visible within 4 cycles of f + 1, as any capture is.
+
+Reset of one die alone
+~~~~~~~~~~~~~~~~~~~~~~
+
+A reset of one instance does to that instance what `Reset`_ says, with its link outputs low
+throughout and ``fwd_wake_o`` low in the first cycle after it. Its locks and queues are lost,
+its peer nodes included, and every status word at it reads RESET when it is up. Its forward
+table, peer-busy bits and intake are lost, so no B is sent for a bit-15 command accepted before
+the reset.
+
+The other instance sees the alive fall L cycles after the reset began. As requester it answers
+its open entries with SLVERR and wakes its peer-busy threads, so a thread that slept on a lock of
+the reset die wakes, and a bit-15 status read returns RESET until the link is up again. As home it
+drops the reset die's nodes and revokes their holds, and its waiters of its own die are granted by
+the hand-offs that the revocations start.
+
+The link is up again once both instances have cleaned up and each has seen the other's ready
+rise. A thread whose bit-15 command got SLVERR, or whose peer wait ended with a wake and a RESET
+status word, knows that the command may or may not have run and that whatever it had at the peer
+has been released.
+
+Commands that meet across the dies
+----------------------------------
+
+- Local and forwarded commands on one lock execute in the home's acceptance order, which the sync
+  lane fixes from the home's own port handshakes and the fwd req handshake. The adapter's
+  backpressure decides when a forwarded command arrives, so the testbench takes that handshake
+  from the home's port and predicts everything after it. Seen from the requester's ports, the
+  order of a forwarded command and the home's local commands is free.
+- Bit-15 commands and local commands of one thread are ordered by the requester's S1, and the
+  one-wait rule is decided there, so every rejection can be predicted from the requester's
+  acceptance cycles, the answer handshakes on fwd rsp and the ``fwd_wake_i`` pulses.
+- Bit-15 commands of one thread on different AXI IDs run at the home in their S1 order at the
+  requester.
+- A peer waiter and a local waiter on one lock are granted by the same hand-off rules. Each wakes
+  on its own die's ``wake_o`` at the cycle of `Peer wakes`_.
+- A bit-15 command and the peer's alive falling: a command whose S1 at the requester is in f or
+  earlier gets SLVERR at f + 1 unless its answer was taken by f, and one whose S1 is at f + 1 or
+  later gets SyncErrPeerDown. At the home, whether it ran depends on whether S0 accepted it by the
+  home's own fall cycle. It is then undone by the revocations and the node drop.
+- A forwarded WAIT whose mutex is held by the peer thread itself is checked at the home, which
+  knows both. A condition variable's waiters from both dies are moved in queue order.
 
 
 Memory pipeline
@@ -2177,12 +2704,14 @@ write clears a WC register.
      - ErrStatus
      - W1C
      - 0
-     - [4:0] sticky bit of each error class (bit = class value)
+     - [4:0] sticky bit of each error class (bit = class value), and [5] for PEER when
+       ``peer_threads`` is not zero
    * - ``0x0014``
      - ErrEnable
      - RW
      - 0
-     - [4:0] interrupt enable of each error class
+     - [4:0] interrupt enable of each error class, and [5] for PEER when ``peer_threads`` is
+       not zero
    * - ``0x0018``
      - ErrCount
      - WC
@@ -2203,6 +2732,12 @@ write clears a WC register.
      - RO
      - 0
      - [11:0] address bits [43:32] of the record
+   * - ``0x0030``
+     - LinkStatus
+     - RO
+     - 0
+     - Link levels and clean-up state (see `Link status`_). Only when ``peer_threads`` is not
+       zero.
    * - ``0x0100 + 4i``, i = 0 to 7
      - Page i
      - RW
@@ -2220,6 +2755,12 @@ write clears a WC register.
      - RO
      - 0
      - Status word of thread n
+   * - ``0x0A00 + 4t``, t = 0 to 127
+     - PeerStatus t
+     - RO
+     - 0
+     - Status word of the node of peer thread t at this home. Only when ``peer_threads`` is not
+       zero, and t below ``peer_threads``.
    * - ``0x0C00 + 4l``, l = 0 to 255
      - LockCount l
      - RO
@@ -2257,7 +2798,44 @@ write clears a WC register.
      - P[63:32]
 
 Every other offset is unmapped, including offsets ``0x18`` and ``0x1C`` of each barrier block and
-the entries of locks, threads and barriers beyond the configured counts.
+the entries of locks, threads and barriers beyond the configured counts. When ``peer_threads`` is
+zero, LinkStatus and every PeerStatus offset are unmapped and ErrStatus[5] and ErrEnable[5] are
+reserved, so the single-die map reads exactly as it did before lock forwarding.
+
+Link status
+-----------
+
+LinkStatus shows the state in the first access cycle of the read. The two inputs are shown as
+they were in the cycle before, because they are registered where they enter.
+
+.. list-table:: LinkStatus fields
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - PeerAlive
+     - ``link_alive_i``
+   * - [1]
+     - PeerReady
+     - ``link_ready_i``
+   * - [2]
+     - Ready
+     - ``link_ready_o``
+   * - [3]
+     - Up
+     - The link is up (see `Link up and down`_)
+   * - [4]
+     - PeerDown
+     - The peer-down flag of the home clean-up, set from f + 1 through e
+   * - [5]
+     - CleanUp
+     - The clean-up is running, from g through e
+   * - [31:6]
+     - reserved
+     - Zero
 
 Side effects and refused writes
 -------------------------------
@@ -2266,8 +2844,8 @@ A transfer gets PSLVERR, changes nothing and is captured in class CONFIG in the 
 When several apply, the code is the first that applies in this order.
 
 - Unmapped (1): any read or write of an unmapped offset. A read returns zero.
-- ReadOnly (2): a write to a read-only register (ID, ErrAddrLow, ErrAddrHigh, Status,
-  LockCount, BarrierState).
+- ReadOnly (2): a write to a read-only register (ID, ErrAddrLow, ErrAddrHigh, LinkStatus,
+  Status, PeerStatus, LockCount, BarrierState).
 - Busy (3): a LockMode write while the lock is busy in the first access cycle, or a write of a
   barrier register while the barrier is busy in that cycle. A lock is busy in a cycle when it is
   held, has any node linked, has a hand-off in progress, is named by the command in S1, or is
@@ -2328,7 +2906,7 @@ Error capture
      - 2
      - Rejected sync command
      - ``bfa_sync_error_e``
-     - Thread
+     - Thread, or node ``num_threads + t`` for peer thread t at its home
      - Lock or barrier number
    * - CONFIG
      - 3
@@ -2342,6 +2920,12 @@ Error capture
      - Protocol codes below
      - Tracker number (codes 1 to 3) or snoop number (code 4)
      - 0 (codes 1 to 3), line address times 64 (code 4)
+   * - PEER
+     - 5
+     - Clean-up after the peer's alive fell, once per setting of the peer-down flag
+     - 12 (SyncErrPeerReset)
+     - 0
+     - 0
 
 .. list-table:: ACCESS and PROTOCOL codes
    :header-rows: 1
@@ -2404,23 +2988,24 @@ Every error sets the sticky bit of its class and adds one to ErrCount. When the 
 valid, the error is also stored in full (class, code, source, address) and the record becomes
 valid. It then keeps that first error until software clears it. When several errors come in one
 cycle, ErrCount adds all of them and the record takes the one from the first source in this
-order: ports 0 to 3, coherence agent, lock engine, barrier unit, register block. Of two errors
+order: ports 0 to 3, coherence agent, lock engine, barrier unit, register block, link clean-up.
+Of two errors
 that the coherence agent raises in one cycle, the SecondSnoop error comes first.
 
-Writing 1 to a bit of ErrStatus[4:0] clears that sticky bit, and writing 1 to ErrInfo[31] clears
+Writing 1 to a bit of ErrStatus[4:0] (or [5:0] on a dual die) clears that sticky bit, and writing 1 to ErrInfo[31] clears
 the record, so the next error is stored. Any write to ErrCount clears it. An error in the same
 cycle as a clearing write sets its sticky bit and is counted, but it does not become the record
 when that write clears the record. A write of 1 to ErrInfo[31] clears the record whether or not
 it was valid. Clearing changes only ErrInfo[31]. The class, code, source and
 address keep the last error stored, or zero after reset, until the next one is stored.
 
-``irq_o`` is high in exactly the cycles in which ErrStatus[4:0] AND ErrEnable[4:0], as they read
-in that cycle, is not zero.
+``irq_o`` is high in exactly the cycles in which ErrStatus[4:0] AND ErrEnable[4:0] (bits [5:0] on a
+dual die), as they read in that cycle, is not zero.
 
 An error becomes visible in ErrStatus, ErrCount, the record and ``irq_o`` no later than 4 cycles
 after the handshake that completes the failing request. That is the later of AW and the last W
-for a write, AR for a read, the acceptance for a sync command and the message handshake for a
-protocol error. A CONFIG error is captured in the second access cycle of its transfer, the
+for a write, AR for a read, the acceptance for a sync command, the message handshake for a
+protocol error and cycle f + 1 for a PEER error. A CONFIG error is captured in the second access cycle of its transfer, the
 cycle in which PSLVERR is high, and is visible from the cycle after it. A read whose first
 access cycle follows that cycle, as every later transfer's does, sees it.
 
@@ -2471,6 +3056,11 @@ and a miss is a failure.
      - Timed and counting barriers under the same traffic
      - all wake at timebase max(R, a + 3), or a + 3
      - Barrier acceptance and ``wake_o``
+   * - Peer hand-off and timeout
+     - Two instances at ``BfaDualDieCfg``, random traffic on both and on the link, all 128 peer
+       nodes expiring together included
+     - the local cycle of each rule + L + 2, as in `Peer wakes`_
+     - Home acceptance and the peer's ``wake_o``
 
 A rate is the number of cycles in which its event occurs, divided by the length of the window. The
 window is at least 2,000 cycles long, starts after the traffic has filled the pipeline and ends
@@ -2498,3 +3088,9 @@ rate measurements.
      - One primary miss or re-acquire sent to the home
    * - ``wake_o`` and the status words
      - Wake cycle and outcome of every thread
+   * - ``u_lock_engine.revoke_valid && u_lock_engine.revoke_ready``
+     - Revocation of a home clean-up accepted by S0 (cycle t), lock and node in
+       ``u_lock_engine.revoke``
+   * - ``fwd_req_valid_i && fwd_req_ready_o`` and ``fwd_rsp_valid_i && fwd_rsp_ready_o``
+     - A forwarded message taken at the home (cycle h), and an answer taken at the requester
+       (cycle c)
