@@ -853,7 +853,10 @@ which every sync timing rule counts, and it is observable as
 ``u_lock_engine.cmd_valid_i && u_lock_engine.cmd_ready_o`` and
 ``u_barrier.cmd_valid_i && u_barrier.cmd_ready_o`` (command in ``cmd_i``). Because the lane and
 the holds in `Holds before acceptance`_ are exact, the acceptance order and cycle of every sync
-command can be predicted. Nothing on the sync lane is free.
+command can be predicted. Nothing on the sync lane is free. On a dual-die configuration the
+testbench takes two things from observation points instead: the acceptance of a revocation, and
+that of a bit-15 command held for a forward-table entry while a bit-15 status read is open (see
+`Lock forwarding between dies`_).
 
 Sync commands and memory operations are not ordered with each other. A thread that writes shared
 data and then releases a lock must wait for the write's B before it sends RELEASE.
@@ -1681,8 +1684,8 @@ reads stay at the home's own APB port.
 Link messages
 -------------
 
-The link has two message channels in each direction, a wake vector and two levels (see the port
-table in `Ports and reset`_).
+Each instance has an outgoing and an incoming copy of every channel below (see the port table in
+`Ports and reset`_).
 
 .. list-table:: Link channels
    :header-rows: 1
@@ -1743,12 +1746,13 @@ table in `Ports and reset`_).
      - For a command, the status word that its S1 at the home wrote for the thread's node. For a
        read, the word read.
 
-The unit takes every message that the adapter offers. ``fwd_req_ready_o`` and
-``fwd_rsp_ready_o`` are high in every cycle from the second after reset on, and messages that
-arrive while the link is down are taken and dropped (see `Link up and down`_).
-``fwd_req_valid_o`` and ``fwd_rsp_valid_o`` follow the handshake rule of `Ports and reset`_ with
-one exception. A message still offered when the link goes down at its sender is withdrawn without
-a handshake, in the cycle after the link goes down.
+Every link output comes straight from a register, and every link input goes into a register
+through a few gates only. The unit takes every message that the adapter offers.
+``fwd_req_ready_o`` and ``fwd_rsp_ready_o`` are high in every cycle from the second after reset
+on, and messages that arrive while the link is down are taken and dropped (see `Link up and
+down`_). ``fwd_req_valid_o`` and ``fwd_rsp_valid_o`` follow the handshake rule of `Ports and
+reset`_ with one exception. They are low in every cycle in which the sender's link is down, so a
+message still offered when the link goes down is withdrawn without a handshake.
 
 The die-to-die adapter
 ----------------------
@@ -1773,10 +1777,9 @@ Requester
 ---------
 
 A command with offset bit 15 set (a bit-15 command) travels through its port and the sync lane
-like any sync command, and the local lock engine accepts it at S0 in its arrival order. There it
-is subject to the forward-table hold below and to the two holds that stop S0 as a whole (the
-cycle after a WAIT's acceptance, and a requeue or revocation taking S0). The holds that depend on
-a command's kind or lock do not apply to it. At S1 it runs only these checks, in this order:
+like any sync command, and the local lock engine accepts it at S0 in its arrival order. It is
+held there only as `Holds before acceptance`_ gives for bit-15 commands. At S1 it runs only these
+checks, in this order:
 
 .. list-table:: Checks of a bit-15 command at the requester
    :header-rows: 1
@@ -1795,25 +1798,30 @@ a command's kind or lock do not apply to it. At S1 it runs only these checks, in
 A command rejected here is a rejected command of this instance. It gets SLVERR, its own status
 word reads ERROR with the code and the lock number from S1 + 1, and it is captured in class SYNC
 with the thread as source and the lock number as address. Otherwise S1 passes it to the link,
-which sends it on fwd req with its forward-table entry as tag. Such a command writes no status
-word here, starts no walk, names no lock for the busy rule and does not count for the walker
-guarantee. It signals done when its answer arrives.
+which sends it on fwd req with its forward-table entry as tag, and its done comes with its answer
+as given below. Its lock number is a lock of the peer die, so a bit-15 command never reads or
+changes a lock of this instance. It writes no status word here unless it is rejected, starts no
+walk, does not count for the walker guarantee, and names no lock of this instance for the busy
+rule or for the unlinker, whether it is presented at S0 or in S1.
 
 Forwarded commands leave on fwd req in the order of their S1 cycles. Forwarded status reads take
 any place between them. The cycles from S1 to the handshake on fwd req are not specified.
 
 The forward table has F entries, and each open message holds one. A bit-15 command takes an
 entry in the cycle in which S0 accepts it, and a bit-15 status read takes one when the link takes
-it from its port. An entry is free again from the cycle after its answer is taken on fwd rsp,
-after the S1 that rejects its command, or after the requester's clean-up. A bit-15 command is held
+it from its port. An entry whose answer is taken on fwd rsp in cycle c is free again from c + 2.
+One whose command S1 rejects in cycle s is free from s + 1, and one that the requester's clean-up
+answers is free from the cycle after the clean-up. A bit-15 command is held
 at S0 while every entry is in use, and S0 goes first when it and a read want the last free entry
 in one cycle. Because each entry is also a credit for the home's answer FIFO, the home never
-waits for room for an answer.
+waits for room for an answer. The cycle in which the link takes a read from its port is not
+visible, so the testbench predicts this hold only while no bit-15 status read is open, and
+otherwise takes the acceptance cycle from the observation point.
 
-The answer taken on fwd rsp in cycle c is the command's done. B is OKAY when ``error`` is clear
-and SLVERR when it is set, and it leaves through the response slot that the command took at its
-port, at the earliest in cycle c + 1. The requester writes no status word and captures nothing
-for an answer. A command rejected at the home was captured there.
+The answer taken on fwd rsp in cycle c is the command's done in cycle c + 1. B is OKAY when
+``error`` is clear and SLVERR when it is set, and it leaves through the response slot that the
+command took at its port, at the earliest in cycle c + 2. The requester writes no status word and
+captures nothing for an answer. A command rejected at the home was captured there.
 
 A status read with offset bit 15 set has the form of any status read. While the link is up it is
 forwarded, and its R beat carries the answer's status word in all four 32-bit lanes with RRESP
@@ -1828,12 +1836,14 @@ requester's clean-up returns RDATA zero with RRESP SLVERR. A read from a thread 
 Home
 ----
 
-A forwarded command taken on fwd req in cycle h enters the link's intake queue in cycle h + 1 with
-stamp h + 1. The intake is a fifth source of the sync lane behind the four ports. It presents its
-commands in order, one at a time, so the command is presented from h + 1 when no earlier
-forwarded command is still waiting and otherwise from the cycle after the earlier one has left.
+A forwarded command taken on fwd req in cycle h while the home's link is up enters the link's
+intake queue in cycle h + 1 with stamp h + 1. The intake is a fifth source of the sync lane
+behind the four ports. It presents its commands in order, one at a time, so the command is
+presented from h + 1 when no earlier forwarded command is still waiting and otherwise from the
+cycle after the earlier one has left.
 The lane picks among the five sources by stamp, and equal stamps go in the order ports 0 to 3,
 then the intake. With no contention and no hold, the command is accepted in cycle h + 2.
+Forwarded status reads do not enter the sync lane.
 
 From acceptance on, a forwarded command is a command of node ``num_threads + t`` and is handled
 as a local command in every respect: checks, holds, timing, status, hand-offs and wakes. It is
@@ -1877,9 +1887,9 @@ after the cycle in which a local thread woken by the same event would wake.
    * - SIGNAL accepted at t with a free mutex
      - t + 6 + k
      - t + 6 + k + L + 2
-   * - Grant at a visit or requeue in cycle v
-     - v + 2
-     - v + 2 + L + 2
+   * - Grant at a hand-off visit in cycle v, or at a requeue S1 in cycle q
+     - v + 2, or q + 2
+     - v + 2 + L + 2, or q + 2 + L + 2
 
 The peer thread's status word at the home changes in the local wake cycle, so a bit-15 status read
 can see GRANTED or TIMEOUT before the thread's wake. All 128 peer nodes can time out in one cycle,
@@ -1898,12 +1908,13 @@ home's own nodes, so the requester keeps a peer-busy bit for each of its threads
 
 - A bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT that its S1 in cycle s passes to the link sets the bit,
   which reads set from s + 1.
-- An answer taken in cycle c clears the bit from c + 1 when its status state is not WAITING.
+- An answer taken in cycle c clears the bit from c + 2 when its status state is not WAITING.
 - An answer with state WAITING leaves the bit set, and the thread's ``fwd_wake_i`` pulse in a
   later cycle w clears it from w + 1, the cycle of the thread's ``wake_o`` pulse.
 - A ``fwd_wake_i`` pulse in a cycle w while the bit is set and the answer has not yet been taken
-  (the answer's cycle c is w or later) is remembered. The answer then clears the bit from c + 1,
-  whatever its state, and the pulse reaches ``wake_o`` in w + 1 as usual.
+  (the answer's cycle c is w or later) is remembered. The answer then clears the bit from c + 2,
+  whatever its state, and the pulse reaches ``wake_o`` in w + 1 as usual. A pulse in c + 1 after a
+  WAITING answer in c clears the bit from c + 2 by the rule above.
 - The requester's clean-up clears every bit (see `Requester clean-up`_).
 
 Bit-15 RELEASE, SIGNAL and BROADCAST never set the bit.
@@ -1912,9 +1923,8 @@ A thread is peer-busy in every cycle in which its bit reads set. A command of a 
 is rejected with SyncErrThreadWaiting: a local lock command at S1, a bit-15 command at S1 at the
 requester, and an ARRIVE at the barrier unit. A bit-15 command of a thread that is waiting locally
 is rejected in the same way at S1. S1 handles one command per cycle, so these checks cover every
-command already accepted and not yet at S1. The barrier unit holds an ARRIVE for one cycle when
-the lock engine accepted a bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT of the same thread in the
-cycle before, as it does for a local acquire, and the ARRIVE then sees the bit.
+command already accepted and not yet at S1. An ARRIVE right behind a bit-15 ACQUIRE,
+ACQUIRE_SHARED or WAIT of its thread is held so that it sees the bit (see `Barriers`_).
 
 The check at the home is unchanged. A peer node that is queued at the home is waiting there, and
 its thread can't reach the home with another command while it is peer-busy. The wake-pending rule
@@ -1927,7 +1937,7 @@ its answer, WAITING, reaches A in cycle 125. A release at B grants the node at a
 ``fwd_wake_o`` bit 5 of B pulses in 143, ``fwd_wake_i`` bit 5 of A in 153, and ``wake_o`` bit 5 of A
 in 154, from which the thread is no longer peer-busy. A local ACQUIRE of thread 5 at S1 in 153 is
 rejected, and one at S1 in 154 runs. Had fwd rsp been stalled until cycle 160, the pulse in 153
-would have been remembered and the answer would have cleared the bit from 161.
+would have been remembered and the answer would have cleared the bit from 162.
 
 Link up and down
 ----------------
@@ -1961,13 +1971,11 @@ Requester clean-up
 In cycle f + 1 the requester answers every open forward-table entry at once. A bit-15 command
 whose S1 was in f or earlier and whose answer was not taken by f gets B SLVERR, and an open read
 gets RDATA zero with RRESP SLVERR. Its status word does not change. A bit-15 command in S1 in
-f + 1 sees the link down and is rejected with SyncErrPeerDown. Every thread that is peer-busy in
-f + 1 gets one ``wake_o`` pulse in f + 2, and every peer-busy bit is clear from f + 2. All entries
-are free from f + 2.
-
-While the link stays down, bit-15 commands are rejected with SyncErrPeerDown and bit-15 status
-reads return the RESET word, which is what the peer's status word for the thread reads once the
-home has cleaned up.
+f + 1 sees the link down and is rejected with SyncErrPeerDown. Every thread whose peer-busy bit
+would still be set in f + 2 without the clean-up gets one ``wake_o`` pulse in f + 2, and every
+peer-busy bit is clear from f + 2. A thread whose bit an answer taken in f clears therefore gets no
+pulse, and a thread whose forwarded ACQUIRE, ACQUIRE_SHARED or WAIT had no answer gets both the
+SLVERR and the pulse. Every entry open in f + 1 is free from f + 2.
 
 Home clean-up
 ~~~~~~~~~~~~~
@@ -1985,18 +1993,22 @@ whatever ``link_alive_i`` does meanwhile. While the flag is set:
   unlinker removes it as it removes any expired node (lowest node number first, so local nodes go
   ahead of peer nodes).
 
-The clean-up starts in cycle g, the first cycle after f in which S1 holds no forwarded command,
-in either S1 cycle of a WAIT. A forwarded command accepted in f can still be granted at once at S1
-in f + 1 or queue a node, which is then expired at once. In cycle g every peer status word is set
-to RESET, read from g + 1, and nothing changes it until the next forwarded command of that
-thread. Between f + 1 and g a peer status word may also show the result of an S1 in that window.
+The clean-up starts in cycle g, the first cycle after f in which S1 holds no forwarded command
+(in neither S1 cycle of a WAIT), so g is f + 1, f + 2 or f + 3. A forwarded command accepted in f
+can still be granted at once at S1 in f + 1, or queue a node, which is then expired at once.
+
+From f + 1 no wake, timeout, requeue or revocation writes a peer status word, and only the S1 of a
+forwarded command accepted in f or earlier still writes one. In cycle g every peer status word is
+set to RESET, read from g + 1, and it keeps that value until the S1 of the next forwarded command
+of that thread.
 
 From g on, the home revokes every hold of a peer node: each lock whose holder or writer is a peer
 node, and each peer node in the reader set of a lock. A revocation acts as a RELEASE of that lock
-by that node without the checks. It starts a hand-off when the lock becomes free and a node is
-linked, and its wakes follow t + 4 + k from the cycle t in which S0 accepts it. It sends no done
-and no answer, writes no status word and is not captured. Semaphore units taken by peer threads
-are not returned, because a semaphore has no owner, and a condition variable holds nothing.
+by that node without the checks. It starts a hand-off exactly when such a RELEASE would, and its
+wakes follow t + 4 + k from the cycle t in which S0 accepts it. It sends no done and no answer,
+writes no status word and is not captured, and it names its lock for the busy rule while it is
+presented and in S1. Semaphore units taken by peer threads are not returned, because a semaphore
+has no owner, and a condition variable holds nothing.
 
 The revocations are made in increasing lock order, and the readers of one lock in increasing node
 order, one at a time through the revoke slot. The slot feeds S0 below the requeue slot and ahead
@@ -2008,19 +2020,20 @@ previous one's acceptance, or of g for the first. Its exact cycles are not predi
 testbench takes each acceptance from the observation point in `Performance targets`_ and checks the
 order and the holds.
 
-The clean-up ends in the first cycle e at or after g in which no peer node is linked, none is in
-the requeue slot or in S1, no lock has a peer holder, writer or reader, and no revocation is
+The clean-up ends in the first cycle e at or after g in which no peer node is linked, in the
+requeue slot or in a requeue S1, no lock has a peer holder, writer or reader, and no revocation is
 waiting or in S1. The flag is clear from e + 1, and ``link_ready_o`` rises in e + 2 when
-``link_alive_i`` was high in e + 1. A fall of alive in e itself sets the flag again in e + 1.
+``link_alive_i`` was high in e + 1. A fall of the peer's alive in e itself sets the flag again in
+e + 1 and starts a new clean-up.
 
-The home captures one error in class PEER (code SyncErrPeerReset, source 0, address 0) for each
-time its flag is set. It is visible within 4 cycles of f + 1, as any capture is.
+The home captures one error in class PEER (code SyncErrPeerReset, source 0, address 0) each time
+its flag is set, within the window of `Error capture`_ counted from f + 1.
 
 Reset of one die alone
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A reset of one instance does to that instance what `Reset`_ says, with its link outputs low
-throughout and ``fwd_wake_o`` low in the first cycle after it. Its locks and queues are lost,
+Each instance has its own ``rst_ni``. A reset of one instance does to that instance what
+`Reset`_ says. Its locks and queues are lost,
 its peer nodes included, and every status word at it reads RESET when it is up. Its forward
 table, peer-busy bits and intake are lost, so no B is sent for a bit-15 command accepted before
 the reset.
@@ -2051,12 +2064,15 @@ Commands that meet across the dies
   requester.
 - A peer waiter and a local waiter on one lock are granted by the same hand-off rules. Each wakes
   on its own die's ``wake_o`` at the cycle of `Peer wakes`_.
-- A bit-15 command and the peer's alive falling: a command whose S1 at the requester is in f or
-  earlier gets SLVERR at f + 1 unless its answer was taken by f, and one whose S1 is at f + 1 or
-  later gets SyncErrPeerDown. At the home, whether it ran depends on whether S0 accepted it by the
-  home's own fall cycle. It is then undone by the revocations and the node drop.
-- A forwarded WAIT whose mutex is held by the peer thread itself is checked at the home, which
-  knows both. A condition variable's waiters from both dies are moved in queue order.
+- A bit-15 command meeting a reset of its home: a command whose S1 at the requester is in f or
+  earlier gets SLVERR in f + 1 unless its answer was taken by f, and one whose S1 is in f + 1 or
+  later gets SyncErrPeerDown. Whatever it did at the home was lost in the home's reset.
+- A forwarded command meeting a reset of its requester: the home runs it when its S0 accepted it
+  in the home's f or earlier, and drops it otherwise. What it left (a hold, a queued node) is then
+  removed by the node drop and the revocations.
+- A bit-15 WAIT is checked at the home, which holds both the condition variable and its mutex, so
+  the thread must hold the mutex there. A condition variable's waiters from both dies are moved in
+  queue order.
 
 
 Memory pipeline
