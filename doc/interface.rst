@@ -177,10 +177,11 @@ When ``peer_threads`` is zero, every link output is low and every link input is 
 Configuration
 -------------
 
-``Cfg`` is a ``bfa_cfg_t``. The top-level testbench runs with ``BfaDefaultCfg``, and the
-dual-die testbench runs two instances with ``BfaDualDieCfg`` (see `Dual-die configuration`_). The formal builds
-use ``BfaFormalCfg`` (2 ports, 4 trackers, 8 operations, 4 locks, 8 threads, 2 barriers,
-2 walkers, 4 ack entries, 2 write-clean credits). Every count in this document is the default and scales with the field named here.
+``Cfg`` is a ``bfa_cfg_t``. The top-level testbench runs with ``BfaDefaultCfg``, and the dual-die
+testbench runs two instances with ``BfaDualDieCfg`` (see `Dual-die configuration`_). The formal
+builds use ``BfaFormalCfg`` (2 ports, 4 trackers, 8 operations, 4 locks, 8 threads, 2 barriers, 2
+walkers, 4 ack entries, 2 write-clean credits). Every count in this document is the default and
+scales with the field named here.
 
 .. list-table:: Configuration fields seen at the ports
    :header-rows: 1
@@ -409,19 +410,19 @@ RVALID of every port, ``coh_req_valid_o``, ``coh_rsp_ready_o``, ``coh_snp_ready_
 ``fwd_wake_o``. A transfer that was in progress
 on any channel when reset was asserted is lost on both sides.
 
-The first cycle after reset is the cycle that ends with the first rising edge at which
-``rst_ni`` is high. Every READY output comes from a register that is low in reset, so AWREADY
-and ARREADY of every port, ``coh_rsp_ready_o``, ``coh_snp_ready_o``, ``fwd_req_ready_o`` and
-``fwd_rsp_ready_o`` are low in that cycle and rise at its end. They are high in the second cycle after reset, so an address or message
-presented in the first cycle stays valid, as the handshake rule requires, and is taken at the
-end of the second. A port takes W beats only after their AW, so WREADY rises later. An APB
-transfer whose setup phase is in that cycle completes two cycles later, after its one wait
-state. Arrival stamps count from zero in that cycle (see `Ordering`_).
+The first cycle after reset is the cycle that ends with the first rising edge at which ``rst_ni`` is
+high. Every READY output comes from a register that is low in reset, so AWREADY and ARREADY of every
+port, ``coh_rsp_ready_o``, ``coh_snp_ready_o``, ``fwd_req_ready_o`` and ``fwd_rsp_ready_o`` are low
+in that cycle and rise at its end. They are high in the second cycle after reset, so an address or
+message presented in the first cycle stays valid, as the handshake rule requires, and is taken at
+the end of the second. A port takes W beats only after their AW, so WREADY rises later. An APB
+transfer whose setup phase is in that cycle completes two cycles later, after its one wait state.
+Arrival stamps count from zero in that cycle (see `Ordering`_).
 
 ``wake_o`` is all ones while ``rst_ni`` is low and in the first cycle after reset, and it then
-follows the wake rules. ``fwd_wake_o`` stays low in that cycle. Every status word reads RESET from reset until the thread's first
-command changes it. A thread that was asleep when its queue was lost therefore wakes, reads
-RESET and knows that its wait was discarded.
+follows the wake rules. ``fwd_wake_o`` stays low in that cycle. Every status word reads RESET from
+reset until the thread's first command changes it. A thread that was asleep when its queue was lost
+therefore wakes, reads RESET and knows that its wait was discarded.
 
 The home node must reset its record of the unit with it. It forgets that the unit owns or shares
 any line, drops every open transaction with the unit, and keeps its memory. Data that the unit
@@ -842,11 +843,12 @@ cycle d + 1 with stamp d + 1. The port presents its sync commands in order, one 
 command is on the port's sync output from cycle d + 1 when no earlier command of that port is
 still waiting, and otherwise from the cycle after the earlier one has left.
 
-The sync lane is a registered arbiter. In every cycle in which its output register is empty or
-its command is accepted, it takes the presented command with the oldest stamp (equal stamps in
-port order, and a home's link intake after port 3, see `Home`_) and presents it to the lock engine, or to the barrier unit for ARRIVE, in the next
-cycle. With no contention and no hold, the command is accepted in cycle d + 2. The lane presents
-one command at a time, so a held command also holds every command behind it.
+The sync lane is a registered arbiter. In every cycle in which its output register is empty or its
+command is accepted, it takes the presented command with the oldest stamp (equal stamps in port
+order, and a home's link intake after port 3, see `Home`_) and presents it to the lock engine, or to
+the barrier unit for ARRIVE, in the next cycle. With no contention and no hold, the command is
+accepted in cycle d + 2. The lane presents one command at a time, so a held command also holds every
+command behind it.
 
 Acceptance is the handshake at the input of the lock engine or barrier unit. It is the point from
 which every sync timing rule counts, and it is observable as
@@ -1636,14 +1638,13 @@ S1 cycle at the requester, so the two-cycle hold of a WAIT does not apply to it.
 Lock forwarding between dies
 ============================
 
-On a dual-die package one instance sits beside each die's cluster, and a thread of either die
-can use the locks of both. Each lock stays at the instance that owns it, its home, with its
-descriptor, its queue and its mode register. A command for a lock of the other die is sent over
-the die-to-die link to the home, which runs it in its own lock engine as it runs a local command.
-We call the instance that sends it the requester. Every instance is requester and home at once,
-and both run the same RTL. Barriers are not forwarded. Semaphores and condition variables are
-lock modes and are forwarded like any lock, and a condition variable and its mutex are always
-locks of one home.
+On a dual-die package one instance sits beside each die's cluster, and a thread of either die can
+use the locks of both. Each lock stays at the instance that owns it, its home, with its descriptor,
+its queue and its mode register. A command for a lock of the other die is sent over the die-to-die
+link to the home, which runs it in its own lock engine as it runs a local command. We call the
+instance that sends it the requester. Every instance is requester and home at once, and both run the
+same RTL. Barriers are not forwarded. Semaphores and condition variables are lock modes and are
+forwarded like any lock, and a condition variable and its mutex are always locks of one home.
 
 This section applies only when ``peer_threads`` is not zero. With ``peer_threads`` zero the link
 outputs are held low, the link inputs are ignored, and the block is exactly the single-die block
@@ -1670,21 +1671,21 @@ fields changed:
      - F, the forward-table entries of the requester and the answer-FIFO entries of the home.
        Zero on a single die.
 
-The two instances must agree: the ``peer_threads`` of each equals the ``num_threads`` of the
-other, both have the same F (1 to 16, because a tag has ``FwdTagWidth`` bits), and
-``num_threads + peer_threads`` is at most 256. Both run from one clock, and both see the same
-``timebase_i`` value in every cycle, so a deadline names the same cycle at both homes.
+The two instances must agree: the ``peer_threads`` of each equals the ``num_threads`` of the other,
+both have the same F (1 to 16, because a tag has ``FwdTagWidth`` bits), and ``num_threads`` +
+``peer_threads`` is at most 256. Both run from one clock, and both see the same ``timebase_i`` value
+in each cycle. A deadline therefore names the same cycle at both homes.
 
-At the home, peer thread t owns node ``num_threads + t``. Every structure indexed by node grows
-to both sets: waiter nodes, deadline comparators, reader sets, status words and wake vectors.
-At ``BfaDualDieCfg`` a home therefore has 256 nodes and 256 status words, and every rule of `Sync
-commands`_ that is written for a thread holds for a peer node too. Lock mode writes and LockCount
-reads stay at the home's own APB port.
+At the home, peer thread t owns node ``num_threads + t``. Every structure indexed by node grows to
+both sets: waiter nodes, deadline comparators, reader sets, status words and wake vectors. At
+``BfaDualDieCfg`` a home therefore has 256 nodes and 256 status words, and the rules of `Sync
+commands`_ written for a thread hold for a peer node too. Lock mode writes and LockCount reads stay
+at the home's APB port.
 
 Link messages
 -------------
 
-Each instance has an outgoing and an incoming copy of every channel below (see the port table in
+Each instance has an outgoing and an incoming copy of each channel below (see the port table in
 `Ports and reset`_).
 
 .. list-table:: Link channels
@@ -1746,27 +1747,27 @@ Each instance has an outgoing and an incoming copy of every channel below (see t
      - For a command, the status word that its S1 at the home wrote for the thread's node. For a
        read, the word read.
 
-Every link output comes straight from a register, and every link input goes into a register
-through a few gates only. The unit takes every message that the adapter offers.
-``fwd_req_ready_o`` and ``fwd_rsp_ready_o`` are high in every cycle from the second after reset
-on, and messages that arrive while the link is down are taken and dropped (see `Link up and
-down`_). ``fwd_req_valid_o`` and ``fwd_rsp_valid_o`` follow the handshake rule of `Ports and
-reset`_ with one exception. They are low in every cycle in which the sender's link is down, so a
-message still offered when the link goes down is withdrawn without a handshake.
+Every link output comes straight from a register, and every link input goes into a register through
+a few gates only. The unit takes each message that the adapter offers. ``fwd_req_ready_o`` and
+``fwd_rsp_ready_o`` are high in every cycle from the second after reset on, and messages that arrive
+while the link is down are taken and dropped (see `Link up and down`_). ``fwd_req_valid_o`` and
+``fwd_rsp_valid_o`` follow the handshake rule of `Ports and reset`_ with one exception. They are low
+while the sender's link is down, and a message still offered when the link goes down is withdrawn
+without a handshake.
 
 The die-to-die adapter
 ----------------------
 
-The adapter and its PHY are outside the block, and the testbench's link model stands for both.
-The block relies on these properties:
+The adapter and its PHY are outside the block, and the testbench's link model stands for both. The
+block relies on these properties:
 
 - Every signal crosses with one fixed latency of L cycles, L at least 1. A message taken from a
-  sender's output in cycle c is offered at the receiver's input in cycle c + L, and a value that
-  a sender drives on fwd wake, alive or ready in cycle c appears at the receiver in cycle c + L.
+  sender's output in cycle c is offered at the receiver's input in cycle c + L, and a value that a
+  sender drives on fwd wake, alive or ready in cycle c appears at the receiver in cycle c + L.
 - Each direction is in order, and messages and levels keep their relative order.
 - fwd wake is never stalled, and each pulse is delivered once.
-- A message that would reach an instance while that instance is in reset is dropped. The adapter
-  may also drop a message in flight while either alive is low. The block does not rely on this.
+- A message that would reach an instance while that instance is in reset is dropped. The adapter may
+  also drop a message in flight while either alive is low. The block does not rely on this.
 - The adapter's ready on fwd req and fwd rsp may be low for any number of cycles.
 
 A message therefore spends exactly L cycles in the adapter after its handshake at the sender,
@@ -1776,10 +1777,10 @@ backpressure on both message channels and none on fwd wake.
 Requester
 ---------
 
-A command with offset bit 15 set (a bit-15 command) travels through its port and the sync lane
-like any sync command, and the local lock engine accepts it at S0 in its arrival order. It is
-held there only as `Holds before acceptance`_ gives for bit-15 commands. At S1 it runs only these
-checks, in this order:
+A command with offset bit 15 set (a bit-15 command) travels through its port and the sync lane like
+any sync command, and the local lock engine accepts it at S0 in its arrival order. It is held there
+only as `Holds before acceptance`_ gives for bit-15 commands. At S1 it runs only these checks, in
+this order:
 
 .. list-table:: Checks of a bit-15 command at the requester
    :header-rows: 1
@@ -1795,28 +1796,28 @@ checks, in this order:
    * - SyncErrPeerDown
      - The link is not up in the S1 cycle (see `Link up and down`_)
 
-A command rejected here is a rejected command of this instance. It gets SLVERR, its own status
-word reads ERROR with the code and the lock number from S1 + 1, and it is captured in class SYNC
-with the thread as source and the lock number as address. Otherwise S1 passes it to the link,
-which sends it on fwd req with its forward-table entry as tag, and its done comes with its answer
-as given below. Its lock number is a lock of the peer die, so a bit-15 command never reads or
-changes a lock of this instance. It writes no status word here unless it is rejected, starts no
-walk, does not count for the walker guarantee, and names no lock of this instance for the busy
-rule or for the unlinker, whether it is presented at S0 or in S1.
+A command rejected here is a rejected command of this instance. It gets SLVERR, its own status word
+reads ERROR with the code and the lock number from S1 + 1, and it is captured in class SYNC with the
+thread as source and the lock number as address. Otherwise S1 passes it to the link, which sends it
+on fwd req with its forward-table entry as tag, and its done comes with its answer as given below.
+Its lock number is a lock of the peer die, and a bit-15 command does not read or change a lock of
+this instance. It writes no status word here unless it is rejected, starts no walk, does not count
+for the walker guarantee, and names no lock of this instance for the busy rule or for the unlinker,
+whether it is presented at S0 or in S1.
 
-Forwarded commands leave on fwd req in the order of their S1 cycles. Forwarded status reads take
-any place between them. The cycles from S1 to the handshake on fwd req are not specified.
+Forwarded commands leave on fwd req in the order of their S1 cycles. Forwarded status reads take any
+place between them. The cycles from S1 to the handshake on fwd req are not specified.
 
-The forward table has F entries, and each open message holds one. A bit-15 command takes an
-entry in the cycle in which S0 accepts it, and a bit-15 status read takes one when the link takes
-it from its port. An entry whose answer is taken on fwd rsp in cycle c is free again from c + 2.
-One whose command S1 rejects in cycle s is free from s + 1, and one that the requester's clean-up
-answers is free from the cycle after the clean-up. A bit-15 command is held
-at S0 while every entry is in use, and S0 goes first when it and a read want the last free entry
-in one cycle. Because each entry is also a credit for the home's answer FIFO, the home never
-waits for room for an answer. The cycle in which the link takes a read from its port is not
-visible, so the testbench predicts this hold only while no bit-15 status read is open, and
-otherwise takes the acceptance cycle from the observation point.
+The forward table has F entries, and each open message holds one. A bit-15 command takes an entry in
+the cycle in which S0 accepts it, and a bit-15 status read takes one when the link takes it from its
+port. An entry whose answer is taken on fwd rsp in cycle c is free again from c + 2. One whose
+command S1 rejects in cycle s is free from s + 1, and one that the requester's clean-up answers is
+free from the cycle after the clean-up. A bit-15 command is held at S0 while every entry is in use,
+and S0 goes first when it and a read want the last free entry in one cycle. Because each entry is
+also a credit for the home's answer FIFO, the home never waits for room for an answer. The cycle in
+which the link takes a read from its port is not visible. The testbench therefore predicts this hold
+only while no bit-15 status read is open, and otherwise takes the acceptance cycle from the
+observation point.
 
 The answer taken on fwd rsp in cycle c is the command's done in cycle c + 1. B is OKAY when
 ``error`` is clear and SLVERR when it is set, and it leaves through the response slot that the
@@ -1824,52 +1825,51 @@ command took at its port, at the earliest in cycle c + 2. The requester writes n
 captures nothing for an answer. A command rejected at the home was captured there.
 
 A status read with offset bit 15 set has the form of any status read. While the link is up it is
-forwarded, and its R beat carries the answer's status word in all four 32-bit lanes with RRESP
-OKAY. The word is one that the thread's status word at the home held in some cycle from the
-read's handshake on fwd req at the home to its answer's handshake on fwd rsp at the home. When
-the link is down in every cycle from the read's AR handshake to its R handshake, the read is not
-forwarded, takes no entry and returns zero, which is the RESET word, with RRESP OKAY. When the
-link changes in that window either answer is allowed. A read whose entry is open at the
-requester's clean-up returns RDATA zero with RRESP SLVERR. A read from a thread number at or above
-``num_threads`` returns zero and is not forwarded, as a local status read does.
+forwarded, and its R beat carries the answer's status word in all four 32-bit lanes with RRESP OKAY.
+The word is one that the thread's status word at the home held in some cycle from the read's
+handshake on fwd req at the home to its answer's handshake on fwd rsp at the home. When the link is
+down in every cycle from the read's AR handshake to its R handshake, the read is not forwarded,
+takes no entry and returns zero, which is the RESET word, with RRESP OKAY. When the link changes in
+that window either answer is allowed. A read whose entry is open at the requester's clean-up returns
+RDATA zero with RRESP SLVERR. A read from a thread number at or above ``num_threads`` returns zero
+and is not forwarded, as a local status read does.
 
 Home
 ----
 
-A forwarded command taken on fwd req in cycle h while the home's link is up enters the link's
-intake queue in cycle h + 1 with stamp h + 1. The intake is a fifth source of the sync lane
-behind the four ports. It presents its commands in order, one at a time, so the command is
-presented from h + 1 when no earlier forwarded command is still waiting and otherwise from the
-cycle after the earlier one has left.
-The lane picks among the five sources by stamp, and equal stamps go in the order ports 0 to 3,
-then the intake. With no contention and no hold, the command is accepted in cycle h + 2.
-Forwarded status reads do not enter the sync lane.
+A forwarded command taken on fwd req in cycle h while the home's link is up enters the link's intake
+queue in cycle h + 1 with stamp h + 1. The intake is a fifth source of the sync lane behind the four
+ports. It presents its commands in order, one at a time. The command is presented from h + 1 when no
+earlier forwarded command is still waiting and otherwise from the cycle after the earlier one has
+left. The lane picks among the five sources by stamp, and equal stamps go in the order ports 0 to 3,
+then the intake. With no contention and no hold, the command is accepted in cycle h + 2. Forwarded
+status reads do not enter the sync lane.
 
-From acceptance on, a forwarded command is a command of node ``num_threads + t`` and is handled
-as a local command in every respect: checks, holds, timing, status, hand-offs and wakes. It is
-seen at the lock engine's observation point with ``cmd_i.peer`` set. Commands from one requester
-therefore execute at the home in the order of their S1 cycles at the requester.
+From acceptance on, a forwarded command is a command of node ``num_threads + t`` and is handled as a
+local command: checks, holds, timing, status, hand-offs and wakes. It is seen at the lock engine's
+observation point with ``cmd_i.peer`` set. Commands from one requester therefore execute at the home
+in the order of their S1 cycles at the requester.
 
-At its done (S1, or the first S1 cycle of a WAIT) the home puts the answer into its answer FIFO.
-The answer carries the command's tag, ``error`` set when S1 rejected it, and the status word that
-S1 wrote for the node, which the node's word shows from S1 + 1 unless a wake overwrites it in the
-same cycle. A command rejected at the home is captured there in class SYNC with the node number as
-source. A forwarded status read taken in cycle h puts its answer into the same FIFO, no earlier
-than h + 1, with the word of node ``num_threads + t`` sampled in a cycle from h + 1 up to that push.
+At its done (S1, or the first S1 cycle of a WAIT) the home puts the answer into its answer FIFO. The
+answer carries the command's tag, ``error`` set when S1 rejected it, and the status word that S1
+wrote for the node, which the node's word shows from S1 + 1 unless a wake overwrites it in the same
+cycle. A command rejected at the home is captured there in class SYNC with the node number as
+source. A forwarded status read taken in cycle h puts its answer into the same FIFO, no earlier than
+h + 1, with the word of node ``num_threads + t`` sampled in a cycle from h + 1 up to that push.
 
-The answer FIFO has F entries and sends its answers in the order they entered, each on fwd rsp
-from the cycle after it entered at the earliest. The requester has at most F messages open, so the
-FIFO never overflows, however long the adapter stalls fwd rsp, and the lock engine never waits for
-it. An assertion checks this.
+The answer FIFO has F entries and sends its answers in the order they entered, each on fwd rsp from
+the cycle after it entered at the earliest. The requester has at most F messages open, which bounds
+the FIFO however long the adapter stalls fwd rsp. It does not overflow, and the lock engine does not
+wait for it. An assertion checks this.
 
 Peer wakes
 ----------
 
-The home's wake vector covers both node sets. Its own half drives ``wake_o`` as for a single die.
-The peer half is registered onto ``fwd_wake_o``, bit t for node ``num_threads + t``, one cycle
-after the cycle in which ``wake_o`` would pulse for a local thread. The requester registers
-``fwd_wake_i`` once more into its ``wake_o``. A peer thread therefore wakes exactly L + 2 cycles
-after the cycle in which a local thread woken by the same event would wake.
+The home's wake vector covers both node sets. Its local half drives ``wake_o`` as for a single die.
+The peer half is registered onto ``fwd_wake_o``, bit t for node ``num_threads + t``, one cycle after
+the cycle in which ``wake_o`` would pulse for a local thread. The requester registers ``fwd_wake_i``
+once more into its ``wake_o``. A peer thread therefore wakes exactly L + 2 cycles after the cycle in
+which a local thread woken by the same event would wake.
 
 .. list-table:: Wake cycle of a thread of the other die
    :header-rows: 1
@@ -1891,26 +1891,26 @@ after the cycle in which a local thread woken by the same event would wake.
      - v + 2, or q + 2
      - v + 2 + L + 2, or q + 2 + L + 2
 
-The peer thread's status word at the home changes in the local wake cycle, so a bit-15 status read
+The peer thread's status word at the home changes in the local wake cycle, and a bit-15 status read
 can see GRANTED or TIMEOUT before the thread's wake. All 128 peer nodes can time out in one cycle,
 and all 128 peer threads then wake in one cycle. The hand-off and timeout targets hold for peer
 waiters in this form, under full traffic on both instances and with a busy link.
 
 ``wake_o`` of a thread is the OR of its local wake and its registered ``fwd_wake_i`` bit, and the
-one-wait rule below keeps both from being due in one cycle. ``fwd_wake_i`` is ignored in every
-cycle in which the link is down.
+one-wait rule below keeps both from being due in one cycle. ``fwd_wake_i`` is ignored while the link
+is down.
 
 One wait per thread across the package
 --------------------------------------
 
-A thread waits on one thing at a time, on either die. The S1 checks of the home see only the
-home's own nodes, so the requester keeps a peer-busy bit for each of its threads.
+A thread waits on one thing at a time, on either die. The S1 checks of the home see only the home's
+nodes, and the requester therefore keeps a peer-busy bit for each of its threads.
 
 - A bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT that its S1 in cycle s passes to the link sets the bit,
   which reads set from s + 1.
 - An answer taken in cycle c clears the bit from c + 2 when its status state is not WAITING.
-- An answer with state WAITING leaves the bit set, and the thread's ``fwd_wake_i`` pulse in a
-  later cycle w clears it from w + 1, the cycle of the thread's ``wake_o`` pulse.
+- An answer with state WAITING leaves the bit set, and the thread's ``fwd_wake_i`` pulse in a later
+  cycle w clears it from w + 1, the cycle of the thread's ``wake_o`` pulse.
 - A ``fwd_wake_i`` pulse in a cycle w while the bit is set and the answer has not yet been taken
   (the answer's cycle c is w or later) is remembered. The answer then clears the bit from c + 2,
   whatever its state, and the pulse reaches ``wake_o`` in w + 1 as usual. A pulse in c + 1 after a
@@ -1919,21 +1919,21 @@ home's own nodes, so the requester keeps a peer-busy bit for each of its threads
 
 Bit-15 RELEASE, SIGNAL and BROADCAST never set the bit.
 
-A thread is peer-busy in every cycle in which its bit reads set. A command of a peer-busy thread
-is rejected with SyncErrThreadWaiting: a local lock command at S1, a bit-15 command at S1 at the
+A thread is peer-busy in each cycle in which its bit reads set. A command of a peer-busy thread is
+rejected with SyncErrThreadWaiting: a local lock command at S1, a bit-15 command at S1 at the
 requester, and an ARRIVE at the barrier unit. A bit-15 command of a thread that is waiting locally
-is rejected in the same way at S1. S1 handles one command per cycle, so these checks cover every
-command already accepted and not yet at S1. An ARRIVE right behind a bit-15 ACQUIRE,
+is rejected in the same way at S1. S1 handles one command per cycle, and these checks therefore
+cover each command already accepted and not yet at S1. An ARRIVE right behind a bit-15 ACQUIRE,
 ACQUIRE_SHARED or WAIT of its thread is held so that it sees the bit (see `Barriers`_).
 
-The check at the home is unchanged. A peer node that is queued at the home is waiting there, and
-its thread can't reach the home with another command while it is peer-busy. The wake-pending rule
-applies to bit-15 commands as to local ones, and the status word that a bit-15 command leaves is
-the one at the home, read through bit 15.
+The check at the home is unchanged. A peer node that is queued at the home is waiting there, and its
+thread can't reach the home with another command while it is peer-busy. The wake-pending rule
+applies to bit-15 commands as to local ones, and the status word that a bit-15 command leaves is the
+one at the home, read through bit 15.
 
-For example, with L = 10, thread 5 of die A sends a bit-15 ACQUIRE of lock 3, which S1 at A
-passes to the link in cycle 100. Thread 5 is peer-busy from 101. The home B queues the node and
-its answer, WAITING, reaches A in cycle 125. A release at B grants the node at a visit in cycle 140,
+For example, with L = 10, thread 5 of die A sends a bit-15 ACQUIRE of lock 3, which S1 at A passes
+to the link in cycle 100. Thread 5 is peer-busy from 101. The home B queues the node and its answer,
+WAITING, reaches A in cycle 125. A release at B grants the node at a visit in cycle 140,
 ``fwd_wake_o`` bit 5 of B pulses in 143, ``fwd_wake_i`` bit 5 of A in 153, and ``wake_o`` bit 5 of A
 in 154, from which the thread is no longer peer-busy. A local ACQUIRE of thread 5 at S1 in 153 is
 rejected, and one at S1 in 154 runs. Had fwd rsp been stalled until cycle 160, the pulse in 153
@@ -1951,31 +1951,31 @@ Each instance drives two levels and watches the peer's two.
 The link is up at an instance in cycle c when ``link_ready_o`` and ``link_ready_i`` were both high
 in cycle c - 1 and ``link_ready_i`` has been low in at least one cycle since the instance's own
 reset ended. An instance forwards, takes forwarded commands and reads, answers, and honours
-``fwd_wake_i`` only while its link is up. While it is down it takes every message offered on fwd
-req and fwd rsp and drops it.
+``fwd_wake_i`` only while its link is up. While it is down it takes each message offered on fwd req
+and fwd rsp and drops it.
 
 These rules settle the link in both directions. After its own reset an instance sees the peer's
-ready fall, because the peer drops its ready while it sees this instance's alive low, so the link
+ready fall, because the peer drops its ready while it sees this instance's alive low, and the link
 comes up only after the peer has cleaned up after the reset. Every message sent by either side
-before it learned of the other's reset arrives while the receiver's link is down and is dropped,
-and a reset shorter than L makes no difference. Ready follows alive, so a fall of alive also makes
+before it learned of the other's reset arrives while the receiver's link is down and is dropped, and
+a reset shorter than L makes no difference. Because ready follows alive, a fall of alive also makes
 the link go down in the cycle after it is seen.
 
-The peer's alive falls in cycle f when ``link_alive_i`` is low in f and was high in f - 1 while
-the instance was out of reset. An instance that sees it runs both clean-ups below. A second fall
-before the home clean-up has ended joins the one in progress.
+The peer's alive falls in cycle f when ``link_alive_i`` is low in f and was high in f - 1 while the
+instance was out of reset. An instance that sees it runs both clean-ups below. A second fall before
+the home clean-up has ended joins the one in progress.
 
 Requester clean-up
 ~~~~~~~~~~~~~~~~~~
 
-In cycle f + 1 the requester answers every open forward-table entry at once. A bit-15 command
-whose S1 was in f or earlier and whose answer was not taken by f gets B SLVERR, and an open read
-gets RDATA zero with RRESP SLVERR. Its status word does not change. A bit-15 command in S1 in
-f + 1 sees the link down and is rejected with SyncErrPeerDown. Every thread whose peer-busy bit
-would still be set in f + 2 without the clean-up gets one ``wake_o`` pulse in f + 2, and every
-peer-busy bit is clear from f + 2. A thread whose bit an answer taken in f clears therefore gets no
-pulse, and a thread whose forwarded ACQUIRE, ACQUIRE_SHARED or WAIT had no answer gets both the
-SLVERR and the pulse. Every entry open in f + 1 is free from f + 2.
+In cycle f + 1 the requester answers every open forward-table entry at once. A bit-15 command whose
+S1 was in f or earlier and whose answer was not taken by f gets B SLVERR, and an open read gets
+RDATA zero with RRESP SLVERR. Its status word does not change. A bit-15 command in S1 in f + 1 sees
+the link down and is rejected with SyncErrPeerDown. Every thread whose peer-busy bit would still be
+set in f + 2 without the clean-up gets one ``wake_o`` pulse in f + 2, and all peer-busy bits are
+clear from f + 2. A thread whose bit an answer taken in f clears therefore gets no pulse, and a
+thread whose forwarded ACQUIRE, ACQUIRE_SHARED or WAIT had no answer gets both the SLVERR and the
+pulse. Every entry open in f + 1 is free from f + 2.
 
 Home clean-up
 ~~~~~~~~~~~~~
@@ -1983,97 +1983,97 @@ Home clean-up
 The home sets its peer-down flag in cycle f + 1, and the flag stays set until the clean-up ends,
 whatever ``link_alive_i`` does meanwhile. While the flag is set:
 
-- S0 accepts no forwarded command. Those accepted in f or earlier go on, and the rest, in the
-  intake or presented at S0, are dropped. Forwarded reads not yet answered are dropped. The answer
-  FIFO is emptied in f + 1, and the answers of commands whose S1 falls later are dropped.
-  ``fwd_rsp_valid_o`` is low from f + 1.
+- S0 accepts no forwarded command. Those accepted in f or earlier go on, and the rest are dropped.
+  The intake presents nothing from f + 1. A forwarded command that the lane presents at S0 in f + 1
+  is removed there without acceptance, and the lane takes its next command in that cycle as it would
+  after an acceptance, so a local command behind it can be accepted in f + 2.
+- Forwarded reads not yet answered are dropped. The answer FIFO is emptied in f + 1, and the answers
+  of commands whose S1 is in f + 1 or later are dropped. ``fwd_rsp_valid_o`` is low from f + 1.
 - ``fwd_wake_o`` is low from f + 1.
 - Every peer node counts as expired, whatever its deadline. No visit and no requeue grants it, a
-  moved peer node is queued on the mutex already expired, it makes no TIMEOUT wake, and the
-  unlinker removes it as it removes any expired node (lowest node number first, so local nodes go
-  ahead of peer nodes).
+  moved peer node is queued on the mutex already expired, it makes no TIMEOUT wake, and the unlinker
+  removes it as it removes any expired node (lowest node number first, which puts local nodes ahead
+  of peer nodes).
 
-The clean-up starts in cycle g, the first cycle after f in which S1 holds no forwarded command
-(in neither S1 cycle of a WAIT), so g is f + 1, f + 2 or f + 3. A forwarded command accepted in f
-can still be granted at once at S1 in f + 1, or queue a node, which is then expired at once.
+The clean-up starts in cycle g, the first cycle after f in which S1 holds no forwarded command (in
+neither S1 cycle of a WAIT), so g is f + 1, f + 2 or f + 3. A forwarded command accepted in f can
+still be granted at once at S1 in f + 1, or queue a node, which is then expired at once.
 
 From f + 1 no wake, timeout, requeue or revocation writes a peer status word, and only the S1 of a
-forwarded command accepted in f or earlier still writes one. In cycle g every peer status word is
-set to RESET, read from g + 1, and it keeps that value until the S1 of the next forwarded command
+forwarded command accepted in f or earlier still writes one. In cycle g all peer status words are
+set to RESET, read from g + 1, and each keeps that value until the S1 of the next forwarded command
 of that thread.
 
-From g on, the home revokes every hold of a peer node: each lock whose holder or writer is a peer
-node, and each peer node in the reader set of a lock. A revocation acts as a RELEASE of that lock
-by that node without the checks. It starts a hand-off exactly when such a RELEASE would, and its
-wakes follow t + 4 + k from the cycle t in which S0 accepts it. It sends no done and no answer,
-writes no status word and is not captured, and it names its lock for the busy rule while it is
-presented and in S1. Semaphore units taken by peer threads are not returned, because a semaphore
-has no owner, and a condition variable holds nothing.
+From g on, the home revokes the holds of peer nodes: each lock whose holder or writer is a peer
+node, and each peer node in the reader set of a lock. A revocation acts as a RELEASE of that lock by
+that node without the checks. It starts a hand-off exactly when such a RELEASE would, and its wakes
+follow t + 4 + k from the cycle t in which S0 accepts it. It sends no done and no answer, writes no
+status word and is not captured, and it names its lock for the busy rule while it is presented and
+in S1. Semaphore units taken by peer threads are not returned, because a semaphore has no owner, and
+a condition variable holds nothing.
 
 The revocations are made in increasing lock order, and the readers of one lock in increasing node
-order, one at a time through the revoke slot. The slot feeds S0 below the requeue slot and ahead
-of the sync lane, and a revocation obeys every S0 hold that a RELEASE obeys: the walker guarantee
-(a revocation in S1 counts as a RELEASE there), the cycle after a WAIT's acceptance, and a requeue
-taking S0. While a revocation is presented, the sync lane hands on no command, to the lock engine
-or to the barrier unit. The slot presents each revocation within ``num_locks`` cycles of the
-previous one's acceptance, or of g for the first. Its exact cycles are not predicted. The
-testbench takes each acceptance from the observation point in `Performance targets`_ and checks the
-order and the holds.
+order, one at a time through the revoke slot. The slot feeds S0 below the requeue slot and ahead of
+the sync lane, and a revocation obeys every S0 hold that a RELEASE obeys: the walker guarantee (a
+revocation in S1 counts as a RELEASE there), the cycle after a WAIT's acceptance, and a requeue
+taking S0. While a revocation is presented, the sync lane hands on no command, to the lock engine or
+to the barrier unit. The slot presents each revocation within ``num_locks`` cycles of the previous
+one's acceptance, or of g for the first. Its exact cycles are not predicted. The testbench takes
+each acceptance from the observation point in `Performance targets`_ and checks the order and the
+holds.
 
-The clean-up ends in the first cycle e at or after g in which no peer node is linked, in the
-requeue slot or in a requeue S1, no lock has a peer holder, writer or reader, and no revocation is
-waiting or in S1. The flag is clear from e + 1, and ``link_ready_o`` rises in e + 2 when
-``link_alive_i`` was high in e + 1. A fall of the peer's alive in e itself sets the flag again in
-e + 1 and starts a new clean-up.
+The clean-up ends in the first cycle e at or after g in which no peer node is linked, in the requeue
+slot or in a requeue S1, no lock has a peer holder, writer or reader, and no revocation is waiting
+or in S1. The flag is clear from e + 1, and ``link_ready_o`` rises in e + 2 when ``link_alive_i``
+was high in e + 1. A fall of the peer's alive in e itself sets the flag again in e + 1 and starts a
+new clean-up.
 
-The home captures one error in class PEER (code SyncErrPeerReset, source 0, address 0) each time
-its flag is set, within the window of `Error capture`_ counted from f + 1.
+The home captures one error in class PEER (code SyncErrPeerReset, source 0, address 0) each time its
+flag is set, within the window of `Error capture`_ counted from f + 1.
 
 Reset of one die alone
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each instance has its own ``rst_ni``. A reset of one instance does to that instance what
-`Reset`_ says. Its locks and queues are lost,
-its peer nodes included, and every status word at it reads RESET when it is up. Its forward
-table, peer-busy bits and intake are lost, so no B is sent for a bit-15 command accepted before
-the reset.
+Each instance has its own ``rst_ni``. A reset of one instance does to that instance what `Reset`_
+says. Its locks and queues are lost, its peer nodes included, and all its status words read RESET
+when it is up. Its forward table, peer-busy bits and intake are lost, and no B is sent for a bit-15
+command accepted before the reset.
 
-The other instance sees the alive fall L cycles after the reset began. As requester it answers
-its open entries with SLVERR and wakes its peer-busy threads, so a thread that slept on a lock of
-the reset die wakes, and a bit-15 status read returns RESET until the link is up again. As home it
+The other instance sees the alive fall L cycles after the reset began. As requester it answers its
+open entries with SLVERR and wakes its peer-busy threads. A thread that slept on a lock of the reset
+die therefore wakes, and a bit-15 status read returns RESET until the link is up again. As home it
 drops the reset die's nodes and revokes their holds, and its waiters of its own die are granted by
 the hand-offs that the revocations start.
 
-The link is up again once both instances have cleaned up and each has seen the other's ready
-rise. A thread whose bit-15 command got SLVERR, or whose peer wait ended with a wake and a RESET
-status word, knows that the command may or may not have run and that whatever it had at the peer
-has been released.
+The link is up again once both instances have cleaned up and each has seen the other's ready rise. A
+thread whose bit-15 command got SLVERR, or whose peer wait ended with a wake and a RESET status
+word, knows that the command may or may not have run and that whatever it had at the peer has been
+released.
 
 Commands that meet across the dies
 ----------------------------------
 
 - Local and forwarded commands on one lock execute in the home's acceptance order, which the sync
   lane fixes from the home's own port handshakes and the fwd req handshake. The adapter's
-  backpressure decides when a forwarded command arrives, so the testbench takes that handshake
-  from the home's port and predicts everything after it. Seen from the requester's ports, the
-  order of a forwarded command and the home's local commands is free.
+  backpressure decides when a forwarded command arrives, and the testbench therefore takes that
+  handshake from the home's port and predicts everything after it. Seen from the requester's ports,
+  the order of a forwarded command and the home's local commands is free.
 - Bit-15 commands and local commands of one thread are ordered by the requester's S1, and the
-  one-wait rule is decided there, so every rejection can be predicted from the requester's
+  one-wait rule is decided there. Each rejection can therefore be predicted from the requester's
   acceptance cycles, the answer handshakes on fwd rsp and the ``fwd_wake_i`` pulses.
 - Bit-15 commands of one thread on different AXI IDs run at the home in their S1 order at the
   requester.
-- A peer waiter and a local waiter on one lock are granted by the same hand-off rules. Each wakes
-  on its own die's ``wake_o`` at the cycle of `Peer wakes`_.
+- A peer waiter and a local waiter on one lock are granted by the same hand-off rules. Each wakes on
+  its own die's ``wake_o`` at the cycle of `Peer wakes`_.
 - A bit-15 command meeting a reset of its home: a command whose S1 at the requester is in f or
   earlier gets SLVERR in f + 1 unless its answer was taken by f, and one whose S1 is in f + 1 or
   later gets SyncErrPeerDown. Whatever it did at the home was lost in the home's reset.
-- A forwarded command meeting a reset of its requester: the home runs it when its S0 accepted it
-  in the home's f or earlier, and drops it otherwise. What it left (a hold, a queued node) is then
+- A forwarded command meeting a reset of its requester: the home runs it when its S0 accepted it in
+  the home's f or earlier, and drops it otherwise. What it left (a hold, a queued node) is then
   removed by the node drop and the revocations.
-- A bit-15 WAIT is checked at the home, which holds both the condition variable and its mutex, so
+- A bit-15 WAIT is checked at the home, which holds both the condition variable and its mutex, and
   the thread must hold the mutex there. A condition variable's waiters from both dies are moved in
   queue order.
-
 
 Memory pipeline
 ===============
@@ -3008,22 +3008,22 @@ order: ports 0 to 3, coherence agent, lock engine, barrier unit, register block,
 Of two errors
 that the coherence agent raises in one cycle, the SecondSnoop error comes first.
 
-Writing 1 to a bit of ErrStatus[4:0] (or [5:0] on a dual die) clears that sticky bit, and writing 1 to ErrInfo[31] clears
-the record, so the next error is stored. Any write to ErrCount clears it. An error in the same
-cycle as a clearing write sets its sticky bit and is counted, but it does not become the record
-when that write clears the record. A write of 1 to ErrInfo[31] clears the record whether or not
-it was valid. Clearing changes only ErrInfo[31]. The class, code, source and
-address keep the last error stored, or zero after reset, until the next one is stored.
+Writing 1 to a bit of ErrStatus[4:0] (or [5:0] on a dual die) clears that sticky bit, and writing 1
+to ErrInfo[31] clears the record, so the next error is stored. Any write to ErrCount clears it. An
+error in the same cycle as a clearing write sets its sticky bit and is counted, but it does not
+become the record when that write clears the record. A write of 1 to ErrInfo[31] clears the record
+whether or not it was valid. Clearing changes only ErrInfo[31]. The class, code, source and address
+keep the last error stored, or zero after reset, until the next one is stored.
 
 ``irq_o`` is high in exactly the cycles in which ErrStatus[4:0] AND ErrEnable[4:0] (bits [5:0] on a
 dual die), as they read in that cycle, is not zero.
 
 An error becomes visible in ErrStatus, ErrCount, the record and ``irq_o`` no later than 4 cycles
-after the handshake that completes the failing request. That is the later of AW and the last W
-for a write, AR for a read, the acceptance for a sync command, the message handshake for a
-protocol error and cycle f + 1 for a PEER error. A CONFIG error is captured in the second access cycle of its transfer, the
-cycle in which PSLVERR is high, and is visible from the cycle after it. A read whose first
-access cycle follows that cycle, as every later transfer's does, sees it.
+after the handshake that completes the failing request. That is the later of AW and the last W for a
+write, AR for a read, the acceptance for a sync command, the message handshake for a protocol error
+and cycle f + 1 for a PEER error. A CONFIG error is captured in the second access cycle of its
+transfer, the cycle in which PSLVERR is high, and is visible from the cycle after it. A read whose
+first access cycle follows that cycle, as every later transfer's does, sees it.
 
 The capture cycle within that window is not specified. Where the windows of two errors overlap,
 or an error's window contains a clearing write, the record may show any outcome that some order
