@@ -2028,8 +2028,46 @@ or in S1. The flag is clear from e + 1, and ``link_ready_o`` rises in e + 2 when
 was high in e + 1. A fall of the peer's alive in e itself sets the flag again in e + 1 and starts a
 new clean-up.
 
-The home captures one error in class PEER (code SyncErrPeerReset, source 0, address 0) each time its
-flag is set, within the window of `Error capture`_ counted from f + 1.
+The home captures one error in class PEER each time its flag is set (see `Error capture`_).
+
+For example, die A is reset in cycles 1000 to 1004 with L = 8, so its alive is low in 1000 to 1005
+and B sees it low in 1008 to 1013. At B, node 130 (thread 2 of A) holds lock 7, an exclusive FIFO
+lock, and nodes 132 (thread 4 of A) and 9 are queued on it in that order. There is no other sync
+traffic, and the revoke slot happens to present its revocation so that S0 accepts it in 1012.
+
+.. list-table:: Example of a home clean-up at B
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Event
+   * - 1008
+     - f. S0 accepts a forwarded ACQUIRE of lock 7 by node 134 (thread 6 of A).
+   * - 1009
+     - Peer-down flag set, link down at B, answer FIFO emptied, ``link_ready_o`` low. S1 queues
+       node 134 behind node 9, already expired, and its answer is dropped. B's open forward-table
+       entries get SLVERR. Node 132 is expired but not an unlinker candidate, because S1 works
+       on lock 7.
+   * - 1010
+     - g. The peer status words are set to RESET, read from 1011. The unlinker removes node 132.
+       B's peer-busy threads get their ``wake_o`` pulse.
+   * - 1011
+     - The unlinker removes node 134.
+   * - 1012
+     - S0 accepts the revocation of lock 7 by node 130 (t).
+   * - 1013
+     - Its S1 frees lock 7 and starts a hand-off.
+   * - 1014
+     - The first visit grants node 9. e, because no peer node is linked and no lock has a peer
+       holder.
+   * - 1015
+     - Flag clear.
+   * - 1016
+     - ``wake_o`` bit 9 of B and status GRANTED (t + 4). ``link_ready_o`` of B high.
+   * - 1017
+     - The link is up at B, which has seen A's ready high since 1014.
+   * - 1025
+     - The link is up at A, which has seen B's ready low in 1017 to 1023 and high in 1024.
 
 Reset of one die alone
 ~~~~~~~~~~~~~~~~~~~~~~
