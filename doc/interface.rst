@@ -1370,7 +1370,8 @@ command is accepted in the first cycle in which none applies.
 - Requeue. In a cycle in which S0 takes a moved node (the cycle after each visit that moves a
   node), the sync lane hands on no command, to the lock engine or to the barrier unit.
 - Revocation. While the revoke slot of a home clean-up presents a revocation, the sync lane hands
-  on no command. The slot ranks below the requeue slot (see `Home clean-up`_).
+  on no command, to the lock engine or to the barrier unit. The slot ranks below the requeue slot
+  (see `Home clean-up`_).
 - Forward table. A bit-15 command is held while every forward-table entry is in use (see
   `Requester`_). Of the cases above, only the second WAIT cycle, the requeue and the revocation
   apply to a bit-15 command at the requester, because it starts no walk and reads no lock there.
@@ -2014,13 +2015,12 @@ a condition variable holds nothing.
 
 The revocations are made in increasing lock order, and the readers of one lock in increasing node
 order, one at a time through the revoke slot. The slot feeds S0 below the requeue slot and ahead of
-the sync lane, and a revocation obeys every S0 hold that a RELEASE obeys: the walker guarantee (a
-revocation in S1 counts as a RELEASE there), the cycle after a WAIT's acceptance, and a requeue
-taking S0. While a revocation is presented, the sync lane hands on no command, to the lock engine or
-to the barrier unit. The slot presents each revocation within ``num_locks`` cycles of the previous
-one's acceptance, or of g for the first. Its exact cycles are not predicted. The testbench takes
-each acceptance from the observation point in `Performance targets`_ and checks the order and the
-holds.
+the sync lane (see `Holds before acceptance`_), and a revocation obeys every S0 hold that a RELEASE
+obeys: the walker guarantee (a revocation in S1 counts as a RELEASE there), the cycle after a WAIT's
+acceptance, and a requeue taking S0. The slot presents each revocation within ``num_locks`` cycles
+of the previous one's acceptance, or of g for the first. Its exact cycles are not predicted. The
+testbench takes each acceptance from the observation point in `Performance targets`_ and checks the
+order and the holds.
 
 The clean-up ends in the first cycle e at or after g in which no peer node is linked, in the requeue
 slot or in a requeue S1, no lock has a peer holder, writer or reader, and no revocation is waiting
