@@ -1170,8 +1170,8 @@ counts as waiting too (see `One wait per thread across the package`_).
      - Bit-15 command while the link is down, checked only at the requester (see `Requester`_)
    * - 12
      - SyncErrPeerReset
-     - No command is rejected with it. It is the code of the PEER capture of a clean-up (see
-       `Home clean-up`_).
+     - No command is rejected with it. It is the code of the PEER capture of a clean-up, which counts the
+       bit-15 commands answered with SLVERR (see `Requester clean-up`_).
 
 Code 0 (SyncErrNone) means no error.
 
@@ -1767,8 +1767,10 @@ block relies on these properties:
   sender drives on fwd wake, alive or ready in cycle c appears at the receiver in cycle c + L.
 - Each direction is in order, and messages and levels keep their relative order.
 - fwd wake is never stalled, and each pulse is delivered once.
-- A message that would reach an instance while that instance is in reset is dropped. The adapter may
-  also drop a message in flight while either alive is low. The block does not rely on this.
+- Every message in flight in a cycle in which either side's ``link_alive_o`` is low is dropped,
+  and so is a message that would reach an instance in reset. The block also drops on its own every
+  message that arrives while its link is down, so an adapter that learns of a reset at the far end
+  only L cycles late is also correct.
 - The adapter's ready on fwd req and fwd rsp may be low for any number of cycles.
 
 A message therefore spends exactly L cycles in the adapter after its handshake at the sender,
@@ -1971,7 +1973,8 @@ Requester clean-up
 
 In cycle f + 1 the requester answers every open forward-table entry at once. A bit-15 command whose
 S1 was in f or earlier and whose answer was not taken by f gets B SLVERR, and an open read gets
-RDATA zero with RRESP SLVERR. Its status word does not change. A bit-15 command in S1 in f + 1 sees
+RDATA zero with RRESP SLVERR. No status word changes, and the commands are counted in the PEER
+capture of `Home clean-up`_ rather than captured one by one. A bit-15 command in S1 in f + 1 sees
 the link down and is rejected with SyncErrPeerDown. Every thread whose peer-busy bit would still be
 set in f + 2 without the clean-up gets one ``wake_o`` pulse in f + 2, and all peer-busy bits are
 clear from f + 2. A thread whose bit an answer taken in f clears therefore gets no pulse, and a
@@ -2973,13 +2976,12 @@ Error capture
      - Unexpected coherence message
      - Protocol codes below
      - Tracker number (codes 1 to 3) or snoop number (code 4)
-     - 0 (codes 1 to 3), line address times 64 (code 4)
-   * - PEER
+     - 0 (codes 1 to 3), line address times 64 (code 4)   * - PEER
      - 5
      - Clean-up after the peer's alive fell, once per setting of the peer-down flag
      - 12 (SyncErrPeerReset)
      - 0
-     - 0
+     - Bit-15 commands that the requester's clean-up answered with SLVERR
 
 .. list-table:: ACCESS and PROTOCOL codes
    :header-rows: 1
