@@ -2976,7 +2976,8 @@ Error capture
      - Unexpected coherence message
      - Protocol codes below
      - Tracker number (codes 1 to 3) or snoop number (code 4)
-     - 0 (codes 1 to 3), line address times 64 (code 4)   * - PEER
+     - 0 (codes 1 to 3), line address times 64 (code 4)
+   * - PEER
      - 5
      - Clean-up after the peer's alive fell, once per setting of the peer-down flag
      - 12 (SyncErrPeerReset)
