@@ -412,12 +412,12 @@ on any channel when reset was asserted is lost on both sides.
 
 The first cycle after reset is the cycle that ends with the first rising edge at which ``rst_ni`` is
 high. Every READY output comes from a register that is low in reset, so AWREADY and ARREADY of every
-port, ``coh_rsp_ready_o``, ``coh_snp_ready_o``, ``fwd_req_ready_o`` and ``fwd_rsp_ready_o`` are low
-in that cycle and rise at its end. They are high in the second cycle after reset, so an address or
-message presented in the first cycle stays valid, as the handshake rule requires, and is taken at
-the end of the second. A port takes W beats only after their AW, so WREADY rises later. An APB
-transfer whose setup phase is in that cycle completes two cycles later, after its one wait state.
-Arrival stamps count from zero in that cycle (see `Ordering`_).
+port, ``coh_rsp_ready_o``, ``coh_snp_ready_o`` and, on a dual die, ``fwd_req_ready_o`` and
+``fwd_rsp_ready_o`` are low in that cycle and rise at its end. They are high in the second cycle
+after reset, so an address or message presented in the first cycle stays valid, as the handshake
+rule requires, and is taken at the end of the second. A port takes W beats only after their AW, so
+WREADY rises later. An APB transfer whose setup phase is in that cycle completes two cycles later,
+after its one wait state. Arrival stamps count from zero in that cycle (see `Ordering`_).
 
 ``wake_o`` is all ones while ``rst_ni`` is low and in the first cycle after reset, and it then
 follows the wake rules. ``fwd_wake_o`` stays low in that cycle. Every status word reads RESET from
