@@ -6,7 +6,7 @@ THREADS ?= 2
 SET_BYTES ?= 1073741824
 BUILD ?= $(abspath $(CURDIR)/../build/model)
 
-MODELS := coh_messages mem_pipeline
+MODELS := coh_messages mem_pipeline fwd_link
 
 # Copies with one constant changed. Each must fail with the message given.
 VARIANTS := coh_messages_split mem_pipeline_dr04 mem_pipeline_dr05 mem_pipeline_dr07 \
@@ -39,7 +39,38 @@ mem_pipeline_witness_dr05_EXPECT := witness case reached
 mem_pipeline_witness_dr07_EDIT := s/WITNESS: 0;/WITNESS: 7;/
 mem_pipeline_witness_dr07_EXPECT := witness case reached
 
-.PHONY: all dqueue clean
+FWD_VARIANTS := fwd_link_ready_sync fwd_link_requester_hold fwd_link_home_hold \
+                fwd_link_level_sync fwd_link_flush fwd_link_expire fwd_link_one_level \
+                fwd_link_answer_state fwd_link_early_wake fwd_link_fifo_depth
+VARIANTS += $(FWD_VARIANTS)
+
+fwd_link_ready_sync_EDIT := s/READY_LOW_THEN_HIGH: false;/READY_LOW_THEN_HIGH: true;/
+fwd_link_ready_sync_EXPECT := link settles and drains
+fwd_link_requester_hold_EDIT := s/REQUESTER_HOLDS_ALIVE: true;/REQUESTER_HOLDS_ALIVE: false;/
+fwd_link_requester_hold_EXPECT := answer to a free forward-table entry\|peer wake
+fwd_link_home_hold_EDIT := s/HOME_HOLDS_ALIVE: true;/HOME_HOLDS_ALIVE: false;/
+fwd_link_home_hold_EXPECT := no lock or node of a dead life
+fwd_link_level_sync_EDIT := s/REQUESTER_HOLDS_ALIVE: true;/REQUESTER_HOLDS_ALIVE: false;/; \
+  s/HOME_HOLDS_ALIVE: true;/HOME_HOLDS_ALIVE: false;/; \
+  s/READY_LOW_THEN_HIGH: false;/READY_LOW_THEN_HIGH: true;/; \
+  s/SYNC_BOTH_SIDES: false;/SYNC_BOTH_SIDES: true;/
+fwd_link_level_sync_EXPECT := no lock or node of a dead life
+fwd_link_flush_EDIT := s/HOME_FLUSHES: true;/HOME_FLUSHES: false;/
+fwd_link_flush_EXPECT := no lock or node of a dead life
+fwd_link_expire_EDIT := s/EXPIRE_AT_FLAG: true;/EXPIRE_AT_FLAG: false;/
+fwd_link_expire_EXPECT := peer node of a dead life granted after peer-down
+fwd_link_one_level_EDIT := s/TWO_LEVELS: true;/TWO_LEVELS: false;/; \
+  s/REQUESTER_HOLDS_ALIVE: true;/REQUESTER_HOLDS_ALIVE: false;/; \
+  s/HOME_HOLDS_ALIVE: true;/HOME_HOLDS_ALIVE: false;/; s/TRAFFIC: true;/TRAFFIC: false;/
+fwd_link_one_level_EXPECT := more clean-ups than resets
+fwd_link_answer_state_EDIT := s/STATE_IN_ANSWER: true;/STATE_IN_ANSWER: false;/
+fwd_link_answer_state_EXPECT := one wait per thread
+fwd_link_early_wake_EDIT := s/KEEP_EARLY_WAKE: true;/KEEP_EARLY_WAKE: false;/
+fwd_link_early_wake_EXPECT := peer-busy matches an open acquire
+fwd_link_fifo_depth_EDIT := s/FIFO_DEPTH: 2;/FIFO_DEPTH: 1;/
+fwd_link_fifo_depth_EXPECT := answer FIFO overflow
+
+.PHONY: all dqueue fwd clean
 .SECONDARY:
 
 all: $(MODELS:%=$(BUILD)/%.passed) $(VARIANTS:%=$(BUILD)/%.failed)
@@ -49,6 +80,9 @@ all: $(MODELS:%=$(BUILD)/%.passed) $(VARIANTS:%=$(BUILD)/%.failed)
 mem_pipeline_dqueue_EDIT := s/D_EXTRA: 0;/D_EXTRA: 1;/
 
 dqueue: $(BUILD)/mem_pipeline_dqueue.passed
+
+# The forwarding model and its fault copies alone
+fwd: $(BUILD)/fwd_link.passed $(FWD_VARIANTS:%=$(BUILD)/%.failed)
 
 $(BUILD):
 	mkdir -p $@
@@ -61,6 +95,10 @@ $(BUILD)/coh_messages_%.m: coh_messages.m | $(BUILD)
 	! cmp -s $< $@
 
 $(BUILD)/mem_pipeline_%.m: mem_pipeline.m | $(BUILD)
+	sed '$($(notdir $(basename $@))_EDIT)' $< > $@
+	! cmp -s $< $@
+
+$(BUILD)/fwd_link_%.m: fwd_link.m | $(BUILD)
 	sed '$($(notdir $(basename $@))_EDIT)' $< > $@
 	! cmp -s $< $@
 
