@@ -39,29 +39,31 @@ mem_pipeline_witness_dr05_EXPECT := witness case reached
 mem_pipeline_witness_dr07_EDIT := s/WITNESS: 0;/WITNESS: 7;/
 mem_pipeline_witness_dr07_EXPECT := witness case reached
 
-FWD_VARIANTS := fwd_link_ready_sync fwd_link_requester_hold fwd_link_home_hold \
-                fwd_link_level_sync fwd_link_flush fwd_link_expire fwd_link_one_level \
-                fwd_link_answer_state fwd_link_early_wake fwd_link_fifo_depth
+FWD_VARIANTS := fwd_link_spec_levels fwd_link_plan_levels fwd_link_plan_short \
+                fwd_link_requester_hold fwd_link_home_hold fwd_link_flush fwd_link_expire \
+                fwd_link_one_level fwd_link_answer_state fwd_link_early_wake fwd_link_fifo_depth
 VARIANTS += $(FWD_VARIANTS)
 
-fwd_link_ready_sync_EDIT := s/READY_LOW_THEN_HIGH: false;/READY_LOW_THEN_HIGH: true;/
-fwd_link_ready_sync_EXPECT := link settles and drains
+NO_HOLD := s/REQUESTER_HOLDS_ALIVE: true;/REQUESTER_HOLDS_ALIVE: false;/; \
+  s/HOME_HOLDS_ALIVE: true;/HOME_HOLDS_ALIVE: false;/
+PLAN_LEVELS := s/SPEC_LINK_RULES: true;/SPEC_LINK_RULES: false;/
+
+fwd_link_spec_levels_EDIT := $(NO_HOLD)
+fwd_link_spec_levels_EXPECT := no lock or node of a dead life
+fwd_link_plan_levels_EDIT := $(PLAN_LEVELS)
+fwd_link_plan_levels_EXPECT := link settles and drains
+fwd_link_plan_short_EDIT := $(PLAN_LEVELS); $(NO_HOLD)
+fwd_link_plan_short_EXPECT := no lock or node of a dead life
 fwd_link_requester_hold_EDIT := s/REQUESTER_HOLDS_ALIVE: true;/REQUESTER_HOLDS_ALIVE: false;/
-fwd_link_requester_hold_EXPECT := answer to a free forward-table entry\|peer wake
+fwd_link_requester_hold_EXPECT := answer to a free forward-table entry
 fwd_link_home_hold_EDIT := s/HOME_HOLDS_ALIVE: true;/HOME_HOLDS_ALIVE: false;/
 fwd_link_home_hold_EXPECT := no lock or node of a dead life
-fwd_link_level_sync_EDIT := s/REQUESTER_HOLDS_ALIVE: true;/REQUESTER_HOLDS_ALIVE: false;/; \
-  s/HOME_HOLDS_ALIVE: true;/HOME_HOLDS_ALIVE: false;/; \
-  s/READY_LOW_THEN_HIGH: false;/READY_LOW_THEN_HIGH: true;/; \
-  s/SYNC_BOTH_SIDES: false;/SYNC_BOTH_SIDES: true;/
-fwd_link_level_sync_EXPECT := no lock or node of a dead life
 fwd_link_flush_EDIT := s/HOME_FLUSHES: true;/HOME_FLUSHES: false;/
 fwd_link_flush_EXPECT := no lock or node of a dead life
 fwd_link_expire_EDIT := s/EXPIRE_AT_FLAG: true;/EXPIRE_AT_FLAG: false;/
 fwd_link_expire_EXPECT := peer node of a dead life granted after peer-down
-fwd_link_one_level_EDIT := s/TWO_LEVELS: true;/TWO_LEVELS: false;/; \
-  s/REQUESTER_HOLDS_ALIVE: true;/REQUESTER_HOLDS_ALIVE: false;/; \
-  s/HOME_HOLDS_ALIVE: true;/HOME_HOLDS_ALIVE: false;/; s/TRAFFIC: true;/TRAFFIC: false;/
+fwd_link_one_level_EDIT := s/TWO_LEVELS: true;/TWO_LEVELS: false;/; s/TRAFFIC: true;/TRAFFIC: false;/; \
+  $(PLAN_LEVELS); $(NO_HOLD)
 fwd_link_one_level_EXPECT := more clean-ups than resets
 fwd_link_answer_state_EDIT := s/STATE_IN_ANSWER: true;/STATE_IN_ANSWER: false;/
 fwd_link_answer_state_EXPECT := one wait per thread

@@ -15,13 +15,14 @@ const
   -- false lets alive rise as soon as a reset of that side ends, however short
   REQUESTER_HOLDS_ALIVE: true;
   HOME_HOLDS_ALIVE: true;
-  -- true makes a requester forward after its own reset only once it has seen the
-  -- peer's ready low and then high while out of reset
-  READY_LOW_THEN_HIGH: false;
-  -- true discards fwd rsp and fwd wake at the requester, and forwarded commands at
-  -- the home, until the side has seen the peer's ready low and then high after its
-  -- own reset
-  SYNC_BOTH_SIDES: false;
+  -- true takes the link rules of the specification: ready is low while the peer's
+  -- alive is seen low, the link is up while both readies are high and the peer's
+  -- ready has been seen low since the own reset, and a side drops every message
+  -- that arrives while its link is down. false takes the rules of the plan: ready
+  -- pulses low once at a fall of the peer's alive, a requester forwards after its own
+  -- reset once it has seen the peer's ready low and then high, and the home stalls
+  -- forwarded commands during its clean-up.
+  SPEC_LINK_RULES: true;
   -- false leaves the peer nodes eligible for a grant until the clean-up drops them
   EXPIRE_AT_FLAG: true;
   -- false starts the home's clean-up at once, without flag, flush or wait for S1
@@ -288,6 +289,27 @@ begin
   endif;
 end;
 
+-- READY LEVELS
+procedure requester_ready_update();
+var target: boolean;
+begin
+  target := req.alive & (!SPEC_LINK_RULES | req.peer_alive);
+  if target != req.ready then
+    req.ready := target;
+    send_level(up, READY, target);
+  endif;
+end;
+
+procedure home_ready_update();
+var target: boolean;
+begin
+  target := home.alive & !home.peer_down & (!SPEC_LINK_RULES | home.peer_alive);
+  if target != home.ready then
+    home.ready := target;
+    send_level(down, READY, target);
+  endif;
+end;
+
 -- Every clean-up answers one reset of the other side, so the link settles.
 procedure count_cleanup();
 begin
@@ -325,10 +347,7 @@ begin
     drop_peer_nodes();
     if home.holder = HOLD_PEER then hand_off(); endif;
   endif;
-  if home.ready then
-    home.ready := false;
-    send_level(down, READY, false);
-  endif;
+  home_ready_update();
 end;
 
 -- REQUESTER CLEAN-UP
@@ -351,7 +370,7 @@ begin
   endfor;
   mark_home_stale();
   -- ready falls for at least a cycle
-  if req.ready then
+  if req.ready & !SPEC_LINK_RULES then
     send_level(up, READY, false);
     send_level(up, READY, true);
   endif;
@@ -421,7 +440,12 @@ end;
 -- REQUESTER: THREADS
 function link_usable(): boolean;
 begin
-  return req.alive & req.peer_ready & (req.synced | !READY_LOW_THEN_HIGH);
+  return req.alive & req.ready & req.peer_ready & req.synced;
+end;
+
+function home_link_up(): boolean;
+begin
+  return home.alive & (!SPEC_LINK_RULES | (home.ready & home.peer_ready & home.synced));
 end;
 
 ruleset t: thread_t; c: command_t; e: entry_t do
@@ -522,12 +546,13 @@ begin
     endif;
     if HOME_HOLDS_ALIVE & !it.level then send_level(up, MARK, false); endif;
     req.peer_alive := it.level;
+    requester_ready_update();
   case READY:
     if !TWO_LEVELS & req.peer_ready & !it.level & req.alive then
       requester_sees_fall();
     endif;
     req.peer_ready := it.level;
-    if req.alive & (READY_LOW_THEN_HIGH | SYNC_BOTH_SIDES) then
+    if req.alive then
       if !it.level then
         req.seen_low := true;
       elsif req.seen_low then
@@ -537,8 +562,8 @@ begin
   else
     if !req.alive then
       cover "requester in reset drops an item" true;
-    elsif SYNC_BOTH_SIDES & !req.synced then
-      -- discarded
+    elsif SPEC_LINK_RULES & !link_usable() then
+      -- dropped
     elsif it.kind = FWD_RSP then
       requester_takes_answer(it);
     else
@@ -550,7 +575,7 @@ end;
 -- HOME: LINK INPUTS
 function home_stalls(): boolean;
 begin
-  return home.alive & (home.intake.valid | home.peer_down);
+  return home.alive & (home.intake.valid | (home.peer_down & !SPEC_LINK_RULES));
 end;
 
 ruleset i: wire_index_t do
@@ -572,12 +597,13 @@ ruleset i: wire_index_t do
       endif;
       if REQUESTER_HOLDS_ALIVE & !it.level then send_level(down, MARK, false); endif;
       home.peer_alive := it.level;
+      home_ready_update();
     case READY:
       if !TWO_LEVELS & home.peer_ready & !it.level & home.alive then
         home_sees_fall();
       endif;
       home.peer_ready := it.level;
-      if home.alive & SYNC_BOTH_SIDES then
+      if home.alive & SPEC_LINK_RULES then
         if !it.level then
           home.seen_low := true;
         elsif home.seen_low then
@@ -587,8 +613,8 @@ ruleset i: wire_index_t do
     case FWD_REQ:
       if !home.alive then
         cover "home in reset drops an item" true;
-      elsif SYNC_BOTH_SIDES & !home.synced then
-        -- discarded
+      elsif !home_link_up() then
+        -- dropped
       else
         home.intake.valid := true;
         home.intake.item := it;
@@ -659,7 +685,7 @@ begin
 end;
 
 rule "home sends an answer"
-  home.alive & home.fifo_count > 0
+  home_link_up() & home.fifo_count > 0
 ==>
 begin
   push(down, home.fifo[0]);
@@ -728,8 +754,7 @@ rule "clean-up done"
 ==>
 begin
   home.peer_down := false;
-  home.ready := true;
-  send_level(down, READY, true);
+  home_ready_update();
 end;
 
 -- RESETS
@@ -744,10 +769,7 @@ begin
   drop_in_flight(up);
   drop_in_flight(down);
   req.alive := false;
-  if req.ready then
-    req.ready := false;
-    send_level(up, READY, false);
-  endif;
+  requester_ready_update();
   send_level(up, ALIVE, false);
 end;
 
@@ -758,12 +780,9 @@ begin
   drop_in_flight(up);
   drop_in_flight(down);
   req.alive := true;
-  req.ready := true;
   send_level(up, ALIVE, true);
-  send_level(up, READY, true);
-  if READY_LOW_THEN_HIGH | SYNC_BOTH_SIDES then
-    req.seen_low := !req.peer_ready;
-  endif;
+  requester_ready_update();
+  req.seen_low := !req.peer_ready;
 end;
 
 rule "home enters reset"
@@ -776,10 +795,7 @@ begin
   drop_in_flight(up);
   drop_in_flight(down);
   home.alive := false;
-  if home.ready then
-    home.ready := false;
-    send_level(down, READY, false);
-  endif;
+  home_ready_update();
   send_level(down, ALIVE, false);
 end;
 
@@ -790,12 +806,9 @@ begin
   drop_in_flight(up);
   drop_in_flight(down);
   home.alive := true;
-  home.ready := true;
   send_level(down, ALIVE, true);
-  send_level(down, READY, true);
-  if SYNC_BOTH_SIDES then
-    home.seen_low := !home.peer_ready;
-  endif;
+  home_ready_update();
+  home.seen_low := !home.peer_ready;
 end;
 
 rule "resets stop"
