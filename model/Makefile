@@ -49,15 +49,15 @@ NO_HOLD := s/REQUESTER_HOLDS_ALIVE: true;/REQUESTER_HOLDS_ALIVE: false;/; \
 PLAN_LEVELS := s/SPEC_LINK_RULES: true;/SPEC_LINK_RULES: false;/
 
 fwd_link_spec_levels_EDIT := $(NO_HOLD)
-fwd_link_spec_levels_EXPECT := no lock or node of a dead life
+fwd_link_spec_levels_EXPECT := no lock or node of a dead life\|answer to a free forward-table entry
 fwd_link_plan_levels_EDIT := $(PLAN_LEVELS)
 fwd_link_plan_levels_EXPECT := link settles and drains
 fwd_link_plan_short_EDIT := $(PLAN_LEVELS); $(NO_HOLD)
-fwd_link_plan_short_EXPECT := no lock or node of a dead life
+fwd_link_plan_short_EXPECT := no lock or node of a dead life\|answer to a free forward-table entry
 fwd_link_requester_hold_EDIT := s/REQUESTER_HOLDS_ALIVE: true;/REQUESTER_HOLDS_ALIVE: false;/
-fwd_link_requester_hold_EXPECT := answer to a free forward-table entry
+fwd_link_requester_hold_EXPECT := answer to a free forward-table entry\|no lock or node of a dead life\|peer wake
 fwd_link_home_hold_EDIT := s/HOME_HOLDS_ALIVE: true;/HOME_HOLDS_ALIVE: false;/
-fwd_link_home_hold_EXPECT := no lock or node of a dead life
+fwd_link_home_hold_EXPECT := no lock or node of a dead life\|answer to a free forward-table entry
 fwd_link_flush_EDIT := s/HOME_FLUSHES: true;/HOME_FLUSHES: false;/
 fwd_link_flush_EXPECT := no lock or node of a dead life
 fwd_link_expire_EDIT := s/EXPIRE_AT_FLAG: true;/EXPIRE_AT_FLAG: false;/

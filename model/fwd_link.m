@@ -186,7 +186,7 @@ begin
   return exists i: wire_index_t do i < w.count & w.items[i].kind = ALIVE & !w.items[i].level endexists;
 end;
 
--- GHOST MARKING
+-- CHECKER MARKING
 procedure mark_home_stale();
 begin
   if home.intake.valid then home.intake.item.stale := true; endif;
