@@ -3,12 +3,12 @@ Protocol models
 
 We checked the coherence protocol and the memory pipeline with two Murphi models
 before writing the coherence agent, and lock forwarding between two dies with a
-third before writing the link unit (see `Forwarding model`_). The message model (``model/coh_messages.m``)
-covers the unit, the home node and the four channels, with every operation done in
-one step. The pipeline model (``model/mem_pipeline.m``) runs stages T to W cycle by
-cycle with the line tracker, the op table and the line store. ``make model`` runs
-both with rumur, and then runs copies with one rule switched off, each of which
-must fail.
+third before writing the link unit (see `Forwarding model`_). The message model
+(``model/coh_messages.m``) covers the unit, the home node and the four channels, with
+every operation done in one step. The pipeline model (``model/mem_pipeline.m``) runs
+stages T to W cycle by cycle with the line tracker, the op table and the line store.
+``make model`` runs all three with rumur, and then runs copies with one rule switched
+off, each of which must fail.
 
 Message model
 -------------
@@ -526,8 +526,8 @@ with the link between them. The block is the same RTL on both dies, and the two
 directions of forwarding share only the alive and ready levels, so we model one
 direction. Every step of a side is atomic, and the model has no clock. A level or a
 message may therefore arrive at any time after it was sent, which is looser than the
-fixed latency L of the adapter. Every counterexample below was checked by hand
-against a fixed L.
+fixed latency L of the adapter. A pass therefore holds at every L, and we checked each
+new counterexample below by hand against a fixed L, except the one marked.
 
 ``make -C model fwd`` runs this model and its fault copies alone, and ``make model``
 runs them with the other two models.
@@ -546,8 +546,10 @@ What the model holds
   out at any time and then sends its wake.
 - Each direction is one in-order wire. The requester sends fwd req, alive and ready,
   and the home sends fwd rsp, fwd wake, alive and ready. The requester takes every
-  message. The home stalls fwd req while its intake is full, and then a later level
-  may pass the stalled command, as it does in the adapter.
+  message. The home stalls fwd req while its one-place intake is full, and a later
+  level may then pass the stalled command in the adapter. The specification has the
+  home take every message at once, so this stall only adds orders that the block never
+  shows.
 - Either side resets at any point, up to three resets in a run, with any length and
   back to back. A rule that stops all further resets can fire in any state, so the
   future without resets is checked from every state. The adapter drops every message in
@@ -736,12 +738,14 @@ every bit-15 command is refused with PeerDown. The specification's rule that rea
 low while the peer's alive is seen low fixes this, because B's ready then stays low
 until A's alive is high again. Test: ``dual_long_reset``.
 
-Requester resets in a row (specification's rules, only the home's alive held,
-``fwd_link_requester_hold``). After three resets of A, an answer of a command that A's
-previous life forwarded reaches a free forward-table entry of its next life. The trace
-depends on a level arriving late against another, and we have not worked out whether a
-fixed L allows it. The requester's alive hold removes it. Test:
-``dual_double_requester_reset``.
+Short requester reset after a clean-up (specification's rules, only the home's alive
+held, ``fwd_link_requester_hold``). B has just cleaned up after an earlier reset of A
+and its ready rise is still on the way when A is reset again for a short time. A's new
+life sees B's ready low and then high, so its link comes up, and an answer that B sent
+before it saw the second reset reaches a free forward-table entry. The trace depends
+on a level arriving late against another, and we have not worked out whether a fixed
+L allows it (this is the case not checked by hand). The requester's alive hold removes
+it. Test: ``dual_double_requester_reset``.
 
 The copies for LF-01 to LF-04 and for the rule that peer nodes expire at the flag show
 the review's cases again. LF-02 (``fwd_link_flush``): a forwarded ACQUIRE waits in
