@@ -626,7 +626,9 @@ Results
 
 The whole ``make -C model fwd`` target, with every copy below failing as expected, took
 184 s at a load average of about 13, most of it in the two copies that explore more
-than 200,000 states. The rest of ``make model`` was not run with this model in it.
+than 200,000 states. The rest of ``make model`` was not run with this model in it. A
+copy that allows four resets in a run, run once by hand, found no error in 437,751
+states and 38 s.
 
 Each copy changes the rules as given and must fail with the error shown. The
 checker runs on two threads, so a copy that breaks more than one check may report
