@@ -848,7 +848,9 @@ command is accepted, it takes the presented command with the oldest stamp (equal
 order, and a home's link intake after port 3, see `Home`_) and presents it to the lock engine, or to
 the barrier unit for ARRIVE, in the next cycle. With no contention and no hold, the command is
 accepted in cycle d + 2. The lane presents one command at a time, so a held command also holds every
-command behind it.
+command behind it. On a dual-die configuration a port whose presented command is a bit-15 command
+is not a candidate in a cycle in which no forward-table entry is free (see `Requester`_), and the
+lane then takes the oldest command of the other sources.
 
 Acceptance is the handshake at the input of the lock engine or barrier unit. It is the point from
 which every sync timing rule counts, and it is observable as
@@ -856,9 +858,8 @@ which every sync timing rule counts, and it is observable as
 ``u_barrier.cmd_valid_i && u_barrier.cmd_ready_o`` (command in ``cmd_i``). Because the lane and
 the holds in `Holds before acceptance`_ are exact, the acceptance order and cycle of every sync
 command can be predicted. Nothing on the sync lane is free. On a dual-die configuration the
-testbench takes two things from observation points instead: the acceptance of a revocation, and
-that of a bit-15 command held for a forward-table entry while a bit-15 status read is open (see
-`Lock forwarding between dies`_).
+testbench takes the acceptance cycles of the revocations of a home clean-up from their observation
+point, and every other acceptance follows from them (see `Home clean-up`_).
 
 Sync commands and memory operations are not ordered with each other. A thread that writes shared
 data and then releases a lock must wait for the write's B before it sends RELEASE.
@@ -1092,14 +1093,14 @@ status read in the sync aperture. Software can read any word over APB (see `Regi
      - 0
      - 0
 
-"kind" is 1 for ACQUIRE_SHARED (or ARRIVE in the barrier column), "hold" is 1 when the released
-hold was a reader hold, and S1 is the cycle after acceptance. The error field is zero in every
-row except the last. When a wake and an immediate write (from S1 or an ARRIVE) would take effect
-in the same cycle for one thread, the status shows the wake's value. Two immediate writes never
-take effect in the same cycle, because the sync lane hands on one command per cycle, S1 handles
-one command or moved node per cycle, and both units make a command's status visible two cycles
-after its acceptance. "The lock the node is on" is the condition variable while the node waits
-on it, and the mutex from the visit that moves it on.
+"kind" is 1 for ACQUIRE_SHARED (or ARRIVE in the barrier column), "hold" is 1 when the released hold
+was a reader hold, and S1 is the cycle after acceptance. The error field is zero in every row except
+the rejected-command row. When a wake and an immediate write (from S1 or an ARRIVE) would take
+effect in the same cycle for one thread, the status shows the wake's value. Two immediate writes
+never take effect in the same cycle, because the sync lane hands on one command per cycle, S1
+handles one command or moved node per cycle, and both units make a command's status visible two
+cycles after its acceptance. "The lock the node is on" is the condition variable while the node
+waits on it, and the mutex from the visit that moves it on.
 
 Responses and rejected commands
 -------------------------------
@@ -1171,7 +1172,7 @@ counts as waiting too (see `One wait per thread across the package`_).
    * - 12
      - SyncErrPeerReset
      - No command is rejected with it. It is the code of the PEER capture of a clean-up, which counts the
-       bit-15 commands answered with SLVERR (see `Requester clean-up`_).
+       forward-table entries that the requester's clean-up answered (see `Requester clean-up`_).
 
 Code 0 (SyncErrNone) means no error.
 
@@ -1335,7 +1336,8 @@ u. S1 works on the lock of its command, on the mutex for a moved node and in the
 of a WAIT, and on the condition variable in the second S1 cycle of a WAIT. The unlinker removes the candidate whose thread has an
 ACQUIRE, ACQUIRE_SHARED or WAIT held at S0 by the own-node rule in u (see below) when there is
 one, and otherwise the lowest-numbered candidate. The removal is seen from u + 1. It
-sends no wake.
+sends no wake. On a dual die a home changes this order while its peer-down flag is set (see
+`Home clean-up`_).
 
 When the unlinker removes the first node of a reader-writer lock that readers hold with no
 hand-off in progress, and the new first node is a reader, a hand-off starts in cycle u as if the
@@ -1369,14 +1371,12 @@ command is accepted in the first cycle in which none applies.
 - Second WAIT cycle. The lock engine accepts no command in the cycle after a WAIT's acceptance.
 - Requeue. In a cycle in which S0 takes a moved node (the cycle after each visit that moves a
   node), the sync lane hands on no command, to the lock engine or to the barrier unit.
-- Revocation. While the revoke slot of a home clean-up presents a revocation, the sync lane hands
-  on no command, to the lock engine or to the barrier unit. The slot ranks below the requeue slot
-  (see `Home clean-up`_).
-- Forward table. A bit-15 command is held while every forward-table entry is in use (see
-  `Requester`_). Of the cases above, only the second WAIT cycle, the requeue and the revocation
-  apply to a bit-15 command at the requester, because it starts no walk and reads no lock there.
+- Revocation. In a cycle in which S0 accepts a revocation of a home clean-up, the sync lane hands
+  on no command, to the lock engine or to the barrier unit (see `Home clean-up`_).
 
-A forwarded command at its home is held exactly as a local command of its node.
+Of these cases only the second WAIT cycle, the requeue and the revocation apply to a bit-15 command
+at the requester, and a bit-15 command in S0 or S1 there causes none of them for another command
+(see `Requester`_). A forwarded command at its home is held exactly as a local command of its node.
 
 Commands that meet on one lock
 ------------------------------
@@ -1673,9 +1673,10 @@ fields changed:
        Zero on a single die.
 
 The two instances must agree: the ``peer_threads`` of each equals the ``num_threads`` of the other,
-both have the same F (1 to 16, because a tag has ``FwdTagWidth`` bits), and ``num_threads`` +
-``peer_threads`` is at most 256. Both run from one clock, and both see the same ``timebase_i`` value
-in each cycle. A deadline therefore names the same cycle at both homes.
+both have the same F (1 to 16, because a tag has ``FwdTagWidth`` bits), and each of
+``num_threads`` and ``peer_threads`` is at most 128, because a thread number has 7 bits. Both run
+from one clock, and both see the same ``timebase_i`` value in each cycle. A deadline therefore
+names the same cycle at both homes.
 
 At the home, peer thread t owns node ``num_threads + t``. Every structure indexed by node grows to
 both sets: waiter nodes, deadline comparators, reader sets, status words and wake vectors. At
@@ -1781,9 +1782,10 @@ Requester
 ---------
 
 A command with offset bit 15 set (a bit-15 command) travels through its port and the sync lane like
-any sync command, and the local lock engine accepts it at S0 in its arrival order. It is held there
-only as `Holds before acceptance`_ gives for bit-15 commands. At S1 it runs only these checks, in
-this order:
+any sync command, except that the lane takes it only when a forward-table entry is free (see below).
+The local lock engine accepts it at S0. It is held there only by the second WAIT cycle of a WAIT
+that runs at this instance, by a requeue taking S0 and by the acceptance of a revocation. It has
+one S1 cycle, whatever its kind, and at S1 it runs only these checks, in this order:
 
 .. list-table:: Checks of a bit-15 command at the requester
    :header-rows: 1
@@ -1804,38 +1806,50 @@ reads ERROR with the code and the lock number from S1 + 1, and it is captured in
 thread as source and the lock number as address. Otherwise S1 passes it to the link, which sends it
 on fwd req with its forward-table entry as tag, and its done comes with its answer as given below.
 Its lock number is a lock of the peer die, and a bit-15 command does not read or change a lock of
-this instance. It writes no status word here unless it is rejected, starts no walk, does not count
-for the walker guarantee, and names no lock of this instance for the busy rule or for the unlinker,
-whether it is presented at S0 or in S1.
+this instance. It writes no status word here unless it is rejected, starts no walk, and names no
+lock of this instance for the busy rule or for the unlinker. Whether it is presented at S0 or in
+S1, it causes no hold of `Holds before acceptance`_ for another command. It does not count for the
+walker guarantee, the semaphore post, the moves or the second WAIT cycle, whatever its kind and
+index. The one hold that it causes is that of an ARRIVE of its own thread (see `Barriers`_).
 
 Forwarded commands leave on fwd req in the order of their S1 cycles. Forwarded status reads take any
 place between them. The cycles from S1 to the handshake on fwd req are not specified.
 
 The forward table has F entries, and each open message holds one. A bit-15 command takes an entry in
-the cycle in which S0 accepts it, and a bit-15 status read takes one when the link takes it from its
-port. An entry whose answer is taken on fwd rsp in cycle c is free again from c + 2. One whose
-command S1 rejects in cycle s is free from s + 1, and one that the requester's clean-up answers is
-free from the cycle after the clean-up. A bit-15 command is held at S0 while every entry is in use,
-and S0 goes first when it and a read want the last free entry in one cycle. Because each entry is
-also a credit for the home's answer FIFO, the home never waits for room for an answer. The cycle in
-which the link takes a read from its port is not visible. The testbench therefore predicts this hold
-only while no bit-15 status read is open, and otherwise takes the acceptance cycle from the
-observation point.
+the cycle in which the sync lane takes it from its port, whether the link is up or not. A port
+whose presented command is a bit-15 command is not a candidate of the lane in a cycle in which no
+entry is free, and the lane takes the oldest command of the other sources instead. Commands behind
+it at its own port wait with it. Nothing waits at S0 for an entry, so a stall of fwd rsp stops
+only bit-15 commands and the commands behind them at their ports, and the home's intake always
+drains.
+
+A bit-15 status read whose AR handshake is in cycle r wants an entry from r + 1 while the link is
+up. In each cycle the lane is served first, and then the waiting reads in the order of their AR
+handshakes, equal cycles in port order. A read therefore takes the last free entry only in a cycle
+in which the lane takes no bit-15 command. An entry whose answer is taken on fwd rsp in cycle c is
+free again from c + 2. One whose command S1 rejects in cycle s is free from s + 1, and one that the
+requester's clean-up answers is free from f + 2. An entry taken in cycle c is in use from c + 1.
+Because each entry is also a credit for the home's answer FIFO, the home never waits for room for
+an answer.
 
 The answer taken on fwd rsp in cycle c is the command's done in cycle c + 1. B is OKAY when
 ``error`` is clear and SLVERR when it is set, and it leaves through the response slot that the
 command took at its port, at the earliest in cycle c + 2. The requester writes no status word and
 captures nothing for an answer. A command rejected at the home was captured there.
 
-A status read with offset bit 15 set has the form of any status read. While the link is up it is
-forwarded, and its R beat carries the answer's status word in all four 32-bit lanes with RRESP OKAY.
-The word is one that the thread's status word at the home held in some cycle from the read's
-handshake on fwd req at the home to its answer's handshake on fwd rsp at the home. When the link is
-down in every cycle from the read's AR handshake to its R handshake, the read is not forwarded,
-takes no entry and returns zero, which is the RESET word, with RRESP OKAY. When the link changes in
-that window either answer is allowed. A read whose entry is open at the requester's clean-up returns
-RDATA zero with RRESP SLVERR. A read from a thread number at or above ``num_threads`` returns zero
-and is not forwarded, as a local status read does.
+A status read with offset bit 15 set has the form of any status read, and it has one of three
+outcomes:
+
+- A read that takes an entry is forwarded, and unless the requester's clean-up answers it, its R
+  beat carries the answer's status word in all four 32-bit lanes with RRESP OKAY. The word is one
+  that the thread's status word at the home held in some cycle from the read's handshake on fwd req
+  at the home to its answer's handshake on fwd rsp at the home.
+- A read that finds the link down in r + 1, or that is still waiting for an entry when the link
+  goes down, takes no entry and returns zero, which is the RESET word, with RRESP OKAY.
+- A read whose entry the requester's clean-up answers returns RDATA zero with RRESP SLVERR.
+
+A read from a thread number at or above ``num_threads`` returns zero and is not forwarded, as a
+local status read does.
 
 Home
 ----
@@ -1849,9 +1863,12 @@ then the intake. With no contention and no hold, the command is accepted in cycl
 status reads do not enter the sync lane.
 
 From acceptance on, a forwarded command is a command of node ``num_threads + t`` and is handled as a
-local command: checks, holds, timing, status, hand-offs and wakes. It is seen at the lock engine's
-observation point with ``cmd_i.peer`` set. Commands from one requester therefore execute at the home
-in the order of their S1 cycles at the requester.
+local command: checks, holds, timing, status, hand-offs and wakes. At the home SyncErrBadThread
+compares the node number with ``num_threads`` + ``peer_threads``, so a forwarded command never fails
+it, because its requester has checked the thread against its own ``num_threads``. A command from a
+port is still checked against ``num_threads``. The command is seen at the lock engine's observation
+point with ``cmd_i.peer`` set. Commands from one requester therefore execute at the home in the
+order of their S1 cycles at the requester.
 
 At its done (S1, or the first S1 cycle of a WAIT) the home puts the answer into its answer FIFO. The
 answer carries the command's tag, ``error`` set when S1 rejected it, and the status word that S1
@@ -1910,17 +1927,23 @@ A thread waits on one thing at a time, on either die. The S1 checks of the home 
 nodes, and the requester therefore keeps a peer-busy bit for each of its threads.
 
 - A bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT that its S1 in cycle s passes to the link sets the bit,
-  which reads set from s + 1.
-- An answer taken in cycle c clears the bit from c + 2 when its status state is not WAITING.
-- An answer with state WAITING leaves the bit set, and the thread's ``fwd_wake_i`` pulse in a later
+  which reads set from s + 1, and its forward-table entry records that it set it.
+- From then on only the answer to that entry and the thread's ``fwd_wake_i`` pulses change the bit.
+  The answers to the thread's other entries leave it as it is.
+- When that answer is taken in cycle c with a status state other than WAITING, it clears the bit
+  from c + 2.
+- When it has state WAITING, the bit stays set, and the thread's ``fwd_wake_i`` pulse in a later
   cycle w clears it from w + 1, the cycle of the thread's ``wake_o`` pulse.
-- A ``fwd_wake_i`` pulse in a cycle w while the bit is set and the answer has not yet been taken
-  (the answer's cycle c is w or later) is remembered. The answer then clears the bit from c + 2,
-  whatever its state, and the pulse reaches ``wake_o`` in w + 1 as usual. A pulse in c + 1 after a
-  WAITING answer in c clears the bit from c + 2 by the rule above.
+- A ``fwd_wake_i`` pulse in a cycle w while the bit is set and that answer has not yet been taken
+  (its cycle c is w or later) is remembered. The answer then clears the bit from c + 2, whatever its
+  state, and the pulse reaches ``wake_o`` in w + 1 as usual. A pulse in c + 1 after a WAITING answer
+  in c clears the bit from c + 2 by the rule above.
 - The requester's clean-up clears every bit (see `Requester clean-up`_).
 
-Bit-15 RELEASE, SIGNAL and BROADCAST never set the bit.
+Bit-15 RELEASE, SIGNAL and BROADCAST and bit-15 status reads never set the bit, and their answers
+never clear it. While the bit is set, every ``fwd_wake_i`` pulse of the thread belongs to the
+command that set it, because the home wakes a peer node only at the end of a wait and the thread
+can't start a second one.
 
 A thread is peer-busy in each cycle in which its bit reads set. A command of a peer-busy thread is
 rejected with SyncErrThreadWaiting: a local lock command at S1, a bit-15 command at S1 at the
@@ -1971,15 +1994,18 @@ the home clean-up has ended joins the one in progress.
 Requester clean-up
 ~~~~~~~~~~~~~~~~~~
 
-In cycle f + 1 the requester answers every open forward-table entry at once. A bit-15 command whose
-S1 was in f or earlier and whose answer was not taken by f gets B SLVERR, and an open read gets
-RDATA zero with RRESP SLVERR. No status word changes, and the commands are counted in the PEER
-capture of `Home clean-up`_ rather than captured one by one. A bit-15 command in S1 in f + 1 sees
-the link down and is rejected with SyncErrPeerDown. Every thread whose peer-busy bit would still be
-set in f + 2 without the clean-up gets one ``wake_o`` pulse in f + 2, and all peer-busy bits are
-clear from f + 2. A thread whose bit an answer taken in f clears therefore gets no pulse, and a
-thread whose forwarded ACQUIRE, ACQUIRE_SHARED or WAIT had no answer gets both the SLVERR and the
-pulse. Every entry open in f + 1 is free from f + 2.
+In cycle f + 1 the requester answers at once every forward-table entry whose answer was not taken
+by f and that belongs to a bit-15 command whose S1 was in f or earlier or to a status read. The
+command gets B SLVERR, and the read gets RDATA zero with RRESP SLVERR. No status word changes, and
+these answers are counted in the PEER capture of `Home clean-up`_ rather than captured one by one.
+The entries answered are free from f + 2. A bit-15 command whose S1 is in f + 1 or later sees the
+link down and is rejected with SyncErrPeerDown, and its entry is free from the cycle after that S1.
+
+Every thread whose peer-busy bit would still be set in f + 2 without the clean-up gets one
+``wake_o`` pulse in f + 2, unless a ``fwd_wake_i`` pulse of the thread has been remembered, because
+that wake has already reached ``wake_o``. All peer-busy bits are clear from f + 2. A thread whose
+bit an answer taken in f clears therefore gets no pulse, and a thread whose forwarded ACQUIRE,
+ACQUIRE_SHARED or WAIT had no answer gets the SLVERR and, unless its wake had come, the pulse.
 
 Home clean-up
 ~~~~~~~~~~~~~
@@ -1996,8 +2022,11 @@ whatever ``link_alive_i`` does meanwhile. While the flag is set:
 - ``fwd_wake_o`` is low from f + 1.
 - Every peer node counts as expired, whatever its deadline. No visit and no requeue grants it, a
   moved peer node is queued on the mutex already expired, it makes no TIMEOUT wake, and the unlinker
-  removes it as it removes any expired node (lowest node number first, which puts local nodes ahead
-  of peer nodes).
+  removes it as it removes any expired node.
+- The unlinker takes the lowest-numbered peer candidate ahead of every local candidate, the one of
+  the own-node rule included. It therefore removes a peer node in every cycle in which one is a
+  candidate and the walker count allows a removal, and local expired nodes can't delay the
+  clean-up.
 
 The clean-up starts in cycle g, the first cycle after f in which S1 holds no forwarded command (in
 neither S1 cycle of a WAIT), so g is f + 1, f + 2 or f + 3. A forwarded command accepted in f can
@@ -2012,18 +2041,21 @@ From g on, the home revokes the holds of peer nodes: each lock whose holder or w
 node, and each peer node in the reader set of a lock. A revocation acts as a RELEASE of that lock by
 that node without the checks. It starts a hand-off exactly when such a RELEASE would, and its wakes
 follow t + 4 + k from the cycle t in which S0 accepts it. It sends no done and no answer, writes no
-status word and is not captured, and it names its lock for the busy rule while it is presented and
-in S1. Semaphore units taken by peer threads are not returned, because a semaphore has no owner, and
-a condition variable holds nothing.
+status word and is not captured, and it names its lock for the busy rule while it waits in the slot
+and in S1. Semaphore units taken by peer threads are not returned, because a semaphore has no owner,
+and a condition variable holds nothing.
 
 The revocations are made in increasing lock order, and the readers of one lock in increasing node
 order, one at a time through the revoke slot. The slot feeds S0 below the requeue slot and ahead of
-the sync lane (see `Holds before acceptance`_), and a revocation obeys every S0 hold that a RELEASE
-obeys: the walker guarantee (a revocation in S1 counts as a RELEASE there), the cycle after a WAIT's
-acceptance, and a requeue taking S0. The slot presents each revocation within ``num_locks`` cycles
-of the previous one's acceptance, or of g for the first. Its exact cycles are not predicted. The
-testbench takes each acceptance from the observation point in `Performance targets`_ and checks the
-order and the holds.
+the sync lane. A revocation obeys every S0 hold that a RELEASE obeys: the walker guarantee (a
+revocation in S1 counts as a RELEASE there), the cycle after a WAIT's acceptance, and a requeue
+taking S0. The slot offers a revocation to S0 only in a cycle in which none of these holds applies,
+and S0 accepts it in that cycle. The sync lane hands on no command in exactly those cycles, and a
+lane command is never held because a revocation waits. The slot has each revocation ready within
+``num_locks`` cycles of the previous one's acceptance, or of g for the first, and offers it in the
+first cycle from then on in which no hold applies. Because the ready cycle is not predicted, the
+testbench takes each acceptance from the observation point in `Performance targets`_, checks the
+order and that no hold applied in that cycle, and predicts every other acceptance from them.
 
 The clean-up ends in the first cycle e at or after g in which no peer node is linked, in the requeue
 slot or in a requeue S1, no lock has a peer holder, writer or reader, and no revocation is waiting
@@ -2031,12 +2063,16 @@ or in S1. The flag is clear from e + 1, and ``link_ready_o`` rises in e + 2 when
 was high in e + 1. A fall of the peer's alive in e itself sets the flag again in e + 1 and starts a
 new clean-up.
 
+Local commands can still delay the end. A lock that S1 works on, or that has a hand-off or move in
+progress, offers no unlinker candidate, and a revocation waits while the walker guarantee holds it.
+No bound on the clean-up's length is therefore given under local sync traffic.
+
 The home captures one error in class PEER each time its flag is set (see `Error capture`_).
 
 For example, die A is reset in cycles 1000 to 1004 with L = 8, so its alive is low in 1000 to 1005
 and B sees it low in 1008 to 1013. At B, node 130 (thread 2 of A) holds lock 7, an exclusive FIFO
 lock, and nodes 132 (thread 4 of A) and 9 are queued on it in that order. There is no other sync
-traffic, and the revoke slot happens to present its revocation so that S0 accepts it in 1012.
+traffic, and the revoke slot happens to have its revocation ready in 1012.
 
 .. list-table:: Example of a home clean-up at B
    :header-rows: 1
@@ -2048,12 +2084,12 @@ traffic, and the revoke slot happens to present its revocation so that S0 accept
      - f. S0 accepts a forwarded ACQUIRE of lock 7 by node 134 (thread 6 of A).
    * - 1009
      - Peer-down flag set, link down at B, answer FIFO emptied, ``link_ready_o`` low. S1 queues
-       node 134 behind node 9, already expired, and its answer is dropped. B's open forward-table
-       entries get SLVERR. Node 132 is expired but not an unlinker candidate, because S1 works
-       on lock 7.
+       node 134 behind node 9, already expired, and its answer is dropped. The requester
+       clean-up at B answers its open entries with SLVERR. Node 132 is expired but not an
+       unlinker candidate, because S1 works on lock 7.
    * - 1010
      - g. The peer status words are set to RESET, read from 1011. The unlinker removes node 132.
-       B's peer-busy threads get their ``wake_o`` pulse.
+       B's peer-busy threads whose wake has not come get their ``wake_o`` pulse.
    * - 1011
      - The unlinker removes node 134.
    * - 1012
@@ -2081,10 +2117,10 @@ when it is up. Its forward table, peer-busy bits and intake are lost, and no B i
 command accepted before the reset.
 
 The other instance sees the alive fall L cycles after the reset began. As requester it answers its
-open entries with SLVERR and wakes its peer-busy threads. A thread that slept on a lock of the reset
-die therefore wakes, and a bit-15 status read returns RESET until the link is up again. As home it
-drops the reset die's nodes and revokes their holds, and its waiters of its own die are granted by
-the hand-offs that the revocations start.
+open entries with SLVERR and wakes each peer-busy thread whose wake has not come. A thread that
+slept on a lock of the reset die therefore wakes, and a bit-15 status read returns RESET until the
+link is up again. As home it drops the reset die's nodes and revokes their holds, and its waiters
+of its own die are granted by the hand-offs that the revocations start.
 
 The link is up again once both instances have cleaned up and each has seen the other's ready rise. A
 thread whose bit-15 command got SLVERR, or whose peer wait ended with a wake and a RESET status
@@ -2982,7 +3018,8 @@ Error capture
      - Clean-up after the peer's alive fell, once per setting of the peer-down flag
      - 12 (SyncErrPeerReset)
      - 0
-     - Bit-15 commands that the requester's clean-up answered with SLVERR
+     - Forward-table entries that the requester's clean-up answered in f + 1 (bit-15 commands
+       with B SLVERR and status reads with RRESP SLVERR), 0 to F
 
 .. list-table:: ACCESS and PROTOCOL codes
    :header-rows: 1
