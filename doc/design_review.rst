@@ -642,10 +642,12 @@ Lock forwarding between dies
 
 The plan for lock forwarding was reviewed before its text went into the interface specification,
 and the five cases LF-01 to LF-05 come from that review. Writing the specification turned up two
-more faults in the link levels, LF-06 and LF-07. Faults that a review of the specification finds
-are numbered on from LF-08. The tests named here are the directed dual-die tests that each case
-needs, and none of them is in the suite yet. Cases LF-02, LF-03 and LF-06 also belong in the
-forwarding protocol model.
+more faults in the link levels, LF-06 and LF-07. A fresh reviewer who had read only the requirements
+and the specification then found the nine faults LF-08 to LF-16. That reviewer also named the
+unlinker's order during a home clean-up as a gap without working a case, and LF-17 records the case
+and its fix. The tests named here are the directed dual-die tests that each case needs, and none of
+them is in the suite yet. Cases LF-02, LF-03, LF-06 and LF-08 also belong in the forwarding protocol
+model.
 
 .. list-table:: Lock forwarding faults and fixes
    :header-rows: 1
@@ -726,3 +728,97 @@ forwarding protocol model.
        and the reset side always sees it low after its reset ends.
      - ``dual_long_reset`` (each die held in reset for more than ten times L while the other's
        threads sleep on its locks)
+   * - LF-08
+     - high
+     - Both dies accept eight bit-15 commands each, filling both forward tables, and each then
+       presents a ninth. Held at S0, each ninth command holds the lane, so the other die's
+       forwarded commands wait in the intake for good and no entry ever frees. A long stall of
+       fwd rsp in one direction also stopped that die's local RELEASEs.
+     - A bit-15 command takes its entry when the sync lane takes it from its port, and a port
+       whose head is a bit-15 command is not a candidate of the lane while no entry is free. The
+       lane is served before waiting status reads. Nothing waits at S0 for an entry, so the
+       intake always drains.
+     - ``dual_table_full_both`` (both tables full with bit-15 commands on both dies, local
+       RELEASEs and hand-offs checked for exact timing meanwhile, with and without a fwd rsp
+       stall)
+   * - LF-09
+     - high
+     - Thread 5 holds a peer lock, and its bit-15 RELEASE and then a bit-15 ACQUIRE of another
+       peer lock pass S1. The IDLE answer of the RELEASE clears the peer-busy bit while the
+       ACQUIRE's WAITING answer is stalled, so a local ACQUIRE of thread 5 queues and the thread
+       waits on both dies.
+     - Each forward-table entry records whether its command set the bit, and only that
+       command's answer or its ``fwd_wake_i`` pulse clears it.
+     - ``dual_busy_answer_order`` (an IDLE answer taken while the WAITING answer of the same
+       thread is stalled, then a local ACQUIRE in each cycle around the stall)
+   * - LF-10
+     - high
+     - A forwarded ACQUIRE is granted, and its wake pulse arrives and reaches ``wake_o`` while
+       its answer is stalled. The home is then reset, and the requester clean-up pulses the
+       thread a second time for one wait.
+     - The clean-up pulses no thread whose ``fwd_wake_i`` pulse has been remembered.
+     - ``dual_cleanup_remembered_wake`` (home reset while a remembered wake waits for its
+       answer, and while a WAITING answer waits for its wake)
+   * - LF-11
+     - medium
+     - A revocation waited in the slot under the walker guarantee and held the sync lane from
+       the cycle it was presented. That cycle is not visible, so the acceptance of a local
+       command behind it could not be predicted.
+     - The slot offers a revocation to S0 only in a cycle in which no hold applies to it, and
+       the lane is held only in that acceptance cycle.
+     - ``dual_revoke_lane`` (peer reset with all walkers busy and local commands presented in
+       every cycle, each acceptance checked)
+   * - LF-12
+     - medium
+     - A local ACQUIRE right behind a bit-15 WAIT, a local WAIT behind a bit-15 SIGNAL, and a
+       semaphore RELEASE behind a bit-15 RELEASE of the same index each had two readings of
+       their acceptance cycle.
+     - A bit-15 command has one S1 cycle and causes no hold of the lock engine on another
+       command. Only the second WAIT cycle, a requeue and a revocation hold it, and it holds
+       only an ARRIVE of its own thread.
+     - ``dual_peer_holds`` (each bit-15 kind followed in the next cycle by every local kind,
+       the same index included)
+   * - LF-13
+     - medium
+     - ``num_threads`` 192 with ``peer_threads`` 64 met the rule of at most 256 threads, but
+       thread 150 does not fit the thread field, ``fwd_wake_i`` has 128 bits, and status
+       words past 128 overlap PeerStatus.
+     - Each of ``num_threads`` and ``peer_threads`` is at most 128.
+     - Elaboration assertion on the configuration, and ``dual_thread_edges`` (thread 127 on
+       both dies forwarding, waiting and reading)
+   * - LF-14
+     - low
+     - A bit-15 command accepted in f is in S1 in f + 1. The clean-up answered every open
+       entry, so it got SLVERR and also SyncErrPeerDown, and its entry had two free cycles.
+     - The clean-up answers the entries of commands whose S1 was in f or earlier and of reads.
+       A command in S1 in f + 1 or later is rejected with SyncErrPeerDown alone. The PEER
+       address counts the entries that the clean-up answered, reads included.
+     - ``dual_cleanup_s1_edges`` (bit-15 commands with S1 in f - 1, f, f + 1 and f + 2, and
+       open reads, the PEER count checked)
+   * - LF-15
+     - low
+     - Read literally, SyncErrBadThread at the home rejected every forwarded command, because
+       its node number is at or above ``num_threads``.
+     - At the home the check of a forwarded command is against ``num_threads`` +
+       ``peer_threads``, so it never fails.
+     - ``dual_answer_state`` (forwarded commands from peer threads 0 and 127 run)
+   * - LF-16
+     - low
+     - The status-word table said the error field was zero in every row but the last, which is
+       now the clean-up row. A bit-15 status read across a link change left out the outcome
+       RDATA zero with SLVERR.
+     - The table names the rejected-command row. The three outcomes of a bit-15 status read
+       are listed with the cycles that decide each.
+     - ``dual_status_read_link_change`` (bit-15 status reads in every cycle around a peer
+       reset, each outcome checked)
+   * - LF-17
+     - medium
+     - During a home clean-up, local threads queue one try-lock per cycle with a deadline one
+       cycle ahead. The unlinker took the lowest-numbered candidate, a local one in every
+       cycle, so a peer node was never removed and the link never came back up.
+     - While the peer-down flag is set, the unlinker takes the lowest-numbered peer candidate
+       ahead of every local one. Local commands can still delay the end, through S1 or a
+       hand-off on a peer node's lock or the walker guarantee on a revocation, and the
+       specification gives no bound on the clean-up's length.
+     - ``dual_cleanup_unlinker`` (a peer reset under a stream of expiring local nodes, every
+       peer node removed while a peer node is a candidate)
