@@ -859,7 +859,8 @@ which every sync timing rule counts, and it is observable as
 the holds in `Holds before acceptance`_ are exact, the acceptance order and cycle of every sync
 command can be predicted. Nothing on the sync lane is free. On a dual-die configuration the
 testbench takes the acceptance cycles of the revocations of a home clean-up from their observation
-point, and every other acceptance follows from them (see `Home clean-up`_).
+point, and every other acceptance follows from them and from the handshakes at the link ports (see
+`Lock forwarding between dies`_).
 
 Sync commands and memory operations are not ordered with each other. A thread that writes shared
 data and then releases a lock must wait for the write's B before it sends RELEASE.
@@ -1823,8 +1824,8 @@ it at its own port wait with it. Nothing waits at S0 for an entry, so a stall of
 only bit-15 commands and the commands behind them at their ports, and the home's intake always
 drains.
 
-A bit-15 status read whose AR handshake is in cycle r wants an entry from r + 1 while the link is
-up. In each cycle the lane is served first, and then the waiting reads in the order of their AR
+A bit-15 status read of a thread below ``num_threads`` whose AR handshake is in cycle r wants an
+entry from r + 1 while the link is up. In each cycle the lane is served first, and then the waiting reads in the order of their AR
 handshakes, equal cycles in port order. A read therefore takes the last free entry only in a cycle
 in which the lane takes no bit-15 command. An entry whose answer is taken on fwd rsp in cycle c is
 free again from c + 2. One whose command S1 rejects in cycle s is free from s + 1, and one that the
