@@ -645,9 +645,10 @@ and the five cases LF-01 to LF-05 come from that review. Writing the specificati
 more faults in the link levels, LF-06 and LF-07. A fresh reviewer who had read only the requirements
 and the specification then found the nine faults LF-08 to LF-16. That reviewer also named the
 unlinker's order during a home clean-up as a gap without working a case, and LF-17 records the case
-and its fix. The tests named here are the directed dual-die tests that each case needs, and none of
-them is in the suite yet. Cases LF-02, LF-03, LF-06 and LF-08 also belong in the forwarding protocol
-model.
+and its fix. The forwarding protocol model then found LF-18, a case of two short resets
+that the text's link levels let through. The tests named here are the directed dual-die tests that each case needs, and none of
+them is in the suite yet. Cases LF-02, LF-03, LF-06, LF-08 and LF-18 also belong in the forwarding
+protocol model.
 
 .. list-table:: Lock forwarding faults and fixes
    :header-rows: 1
@@ -822,3 +823,15 @@ model.
        specification gives no bound on the clean-up's length.
      - ``dual_cleanup_unlinker`` (a peer reset under a stream of expiring local nodes, every
        peer node removed while a peer node is a candidate)
+   * - LF-18
+     - high
+     - Found by the forwarding protocol model. With L = 20 the home resets in cycles 0 to 1 and
+       again in 25 to 26. Its third life sees the requester's ready dip that answered the first
+       reset, takes it for the end of the clean-up of the second, and brings its link up. A
+       bit-15 ACQUIRE sent at 30 arrives and is granted at 50, while the requester, which sees
+       the second reset at 45, has answered it SLVERR. The lock is held for good.
+     - After a reset, alive stays low for 2 x ``link_latency`` + 2 cycles, and the link comes up
+       only once the peer's ready has been low after the instance's own alive rose. A ready dip
+       seen then always answers the current reset.
+     - ``dual_double_home_reset`` and ``dual_double_requester_reset`` (two resets of one die
+       within 2L cycles under bit-15 traffic), protocol model

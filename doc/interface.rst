@@ -1672,9 +1672,14 @@ fields changed:
      - 8
      - F, the forward-table entries of the requester and the answer-FIFO entries of the home.
        Zero on a single die.
+   * - ``link_latency``
+     - 16
+     - The largest latency L in cycles that the package's adapter may have. It sets how long
+       alive stays low after a reset (see `Link up and down`_). Zero on a single die.
 
 The two instances must agree: the ``peer_threads`` of each equals the ``num_threads`` of the other,
-both have the same F (1 to 16, because a tag has ``FwdTagWidth`` bits), and each of
+both have the same F (1 to 16, because a tag has ``FwdTagWidth`` bits) and the same
+``link_latency``, the adapter's L is at most ``link_latency``, and each of
 ``num_threads`` and ``peer_threads`` is at most 128, because a thread number has 7 bits. Both run
 from one clock, and both see the same ``timebase_i`` value in each cycle. A deadline therefore
 names the same cycle at both homes.
@@ -1971,19 +1976,24 @@ Link up and down
 
 Each instance drives two levels and watches the peer's two.
 
-- ``link_alive_o`` is low in reset and in the first cycle after it, and high from the second.
-- ``link_ready_o`` is high in a cycle when, in the cycle before, the instance was out of reset,
-  ``link_alive_i`` was high and the peer-down flag of `Home clean-up`_ was clear.
+- ``link_alive_o`` is low in reset and in the first W = 2 x ``link_latency`` + 2 cycles after
+  it, and high from then on.
+- ``link_ready_o`` is high in a cycle when, in the cycle before, ``link_alive_o`` and
+  ``link_alive_i`` were high and the peer-down flag of `Home clean-up`_ was clear.
 
 The link is up at an instance in cycle c when ``link_ready_o`` and ``link_ready_i`` were both high
 in cycle c - 1 and ``link_ready_i`` has been low in at least one cycle since the instance's own
-reset ended. An instance forwards, takes forwarded commands and reads, answers, and honours
+``link_alive_o`` rose. An instance forwards, takes forwarded commands and reads, answers, and honours
 ``fwd_wake_i`` only while its link is up. While it is down it takes each message offered on fwd req
 and fwd rsp and drops it.
 
 These rules settle the link in both directions. After its own reset an instance sees the peer's
 ready fall, because the peer drops its ready while it sees this instance's alive low, and the link
-comes up only after the peer has cleaned up after the reset. Every message sent by either side
+comes up only after the peer has cleaned up after the reset. Alive stays low for W cycles so that
+a low ready seen after alive rises always belongs to the peer's clean-up of this reset. With a
+shorter hold, two short resets of one instance within 2L cycles let its third life take the
+ready dip that answered the first reset for the end of the peer's clean-up of the second, and a
+stale bit-15 command from the peer would then run at it. Every message sent by either side
 before it learned of the other's reset arrives while the receiver's link is down and is dropped, and
 a reset shorter than L makes no difference. Because ready follows alive, a fall of alive also makes
 the link go down in the cycle after it is seen.

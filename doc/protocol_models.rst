@@ -686,8 +686,10 @@ They belong in the specification.
 - After its reset, a side holds ``link_alive_o`` low until the peer has seen the
   fall and every message and level that the peer sent before then has arrived and been
   dropped. At a fixed latency this is at least 2L cycles plus the peer's reaction time
-  from ``link_alive_i`` to its outputs. The block cannot know L, so the hold must be a
-  configuration field, and the testbench must check it against its link model. Without
+  from ``link_alive_i`` to its outputs. The block cannot know L, so the specification
+  takes the largest L from the configuration field ``link_latency`` and holds alive low
+  for 2 x ``link_latency`` + 2 cycles, and the testbench checks its link model's L
+  against that field. Without
   the hold, no rule on the levels that we tried tells a fresh reaction of the peer from
   one still in flight (see the counterexamples).
 - The two levels per side stay. Because ready follows the peer's alive, a single
