@@ -71,6 +71,7 @@ module bfa_top
   localparam int unsigned NumTrackers = Cfg.num_trackers;
   localparam int unsigned NumPages = Cfg.num_pages;
   localparam int unsigned NumStatusReaders = NumPorts + 1;
+  localparam int unsigned NumPeerStatusReaders = 2;  // registers, then the link
   localparam int unsigned NumSyncDone = 2;
 
   // ARRIVAL STAMP
@@ -378,14 +379,20 @@ module bfa_top
   );
 
   // THREAD STATUS
+  logic        [          NumThreads-1:0]                    remote_wake;
+  logic                                                      peer_reset;
+  logic        [NumPeerStatusReaders-1:0][ThreadIdWidth-1:0] peer_status_read_thread;
+  bfa_status_t [NumPeerStatusReaders-1:0]                    peer_status_read_word;
+
   bfa_thread_status #(
-      .Cfg       (Cfg),
-      .NumReaders(NumStatusReaders)
+      .Cfg           (Cfg),
+      .NumReaders    (NumStatusReaders),
+      .NumPeerReaders(NumPeerStatusReaders)
   ) u_thread_status (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .lock_write_valid_i    (lock_status_valid),
-      .lock_write_thread_i   (lock_status_thread),
+      .lock_write_node_i     (NodeIdWidth'(lock_status_thread)),
       .lock_write_i          (lock_status),
       .barrier_write_valid_i (barrier_status_valid),
       .barrier_write_thread_i(barrier_status_thread),
@@ -396,11 +403,18 @@ module bfa_top
       .wake_shared_i         (wake_shared),
       .barrier_wake_i        (barrier_wake),
       .wake_barrier_i        (wake_barrier),
+      .remote_wake_i         (remote_wake),
+      .peer_reset_i          (peer_reset),
       .read_thread_i         (status_read_thread),
       .read_word_o           (status_read_word),
+      .peer_read_thread_i    (peer_status_read_thread),
+      .peer_read_word_o      (peer_status_read_word),
       .thread_waiting_o      (thread_waiting),
-      .wake_o                (wake_o)
+      .wake_o                (wake_o),
+      .fwd_wake_o            (fwd_wake_o)
   );
+
+  assign peer_status_read_thread[0] = status_read_thread[NumPorts];
 
   // REGISTERS
   bfa_regs #(
@@ -437,7 +451,8 @@ module bfa_top
   if (Cfg.peer_threads == 0) begin : g_single_die
     logic unused_link;
     assign unused_link = ^{fwd_req_ready_i, fwd_req_valid_i, fwd_req_i, fwd_rsp_ready_i,
-                           fwd_rsp_valid_i, fwd_rsp_i, fwd_wake_i, link_alive_i, link_ready_i};
+                           fwd_rsp_valid_i, fwd_rsp_i, fwd_wake_i, link_alive_i, link_ready_i,
+                           peer_status_read_word};
 
     assign fwd_req_valid_o = 1'b0;
     assign fwd_req_o = '0;
@@ -445,9 +460,12 @@ module bfa_top
     assign fwd_rsp_valid_o = 1'b0;
     assign fwd_rsp_o = '0;
     assign fwd_rsp_ready_o = 1'b0;
-    assign fwd_wake_o = '0;
     assign link_alive_o = 1'b0;
     assign link_ready_o = 1'b0;
+
+    assign remote_wake = '0;
+    assign peer_reset = 1'b0;
+    assign peer_status_read_thread[1] = '0;
   end
 
   // ASSERTIONS
