@@ -33,9 +33,20 @@ module bfa_regs
 
     output logic        [ThreadIdWidth-1:0] status_read_thread_o,
     input  bfa_status_t                     status_read_word_i,
+    input  bfa_status_t                     peer_status_read_word_i,
+
+    // Die-to-die link
+    input logic peer_alive_i,
+    input logic peer_ready_i,
+    input logic ready_i,
+    input logic link_up_i,
+    input logic peer_down_i,
+    input logic cleanup_i,
 
     input logic           [NumErrSources-1:0] error_valid_i,
     input bfa_err_event_t [NumErrSources-1:0] error_i,
+    input logic                               link_error_valid_i,
+    input bfa_err_event_t                     link_error_i,
 
     output logic irq_o
 );
@@ -44,9 +55,14 @@ module bfa_regs
   localparam int unsigned NumPages = Cfg.num_pages;
   localparam int unsigned NumBarriers = Cfg.num_barriers;
   localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned PeerThreads = Cfg.peer_threads;
   localparam int unsigned NumPageWords = (NumPages + 31) / 32;
   localparam int unsigned PageWordWidth = NumPageWords > 1 ? $clog2(NumPageWords) : 1;
-  localparam int unsigned NumEvents = NumErrSources + 1;
+  localparam bit HasPeer = PeerThreads != 0;
+
+  // The link's register, class and error source only exist with a peer die
+  localparam int unsigned NumClasses = HasPeer ? NumErrClasses + 1 : NumErrClasses;
+  localparam int unsigned NumEvents = HasPeer ? NumErrSources + 2 : NumErrSources + 1;
 
   // APB PHASES
   // The transfer is registered at the end of its setup phase and handled in the first
@@ -60,7 +76,8 @@ module bfa_regs
     TargetLockMode,
     TargetStatus,
     TargetLockCount,
-    TargetBarrier
+    TargetBarrier,
+    TargetPeerStatus
   } target_e;
 
   logic                       setup;
@@ -89,6 +106,9 @@ module bfa_regs
         setup_target = TargetLockMode;
       end else if (paddr >= RegStatusBase && paddr < RegStatusBase + 16'(4 * NumThreads)) begin
         setup_target = TargetStatus;
+      end else if (HasPeer && paddr >= RegPeerStatusBase
+                   && paddr < RegPeerStatusBase + 16'(4 * PeerThreads)) begin
+        setup_target = TargetPeerStatus;
       end else if (paddr >= RegLockCountBase && paddr < RegLockCountBase + 16'(4 * NumLocks)) begin
         setup_target = TargetLockCount;
       end else if (paddr >= RegBarrierBase
@@ -125,7 +145,7 @@ module bfa_regs
   end
 
   // The status word is selected from a register in the thread-status unit, so the thread
-  // number is passed on in the setup cycle.
+  // number is passed on in the setup cycle. Own and peer words share it.
   assign status_read_thread_o = apb_req_i.paddr[2+:ThreadIdWidth];
 
   // DECODE
@@ -145,8 +165,8 @@ module bfa_regs
   bfa_barrier_cfg_t   [    NumBarriers-1:0] barrier_cfg_q;
   logic               [               31:0] release_low_q;
 
-  logic               [  NumErrClasses-1:0] sticky_q;
-  logic               [  NumErrClasses-1:0] enable_q;
+  logic               [     NumClasses-1:0] sticky_q;
+  logic               [     NumClasses-1:0] enable_q;
   logic               [               31:0] count_q;
   logic                                     record_valid_q;
   bfa_err_event_t                           record_q;
@@ -234,9 +254,9 @@ module bfa_regs
             read_data = Cfg.id_value;
             read_only = 1'b1;
           end
-          RegErrStatus: read_data[NumErrClasses-1:0] = sticky_q;
-          RegErrEnable: read_data[NumErrClasses-1:0] = enable_q;
-          RegErrCount: read_data = count_q;
+          RegErrStatus: read_data[NumClasses-1:0] = sticky_q;
+          RegErrEnable: read_data[NumClasses-1:0] = enable_q;
+          RegErrCount:  read_data = count_q;
           RegErrInfo: begin
             read_data[31]    = record_valid_q;
             read_data[23:16] = record_q.source;
@@ -251,7 +271,17 @@ module bfa_regs
             read_data = 32'(record_q.addr[AddrWidth-1:32]);
             read_only = 1'b1;
           end
-          default: mapped = 1'b0;
+          RegLinkStatus: begin
+            mapped       = HasPeer;
+            read_data[0] = peer_alive_i;
+            read_data[1] = peer_ready_i;
+            read_data[2] = ready_i;
+            read_data[3] = link_up_i;
+            read_data[4] = peer_down_i;
+            read_data[5] = cleanup_i;
+            read_only    = 1'b1;
+          end
+          default:      mapped = 1'b0;
         endcase
       end
 
@@ -272,6 +302,11 @@ module bfa_regs
 
       TargetStatus: begin
         read_data = status_read_word_i;
+        read_only = 1'b1;
+      end
+
+      TargetPeerStatus: begin
+        read_data = peer_status_read_word_i;
         read_only = 1'b1;
       end
 
@@ -437,13 +472,23 @@ module bfa_regs
     config_event.addr      = AddrWidth'(address_q);
   end
 
-  assign event_valid = {pslverr_q, error_valid_i};
-  assign event_info  = {config_event, error_i};
+  // The link clean-up comes last in the capture order
+  if (HasPeer) begin : g_link_events
+    assign event_valid = {link_error_valid_i, pslverr_q, error_valid_i};
+    assign event_info  = {link_error_i, config_event, error_i};
+  end else begin : g_no_link_events
+    logic unused_link;
+    assign unused_link = ^{peer_status_read_word_i, peer_alive_i, peer_ready_i, ready_i,
+                           link_up_i, peer_down_i, cleanup_i, link_error_valid_i, link_error_i};
 
-  logic                               first_found;
-  bfa_err_event_t                     first_event;
-  logic           [NumErrClasses-1:0] class_hits;
-  logic           [              3:0] event_count;
+    assign event_valid = {pslverr_q, error_valid_i};
+    assign event_info = {config_event, error_i};
+  end
+
+  logic                            first_found;
+  bfa_err_event_t                  first_event;
+  logic           [NumClasses-1:0] class_hits;
+  logic           [           3:0] event_count;
 
   always_comb begin
     first_found = 1'b0;
@@ -464,12 +509,12 @@ module bfa_regs
 
   // An error in the cycle of a clearing write keeps its sticky bit and its count, but a
   // record clear wins over it.
-  logic                     control_write;
-  logic                     clear_record;
-  logic [NumErrClasses-1:0] sticky_d;
-  logic [NumErrClasses-1:0] enable_d;
-  logic                     irq_q;
-  logic [             32:0] count_sum;  // carry out means saturation
+  logic                  control_write;
+  logic                  clear_record;
+  logic [NumClasses-1:0] sticky_d;
+  logic [NumClasses-1:0] enable_d;
+  logic                  irq_q;
+  logic [          32:0] count_sum;  // carry out means saturation
 
   assign control_write = commit && target_q == TargetControl;
   assign clear_record = control_write && address_q == RegErrInfo && write_data_q[31];
@@ -479,11 +524,11 @@ module bfa_regs
   always_comb begin
     sticky_d = sticky_q | class_hits;
     if (control_write && address_q == RegErrStatus) begin
-      sticky_d = (sticky_q & ~write_data_q[NumErrClasses-1:0]) | class_hits;
+      sticky_d = (sticky_q & ~write_data_q[NumClasses-1:0]) | class_hits;
     end
     enable_d = enable_q;
     if (control_write && address_q == RegErrEnable) begin
-      enable_d = write_data_q[NumErrClasses-1:0];
+      enable_d = write_data_q[NumClasses-1:0];
     end
   end
 
@@ -568,6 +613,12 @@ module bfa_regs
 
   a_irq_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(sticky_q & enable_q));
+
+  for (genvar source = 0; source < NumEvents; source++) begin : g_event_check
+    a_class_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid[source] |-> 32'(event_info[source].err_class) < NumClasses);
+  end
 
   // The busy check is made in the first access cycle, one cycle before the new value shows.
   // settled_q keeps the checks off the edge after a reset, which can be too short for any

@@ -417,34 +417,51 @@ module bfa_top
   assign peer_status_read_thread[0] = status_read_thread[NumPorts];
 
   // REGISTERS
+  logic           peer_alive;
+  logic           peer_ready;
+  logic           link_up;
+  logic           peer_down;
+  logic           link_cleanup;
+  logic           link_error_valid;
+  bfa_err_event_t link_error;
+
   bfa_regs #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_regs (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .apb_req_i            (apb_req_i),
-      .apb_rsp_o            (apb_rsp_o),
-      .lock_cfg_o           (lock_cfg),
-      .lock_busy_i          (lock_busy),
-      .lock_count_i         (lock_count),
-      .count_load_valid_o   (count_load_valid),
-      .count_load_lock_o    (count_load_lock),
-      .count_load_value_o   (count_load_value),
-      .page_write_through_o (page_write_through),
-      .barrier_cfg_o        (barrier_cfg),
-      .barrier_busy_i       (barrier_busy),
-      .barrier_state_i      (barrier_state),
-      .release_write_valid_o(release_write_valid),
-      .release_write_index_o(release_write_index),
-      .release_write_time_o (release_write_time),
-      .release_time_i       (release_time),
-      .status_read_thread_o (status_read_thread[NumPorts]),
-      .status_read_word_i   (status_read_word[NumPorts]),
-      .error_valid_i        (error_valid),
-      .error_i              (error_event),
-      .irq_o                (irq_o)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .apb_req_i              (apb_req_i),
+      .apb_rsp_o              (apb_rsp_o),
+      .lock_cfg_o             (lock_cfg),
+      .lock_busy_i            (lock_busy),
+      .lock_count_i           (lock_count),
+      .count_load_valid_o     (count_load_valid),
+      .count_load_lock_o      (count_load_lock),
+      .count_load_value_o     (count_load_value),
+      .page_write_through_o   (page_write_through),
+      .barrier_cfg_o          (barrier_cfg),
+      .barrier_busy_i         (barrier_busy),
+      .barrier_state_i        (barrier_state),
+      .release_write_valid_o  (release_write_valid),
+      .release_write_index_o  (release_write_index),
+      .release_write_time_o   (release_write_time),
+      .release_time_i         (release_time),
+      .status_read_thread_o   (status_read_thread[NumPorts]),
+      .status_read_word_i     (status_read_word[NumPorts]),
+      .peer_status_read_word_i(peer_status_read_word[0]),
+      .peer_alive_i           (peer_alive),
+      .peer_ready_i           (peer_ready),
+      .ready_i                (link_ready_o),
+      .link_up_i              (link_up),
+      .peer_down_i            (peer_down),
+      .cleanup_i              (link_cleanup),
+      .error_valid_i          (error_valid),
+      .error_i                (error_event),
+      .link_error_valid_i     (link_error_valid),
+      .link_error_i           (link_error),
+      .irq_o                  (irq_o)
   );
 
   // DIE-TO-DIE LINK
@@ -452,7 +469,7 @@ module bfa_top
     logic unused_link;
     assign unused_link = ^{fwd_req_ready_i, fwd_req_valid_i, fwd_req_i, fwd_rsp_ready_i,
                            fwd_rsp_valid_i, fwd_rsp_i, fwd_wake_i, link_alive_i, link_ready_i,
-                           peer_status_read_word};
+                           peer_status_read_word[1]};
 
     assign fwd_req_valid_o = 1'b0;
     assign fwd_req_o = '0;
@@ -466,6 +483,13 @@ module bfa_top
     assign remote_wake = '0;
     assign peer_reset = 1'b0;
     assign peer_status_read_thread[1] = '0;
+    assign peer_alive = 1'b0;
+    assign peer_ready = 1'b0;
+    assign link_up = 1'b0;
+    assign peer_down = 1'b0;
+    assign link_cleanup = 1'b0;
+    assign link_error_valid = 1'b0;
+    assign link_error = '0;
   end
 
   // ASSERTIONS

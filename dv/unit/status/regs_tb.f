@@ -1,0 +1,3 @@
+rtl/bfa_pkg.sv
+rtl/bfa_regs.sv
+dv/unit/status/tb_bfa_regs_peer.sv
