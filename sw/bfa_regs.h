@@ -15,9 +15,15 @@
 #define BFA_NUM_THREADS        128u
 #define BFA_NUM_BARRIERS       64u
 
+/* DUAL-DIE CONFIGURATION */
+/* The peer instance has as many threads as this one. A single die has no peer threads. */
+#define BFA_DUAL_DIE_PEER_THREADS  128u
+#define BFA_DUAL_DIE_FWD_DEPTH     8u
+
 /* SYNC COMMAND OFFSET */
-/* The kind is the area (bit 14) and the command (bits 13:12) together. Offset bit 15 must be
-   zero, and kind 7 is refused. */
+/* The kind is the area (bit 14) and the command (bits 13:12) together, and kind 7 is refused.
+   Offset bit 15 sends a command or status read to the peer die. A command with bit 15 is
+   refused on a single die, and so is ARRIVE with bit 15 on every die. */
 #define BFA_SYNC_AREA_SHIFT    14u
 #define BFA_SYNC_AREA_MASK     0x1u
 #define BFA_SYNC_COMMAND_SHIFT 12u
@@ -26,6 +32,7 @@
 #define BFA_SYNC_KIND_MASK     0x7u
 #define BFA_SYNC_INDEX_SHIFT   4u
 #define BFA_SYNC_INDEX_MASK    0xFFu
+#define BFA_SYNC_PEER_BIT      15u
 
 /* Area 0 */
 #define BFA_SYNC_ACQUIRE        0u
@@ -44,6 +51,9 @@
 #define BFA_SYNC_OFFSET(kind, index) \
   ((((uint32_t)(kind) & BFA_SYNC_KIND_MASK) << BFA_SYNC_KIND_SHIFT) | \
    (((uint32_t)(index) & BFA_SYNC_INDEX_MASK) << BFA_SYNC_INDEX_SHIFT))
+
+#define BFA_SYNC_PEER_OFFSET(kind, index) \
+  (BFA_SYNC_OFFSET(kind, index) | (1u << BFA_SYNC_PEER_BIT))
 
 /* SYNC COMMAND DATA */
 /* The 16-byte command is two little-endian 64-bit words: word 0 holds the deadline and
@@ -94,6 +104,8 @@
 #define BFA_SYNC_ERR_BAD_THREAD        8u
 #define BFA_SYNC_ERR_WRONG_MODE        9u
 #define BFA_SYNC_ERR_COUNT_OVERFLOW    10u
+#define BFA_SYNC_ERR_PEER_DOWN         11u
+#define BFA_SYNC_ERR_PEER_RESET        12u
 
 /* REGISTER OFFSETS */
 #define BFA_REG_ID               0x0000u
@@ -103,9 +115,11 @@
 #define BFA_REG_ERR_INFO         0x0020u
 #define BFA_REG_ERR_ADDR_LOW     0x0024u
 #define BFA_REG_ERR_ADDR_HIGH    0x0028u
+#define BFA_REG_LINK_STATUS      0x0030u
 #define BFA_REG_PAGE_BASE        0x0100u
 #define BFA_REG_LOCK_MODE_BASE   0x0400u
 #define BFA_REG_STATUS_BASE      0x0800u
+#define BFA_REG_PEER_STATUS_BASE 0x0A00u
 #define BFA_REG_LOCK_COUNT_BASE  0x0C00u
 #define BFA_REG_BARRIER_BASE     0x1000u
 #define BFA_REG_BARRIER_STRIDE   32u
@@ -120,6 +134,8 @@
 #define BFA_REG_PAGE(word)        (BFA_REG_PAGE_BASE + 4u * (uint32_t)(word))
 #define BFA_REG_LOCK_MODE(lock)   (BFA_REG_LOCK_MODE_BASE + 4u * (uint32_t)(lock))
 #define BFA_REG_STATUS(thread)    (BFA_REG_STATUS_BASE + 4u * (uint32_t)(thread))
+#define BFA_REG_PEER_STATUS(thread) \
+  (BFA_REG_PEER_STATUS_BASE + 4u * (uint32_t)(thread))
 #define BFA_REG_LOCK_COUNT(lock)  (BFA_REG_LOCK_COUNT_BASE + 4u * (uint32_t)(lock))
 #define BFA_REG_BARRIER(barrier, reg) \
   (BFA_REG_BARRIER_BASE + BFA_REG_BARRIER_STRIDE * (uint32_t)(barrier) + (uint32_t)(reg))
@@ -169,15 +185,28 @@
 #define BFA_BARRIER_ARRIVED_SHIFT    8u
 #define BFA_BARRIER_ARRIVED_MASK     0xFFu
 
+/* LINK STATUS */
+/* Mapped only with a peer die, and read-only */
+#define BFA_LINK_PEER_ALIVE_BIT      0u
+#define BFA_LINK_PEER_READY_BIT      1u
+#define BFA_LINK_READY_BIT           2u
+#define BFA_LINK_UP_BIT              3u
+#define BFA_LINK_PEER_DOWN_BIT       4u
+#define BFA_LINK_CLEANUP_BIT         5u
+
 /* ERROR CAPTURE */
 #define BFA_ERR_CLASS_DECODE     0u
 #define BFA_ERR_CLASS_ACCESS     1u
 #define BFA_ERR_CLASS_SYNC       2u
 #define BFA_ERR_CLASS_CONFIG     3u
 #define BFA_ERR_CLASS_PROTOCOL   4u
+#define BFA_ERR_CLASS_PEER       5u
 #define BFA_NUM_ERR_CLASSES      5u
+#define BFA_NUM_ERR_CLASSES_DUAL_DIE  6u
 
-#define BFA_ERR_STATUS_CLASS_MASK    0x1Fu
+/* The PEER class bit exists only with a peer die, and is reserved on a single die */
+#define BFA_ERR_STATUS_CLASS_MASK          0x1Fu
+#define BFA_ERR_STATUS_CLASS_MASK_DUAL_DIE 0x3Fu
 
 /* Writing 1 to the valid bit clears the record */
 #define BFA_ERR_INFO_CLASS_SHIFT     0u
