@@ -29,6 +29,7 @@ module bfa_thread_status
     input logic [Cfg.num_threads-1:0] remote_wake_i,
 
     // Home clean-up after the peer die's reset
+    input logic peer_down_i,
     input logic peer_reset_i,
 
     // Status reads, each word one cycle after its thread
@@ -89,6 +90,9 @@ module bfa_thread_status
   stored_status_t [        NumNodes-1:0] status_d;
   logic           [        NumNodes-1:0] waiting_q;
   logic           [        NumNodes-1:0] waiting_d;
+  logic           [        NumNodes-1:0] wake_taken;
+  logic           [        NumNodes-1:0] grant_wake;
+  logic           [        NumNodes-1:0] timeout_wake;
   logic           [        NumNodes-1:0] wake_any;
   logic           [      NumThreads-1:0] wake_q;
   logic           [      NumThreads-1:0] own_wake_d;
@@ -97,11 +101,23 @@ module bfa_thread_status
 
   assign lock_write_select = lock_write_node_i[WriteSelectWidth-1:0];
 
+  // WAKES TAKEN
+  // While the peer is down its nodes' wakes change no word and go nowhere. Their waiting
+  // bits stay set until the clean-up resets the peer's words.
+  if (HasPeer) begin : g_peer_wake_mask
+    assign wake_taken = {{PeerThreads{!peer_down_i}}, {NumThreads{1'b1}}};
+  end else begin : g_all_wakes
+    assign wake_taken = '1;
+  end
+
+  assign grant_wake = grant_wake_i & wake_taken;
+  assign timeout_wake = timeout_wake_i & wake_taken;
+
   // NEXT STATUS
   // A wake outranks an immediate write to the same thread in the same cycle.
   // The waiting bit is kept apart from the word: a rejected command shows ERROR but
   // leaves its thread asleep until the wake.
-  assign wake_any = grant_wake_i | timeout_wake_i | NumNodes'(barrier_wake_i);
+  assign wake_any = grant_wake | timeout_wake | NumNodes'(barrier_wake_i);
 
   always_comb begin
     for (int node = 0; node < NumNodes; node++) begin
@@ -133,13 +149,13 @@ module bfa_thread_status
         status_d[node].barrier = 1'b1;
         status_d[node].index   = LockIdWidth'(wake_barrier_i[node%NumThreads]);
       end
-      if (timeout_wake_i[node]) begin
+      if (timeout_wake[node]) begin
         status_d[node]        = '0;
         status_d[node].state  = StatusTimeout;
         status_d[node].index  = wake_lock_i[node];
         status_d[node].shared = wake_shared_i[node];
       end
-      if (grant_wake_i[node]) begin
+      if (grant_wake[node]) begin
         status_d[node]        = '0;
         status_d[node].state  = StatusGranted;
         status_d[node].index  = wake_lock_i[node];
@@ -160,7 +176,7 @@ module bfa_thread_status
     assign own_wake_d = wake_any[NumThreads-1:0] | remote_wake_i;
   end else begin : g_local_wake
     logic unused_remote;
-    assign unused_remote = ^{remote_wake_i, peer_reset_i};
+    assign unused_remote = ^{remote_wake_i, peer_down_i, peer_reset_i};
     assign own_wake_d = wake_any;
   end
 
@@ -185,7 +201,8 @@ module bfa_thread_status
   // PEER WAKES
   // The peer half of the wake vector is registered like the own half and then once more onto
   // the link, one cycle behind wake_o. Both reset to zero: after a reset the peer's requester
-  // wakes its own threads.
+  // wakes its own threads. Once the peer is down, wakes already in the two stages are cleared,
+  // and the output is gated by the flag so that it is low from the flag's first cycle.
   if (HasPeer) begin : g_peer_wake
     logic [PeerThreads-1:0] peer_wake_q;
     logic [PeerThreads-1:0] fwd_wake_q;
@@ -196,11 +213,11 @@ module bfa_thread_status
         fwd_wake_q  <= '0;
       end else begin
         peer_wake_q <= wake_any[NumNodes-1:NumThreads];
-        fwd_wake_q  <= peer_wake_q;
+        fwd_wake_q  <= peer_down_i ? '0 : peer_wake_q;
       end
     end
 
-    assign fwd_wake_o = fwd_wake_q;
+    assign fwd_wake_o = peer_down_i ? '0 : fwd_wake_q;
   end else begin : g_no_peer_wake
     assign fwd_wake_o = '0;
   end

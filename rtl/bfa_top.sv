@@ -380,6 +380,7 @@ module bfa_top
 
   // THREAD STATUS
   logic        [          NumThreads-1:0]                    remote_wake;
+  logic                                                      peer_down;
   logic                                                      peer_reset;
   logic        [NumPeerStatusReaders-1:0][ThreadIdWidth-1:0] peer_status_read_thread;
   bfa_status_t [NumPeerStatusReaders-1:0]                    peer_status_read_word;
@@ -404,6 +405,7 @@ module bfa_top
       .barrier_wake_i        (barrier_wake),
       .wake_barrier_i        (wake_barrier),
       .remote_wake_i         (remote_wake),
+      .peer_down_i           (peer_down),
       .peer_reset_i          (peer_reset),
       .read_thread_i         (status_read_thread),
       .read_word_o           (status_read_word),
@@ -420,7 +422,6 @@ module bfa_top
   logic           peer_alive;
   logic           peer_ready;
   logic           link_up;
-  logic           peer_down;
   logic           link_cleanup;
   logic           link_error_valid;
   bfa_err_event_t link_error;

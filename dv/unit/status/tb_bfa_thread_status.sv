@@ -48,6 +48,7 @@ module tb_bfa_thread_status;
   logic        [    NumThreads-1:0]                     barrier_wake;
   logic        [    NumThreads-1:0][BarrierIdWidth-1:0] wake_barrier;
   logic        [    NumThreads-1:0]                     remote_wake;
+  logic                                                 peer_down;
   logic                                                 peer_reset;
   logic        [    NumReaders-1:0][ ThreadIdWidth-1:0] read_thread;
   bfa_status_t [    NumReaders-1:0]                     read_word;
@@ -77,6 +78,7 @@ module tb_bfa_thread_status;
       .barrier_wake_i        (barrier_wake),
       .wake_barrier_i        (wake_barrier),
       .remote_wake_i         (remote_wake),
+      .peer_down_i           (peer_down),
       .peer_reset_i          (peer_reset),
       .read_thread_i         (read_thread),
       .read_word_o           (read_word),
@@ -104,11 +106,13 @@ module tb_bfa_thread_status;
   // MODEL
   // Words are kept as the software sees them, reserved bits zero. Within a cycle the
   // immediate writes come first, then a wake of the node, then the clean-up of the peer.
+  // While the peer is down, grants and timeouts of peer nodes are dropped, and fwd_wake_o is
+  // low, including for wakes that were already on their way to it.
   bfa_status_t [   NumNodes-1:0] model_word;
   logic        [   NumNodes-1:0] model_waiting;
   logic        [ NumThreads-1:0] expect_wake;
   logic        [PeerThreads-1:0] expect_peer_stage;  // peer wakes one cycle after the event
-  logic        [PeerThreads-1:0] expect_fwd_wake;
+  logic        [PeerThreads-1:0] model_fwd_wake;  // last stage, ahead of the flag's gate
 
   // Reserved bits of the written word are dropped on purpose
   /* verilator lint_off UNUSEDSIGNAL */
@@ -141,15 +145,17 @@ module tb_bfa_thread_status;
     model_waiting = '0;
     expect_wake = '1;
     expect_peer_stage = '0;
-    expect_fwd_wake = '0;
+    model_fwd_wake = '0;
   endtask
 
   // Applies this cycle's inputs, as the next clock edge will
   task automatic model_step();
+    logic [NumNodes-1:0] taken;
     logic [NumNodes-1:0] woken;
 
     for (int node = 0; node < NumNodes; node++) begin
-      woken[node] = grant_wake[node] || timeout_wake[node]
+      taken[node] = node < NumThreads || !peer_down;
+      woken[node] = (taken[node] && (grant_wake[node] || timeout_wake[node]))
           || (node < NumThreads && barrier_wake[node%NumThreads]);
     end
 
@@ -167,10 +173,10 @@ module tb_bfa_thread_status;
         model_word[node] =
             wake_word(StatusReleased, LockIdWidth'(wake_barrier[node%NumThreads]), 1'b0, 1'b1);
       end
-      if (timeout_wake[node]) begin
+      if (taken[node] && timeout_wake[node]) begin
         model_word[node] = wake_word(StatusTimeout, wake_lock[node], wake_shared[node], 1'b0);
       end
-      if (grant_wake[node]) begin
+      if (taken[node] && grant_wake[node]) begin
         model_word[node] = wake_word(StatusGranted, wake_lock[node], wake_shared[node], 1'b0);
       end
       if (woken[node]) model_waiting[node] = 1'b0;
@@ -181,7 +187,7 @@ module tb_bfa_thread_status;
       end
     end
 
-    expect_fwd_wake = expect_peer_stage;
+    model_fwd_wake = peer_down ? '0 : expect_peer_stage;
     for (int thread = 0; thread < PeerThreads; thread++) begin
       expect_peer_stage[thread] = woken[NumThreads+thread];
     end
@@ -192,6 +198,7 @@ module tb_bfa_thread_status;
 
   // STIMULUS
   int unsigned mode;  // traffic mix of the current stretch
+  int unsigned down_left;  // further cycles of the current peer-down stretch
 
   function automatic bfa_status_t random_word();
     bfa_status_t word;
@@ -215,6 +222,7 @@ module tb_bfa_thread_status;
     wake_barrier = '0;
     remote_wake = '0;
     peer_reset = 1'b0;
+    peer_down = 1'b0;
   endtask
 
   // One cycle of traffic that keeps to the unit's input rules: one immediate write, one
@@ -270,6 +278,15 @@ module tb_bfa_thread_status;
 
     peer_reset = $urandom_range(199) == 0;
 
+    // The peer-down flag is a level of 1 to 20 cycles
+    if (down_left > 0) begin
+      peer_down = 1'b1;
+      down_left--;
+    end else if ($urandom_range(299) == 0) begin
+      peer_down = 1'b1;
+      down_left = $urandom_range(19);
+    end
+
     for (int reader = 0; reader < NumReaders; reader++) begin
       read_thread[reader] = ThreadIdWidth'($urandom_range(NumThreads - 1));
     end
@@ -286,12 +303,13 @@ module tb_bfa_thread_status;
   int unsigned                                         remote_wakes = 0;
   int unsigned                                         peer_wakes = 0;
   int unsigned                                         peer_resets = 0;
+  int unsigned                                         dropped_wakes = 0;
   int unsigned                                         waiting_peers = 0;
 
   task automatic check_outputs();
     check(wake == expect_wake, $sformatf("wake_o %h, expected %h", wake, expect_wake));
-    check(fwd_wake == expect_fwd_wake, $sformatf(
-          "fwd_wake_o %h, expected %h", fwd_wake, expect_fwd_wake));
+    check(fwd_wake == (peer_down ? '0 : model_fwd_wake), $sformatf(
+          "fwd_wake_o %h, expected %h", fwd_wake, peer_down ? '0 : model_fwd_wake));
     check(thread_waiting == model_waiting, $sformatf(
           "thread_waiting_o %h, expected %h", thread_waiting, model_waiting));
     for (int reader = 0; reader < NumReaders; reader++) begin
@@ -315,14 +333,15 @@ module tb_bfa_thread_status;
     end
   endtask
 
-  // Checks at the falling edge what the last rising edge produced. Inputs driven after it
-  // enter the model through commit_inputs.
+  // Inputs are driven at the falling edge. Their cycle's outputs are checked once they have
+  // settled, and the inputs then enter the model, as the next rising edge takes them.
   task automatic next_cycle();
     @(negedge clk);
-    check_outputs();
   endtask
 
   task automatic commit_inputs();
+    #1;
+    check_outputs();
     read_thread_last = read_thread;
     peer_read_thread_last = peer_read_thread;
     local_wakes += $countones(
@@ -333,6 +352,10 @@ module tb_bfa_thread_status;
         grant_wake[NumNodes-1:NumThreads] | timeout_wake[NumNodes-1:NumThreads]
     );
     peer_resets += 32'(peer_reset);
+    if (peer_down) begin
+      dropped_wakes +=
+          $countones(grant_wake[NumNodes-1:NumThreads] | timeout_wake[NumNodes-1:NumThreads]);
+    end
     waiting_peers += $countones(model_waiting[NumNodes-1:NumThreads]) != 0 ? 1 : 0;
     model_step();
   endtask
@@ -350,48 +373,88 @@ module tb_bfa_thread_status;
     grant_wake[NumThreads+5] = 1'b1;
     wake_lock[5] = 8'd17;
     wake_lock[NumThreads+5] = 8'd18;
-    commit_inputs();
     start = cycle();
+    commit_inputs();
 
     next_cycle();
-    check(wake == NumThreads'(1) << 5, "own grant not on wake_o one cycle later");
-    check(fwd_wake == '0, "peer grant on fwd_wake_o too early");
     clear_inputs();
     remote_wake[9] = 1'b1;
+    check(wake == NumThreads'(1) << 5, "own grant not on wake_o one cycle later");
+    check(fwd_wake == '0, "peer grant on fwd_wake_o too early");
     commit_inputs();
 
     next_cycle();
-    check(wake == NumThreads'(1) << 9, "remote wake not on wake_o one cycle later");
-    check(fwd_wake == PeerThreads'(1) << 5, "peer grant not on fwd_wake_o two cycles later");
-    check(cycle() == start + 2, "directed timing lost a cycle");
-    clear_inputs();
-    commit_inputs();
-
-    next_cycle();
-    check(wake == '0 && fwd_wake == '0, "wake lines not a single pulse");
     clear_inputs();
     peer_read_thread = '0;
     peer_read_thread[0] = 7'd5;
     read_thread[0] = 7'd5;
+    check(wake == NumThreads'(1) << 9, "remote wake not on wake_o one cycle later");
+    check(fwd_wake == PeerThreads'(1) << 5, "peer grant not on fwd_wake_o two cycles later");
+    check(cycle() == start + 2, "directed timing lost a cycle");
     commit_inputs();
 
     next_cycle();
+    clear_inputs();
+    check(wake == '0 && fwd_wake == '0, "wake lines not a single pulse");
     check(read_word[0].state == StatusGranted && read_word[0].index == 8'd17,
           "own thread 5 does not read GRANTED on lock 17");
     check(peer_read_word[0].state == StatusGranted && peer_read_word[0].index == 8'd18,
           "peer thread 5 does not read GRANTED on lock 18");
 
     // A peer clean-up turns the peer word back to RESET and leaves the own word alone
-    clear_inputs();
     peer_reset = 1'b1;
-    peer_read_thread[0] = 7'd5;
-    read_thread[0] = 7'd5;
     commit_inputs();
 
     next_cycle();
+    clear_inputs();
+    commit_inputs();
+
+    next_cycle();
+    clear_inputs();
     check(peer_read_word[0] == '0, "peer thread 5 does not read RESET after the clean-up");
     check(read_word[0].state == StatusGranted, "own thread 5 changed by the peer clean-up");
+
+    // A peer wake just before the peer goes down never reaches fwd_wake_o, even after the
+    // flag falls, and a grant while the flag is set changes no word
+    grant_wake[NumThreads+3] = 1'b1;
+    wake_lock[NumThreads+3]  = 8'd30;
+    commit_inputs();
+
+    next_cycle();
     clear_inputs();
+    peer_down = 1'b1;
+    grant_wake[NumThreads+4] = 1'b1;
+    wake_lock[NumThreads+4] = 8'd31;
+    peer_read_thread[0] = 7'd4;
+    commit_inputs();
+
+    next_cycle();
+    clear_inputs();
+    check(fwd_wake == '0, "peer wake from before the flag shown after it");
+    commit_inputs();
+
+    next_cycle();
+    clear_inputs();
+    check(peer_read_word[0] == '0, "grant while the peer is down changed the word");
+
+    // A peer wake already in the last stage when the flag rises is held off fwd_wake_o
+    grant_wake[NumThreads+6] = 1'b1;
+    commit_inputs();
+
+    next_cycle();
+    clear_inputs();
+    commit_inputs();
+
+    next_cycle();
+    clear_inputs();
+    peer_down = 1'b1;
+    #1;
+    check(fwd_wake == '0, "peer wake shown in the first cycle of the flag");
+    commit_inputs();
+
+    next_cycle();
+    clear_inputs();
+    check(fwd_wake == '0, "peer wake shown after the flag");
     commit_inputs();
   endtask
 
@@ -404,10 +467,12 @@ module tb_bfa_thread_status;
     read_thread_last = '0;
     peer_read_thread_last = '0;
     mode = 0;
+    down_left = 0;
     model_reset();
     repeat (3) @(posedge clk);
 
-    // Every own thread sees a wake in the first cycle after reset, and no peer thread does
+    // Every own thread sees a wake in reset and in the first cycle after it, which ends with
+    // the next rising edge, and no peer thread does
     @(negedge clk);
     check(wake == '1 && fwd_wake == '0, "wake lines in reset");
     rst_n = 1'b1;
@@ -446,12 +511,15 @@ module tb_bfa_thread_status;
       commit_inputs();
     end
     next_cycle();
+    clear_inputs();
+    commit_inputs();
 
-    $display("checks %0d, local wakes %0d, remote wakes %0d, peer wakes %0d, peer resets %0d",
-             checks, local_wakes, remote_wakes, peer_wakes, peer_resets);
+    $display("checks %0d, local wakes %0d, remote wakes %0d, peer wakes %0d (%0d dropped)", checks,
+             local_wakes, remote_wakes, peer_wakes, dropped_wakes);
+    $display("peer resets %0d", peer_resets);
     check(
         local_wakes >= 10000 && remote_wakes >= 10000 && peer_wakes >= 10000
-            && peer_resets >= 50 && waiting_peers >= 1000,
+            && dropped_wakes >= 500 && peer_resets >= 50 && waiting_peers >= 1000,
         "random traffic too thin");
 
     if (errors == 0) begin
