@@ -76,8 +76,7 @@ module bfa_regs
     TargetLockMode,
     TargetStatus,
     TargetLockCount,
-    TargetBarrier,
-    TargetPeerStatus
+    TargetBarrier
   } target_e;
 
   logic                       setup;
@@ -108,7 +107,7 @@ module bfa_regs
         setup_target = TargetStatus;
       end else if (HasPeer && paddr >= RegPeerStatusBase
                    && paddr < RegPeerStatusBase + 16'(4 * PeerThreads)) begin
-        setup_target = TargetPeerStatus;
+        setup_target = TargetStatus;
       end else if (paddr >= RegLockCountBase && paddr < RegLockCountBase + 16'(4 * NumLocks)) begin
         setup_target = TargetLockCount;
       end else if (paddr >= RegBarrierBase
@@ -233,12 +232,19 @@ module bfa_regs
   end
 
   // READ AND CHECK
+  // Own and peer status words share a target, and the peer range differs from the own one
+  // in a single address bit.
+  localparam logic [ApbAddrWidth-1:0] PeerStatusMask = RegPeerStatusBase ^ RegStatusBase;
+
+  logic        peer_status;
   logic [31:0] read_data;
   logic        mapped;
   logic        read_only;
   logic        busy;
   logic        bad_value;
   logic [ 3:0] refuse_code;
+
+  assign peer_status = HasPeer && (address_q & PeerStatusMask) != '0;
 
   always_comb begin
     read_data = '0;
@@ -271,16 +277,6 @@ module bfa_regs
             read_data = 32'(record_q.addr[AddrWidth-1:32]);
             read_only = 1'b1;
           end
-          RegLinkStatus: begin
-            mapped       = HasPeer;
-            read_data[0] = peer_alive_i;
-            read_data[1] = peer_ready_i;
-            read_data[2] = ready_i;
-            read_data[3] = link_up_i;
-            read_data[4] = peer_down_i;
-            read_data[5] = cleanup_i;
-            read_only    = 1'b1;
-          end
           default:      mapped = 1'b0;
         endcase
       end
@@ -301,12 +297,7 @@ module bfa_regs
       end
 
       TargetStatus: begin
-        read_data = status_read_word_i;
-        read_only = 1'b1;
-      end
-
-      TargetPeerStatus: begin
-        read_data = peer_status_read_word_i;
+        read_data = peer_status ? peer_status_read_word_i : status_read_word_i;
         read_only = 1'b1;
       end
 
@@ -336,6 +327,18 @@ module bfa_regs
 
       default: mapped = 1'b0;
     endcase
+
+    // The link status is a control register only with a peer die
+    if (HasPeer && target_q == TargetControl && address_q == RegLinkStatus) begin
+      mapped       = 1'b1;
+      read_only    = 1'b1;
+      read_data[0] = peer_alive_i;
+      read_data[1] = peer_ready_i;
+      read_data[2] = ready_i;
+      read_data[3] = link_up_i;
+      read_data[4] = peer_down_i;
+      read_data[5] = cleanup_i;
+    end
 
     refuse_code = '0;
     if (!mapped) begin

@@ -201,8 +201,9 @@ module bfa_thread_status
   // PEER WAKES
   // The peer half of the wake vector is registered like the own half and then once more onto
   // the link, one cycle behind wake_o. Both reset to zero: after a reset the peer's requester
-  // wakes its own threads. Once the peer is down, wakes already in the two stages are cleared,
-  // and the output is gated by the flag so that it is low from the flag's first cycle.
+  // wakes its own threads. While the peer is down, wakes already in the two stages are
+  // dropped, and the output is gated by the flag so that it is low from the flag's first
+  // cycle.
   if (HasPeer) begin : g_peer_wake
     logic [PeerThreads-1:0] peer_wake_q;
     logic [PeerThreads-1:0] fwd_wake_q;
@@ -227,8 +228,8 @@ module bfa_thread_status
   // so a reader sees the word of the thread it showed one cycle before. The select is
   // decoded to one-hot lines from two predecoded halves, and the words are merged by an OR
   // tree, which is shallower than a tree of two-way muxes with a select of high fanout.
-  // Port and register readers see the own threads, and peer readers only the peer's, so
-  // no tree is wider than one thread set.
+  // Readers of own words select among the own threads and peer readers among the peer's,
+  // so no tree is wider than one thread set.
   localparam int unsigned LowBits = ThreadIdWidth / 2;
   localparam int unsigned HighBits = ThreadIdWidth - LowBits;
   localparam int unsigned NumAllReaders = NumReaders + (HasPeer ? NumPeerReaders : 0);
