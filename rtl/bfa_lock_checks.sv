@@ -223,11 +223,7 @@ module bfa_lock_checks
     end else begin
       error_code = SyncErrNone;
     end
-    rejected = s1_valid_i && (bad_thread || bad_index || thread_waiting || wrong_mode ||
-        shared && mode != LockReaderWriter ||
-        acquire && !counting && (is_holder || is_reader) ||
-        release_command && !counting && !is_holder && !is_reader || wait_command && !is_holder ||
-        release_command && counting && count_full);
+    rejected = s1_valid_i && error_code != SyncErrNone;
 
     // A free lock with no hand-off has no live node queued, so it is granted at once. A
     // semaphore grants while it has units, walk or not, so a node queues only at count zero.
