@@ -75,7 +75,7 @@ Semaphores and condition variables
   because the S1 timing change removed its line.
 - BadValue for a mutex number at or above ``num_locks`` cannot occur with 256 locks and an
   8-bit field, so no top-level test has it.
-- ``rtl/bfa_lock_engine.sv`` holds 630 lines before its assertions, a little over the 600 lines
+- ``rtl/bfa_lock_engine.sv`` holds 637 lines before its assertions, a little over the 600 lines
   at which a module is split. The S1 checks, the S1 registers, the intake stage and the node
   flags are already modules of their own, and what remains is mostly instances and their glue.
 - The node-set functions (``decode`` and ``pick``) sit in a class of ``bfa_lock_pkg``

@@ -155,7 +155,7 @@ module bfa_lock_formal
   logic                                                done_valid;
   bfa_sync_done_t                                      done;
   logic                                                status_valid;
-  logic           [ThreadIdWidth-1:0]                  status_thread;
+  logic           [NodeIdWidth  -1:0]                  status_thread;
   bfa_status_t                                         status;
   thread_set_t                                         waiting_q;
   thread_set_t                                         grant_wake;
@@ -179,7 +179,7 @@ module bfa_lock_formal
       .done_valid_o         (done_valid),
       .done_o               (done),
       .status_write_valid_o (status_valid),
-      .status_write_thread_o(status_thread),
+      .status_write_node_o  (status_thread),
       .status_write_o       (status),
       .thread_waiting_i     (waiting_q),
       .grant_wake_o         (grant_wake),
@@ -224,7 +224,7 @@ module bfa_lock_formal
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      status_hit[thread] = status_valid && status_thread == ThreadIdWidth'(thread);
+      status_hit[thread] = status_valid && status_thread == NodeIdWidth'(thread);
     end
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       status_on[lock] = status.index == LockIdWidth'(lock);
@@ -387,7 +387,7 @@ module bfa_lock_formal
         if (posts[v]) semaphore_posted = 1'b1;
       end
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-        if (visits[v].valid && moves[v] && visits[v].node == ThreadIdWidth'(thread)) begin
+        if (visits[v].valid && moves[v] && visits[v].node == NodeIdWidth'(thread)) begin
           moved_now[thread] = 1'b1;
           if (visits[v].broadcast) broadcast_moved[thread] = 1'b1;
         end
@@ -491,7 +491,7 @@ module bfa_lock_formal
   // MUTEX HOLDER
   // The lock table's holder of the mutex, which a moved thread must not become before its grant
   logic                            mutex_held;
-  logic        [ThreadIdWidth-1:0] mutex_holder;
+  logic        [NodeIdWidth-1:0] mutex_holder;
   thread_set_t                     mutex_waiter;
   thread_set_t                     requeue_due;
 
@@ -520,7 +520,7 @@ module bfa_lock_formal
   thread_set_t                                                           linked;
   thread_set_t                                                           expired;
   logic                           [     NumLocks-1:0]                    held;
-  logic                           [     NumLocks-1:0][ThreadIdWidth-1:0] holder;
+  logic                           [     NumLocks-1:0][NodeIdWidth-1:0] holder;
   logic                           [     NumLocks-1:0]                    readers_any;
   thread_set_t                    [     NumLocks-1:0]                    reader_row;
   logic                           [     NumLocks-1:0]                    queued_any;
@@ -534,7 +534,7 @@ module bfa_lock_formal
   logic                                                                  s1_alt_held;
   logic                                                                  s1_alt_holds;
   logic                           [  LockIdWidth-1:0]                    presented_index;
-  logic                           [ThreadIdWidth-1:0]                    requeue_node;
+  logic                           [NodeIdWidth-1:0]                    requeue_node;
   logic                           [  LockIdWidth-1:0]                    requeue_mutex;
   logic                                                                  s1_second;
   logic                                                                  s1_step;
@@ -655,9 +655,9 @@ module bfa_lock_formal
   always_comb begin
     for (int unsigned n = 0; n < NumThreads; n++) begin
       for (int unsigned m = 0; m < NumThreads; m++) begin
-        next_of[n][m] = nodes[n].next_valid && nodes[n].next == ThreadIdWidth'(m);
-        prev_of[n][m] = nodes[n].prev_valid && nodes[n].prev == ThreadIdWidth'(m);
-        run_of[n][m]  = nodes[n].reader && nodes[n].run == ThreadIdWidth'(m);
+        next_of[n][m] = nodes[n].next_valid && nodes[n].next == NodeIdWidth'(m);
+        prev_of[n][m] = nodes[n].prev_valid && nodes[n].prev == NodeIdWidth'(m);
+        run_of[n][m]  = nodes[n].reader && nodes[n].run == NodeIdWidth'(m);
       end
       for (int unsigned lock = 0; lock < NumLocks; lock++) begin
         on_lock[n][lock] = linked[n] && nodes[n].lock == LockIdWidth'(lock);
@@ -675,9 +675,9 @@ module bfa_lock_formal
       end
       lock_walked |= walk_on[v];
       for (int unsigned m = 0; m < NumThreads; m++) begin
-        walk_at[v][m] = walks[v].valid && walks[v].node == ThreadIdWidth'(m);
+        walk_at[v][m] = walks[v].valid && walks[v].node == NodeIdWidth'(m);
         resume_at[v][m] = walks[v].valid && walks[v].resume_valid &&
-            walks[v].resume == ThreadIdWidth'(m);
+            walks[v].resume == NodeIdWidth'(m);
       end
     end
   end
@@ -717,7 +717,7 @@ module bfa_lock_formal
         logic pending;
         logic holds;
         pending = owned[lock] && grant_wake[thread] && wake_lock[thread] == LockIdWidth'(lock);
-        holds   = held[lock] && holder[lock] == ThreadIdWidth'(thread);
+        holds   = held[lock] && holder[lock] == NodeIdWidth'(thread);
         if (holds != (writer_q[lock][thread] || (pending && !wake_shared[thread]))) begin
           holder_fault[0] = 1'b1;
         end
@@ -779,7 +779,7 @@ module bfa_lock_formal
         if (s1_held != held[lock] || s1_readers != readers_any[lock] || s1_mode != mode_q[lock]) begin
           s1_fault[1] = 1'b1;
         end
-        if (s1_holds != (held[lock] && holder[lock] == s1_cmd_q.thread) ||
+        if (s1_holds != (held[lock] && holder[lock] == NodeIdWidth'(s1_cmd_q.thread)) ||
             s1_reads != |(reader_row[lock] & s1_thread_hit) ||
             s1_others != |(reader_row[lock] & ~s1_thread_hit)) begin
           s1_fault[2] = 1'b1;
@@ -793,7 +793,7 @@ module bfa_lock_formal
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (s1_valid && s1_cmd_q.index == ConditionLock && s1_alt && s1_lock == LockIdWidth'(lock) &&
           (s1_alt_mode != mode_q[lock] || s1_alt_held != held[lock] ||
-           s1_alt_holds != (held[lock] && holder[lock] == s1_engine_cmd.thread))) begin
+           s1_alt_holds != (held[lock] && holder[lock] == NodeIdWidth'(s1_engine_cmd.thread)))) begin
         s1_fault[2] = 1'b1;
       end
     end
@@ -892,7 +892,7 @@ module bfa_lock_formal
         if ((!nodes[n].prev_valid && nodes[n].prev != '0) ||
             (!nodes[n].next_valid && (nodes[n].next != '0 || nodes[n].next_level != '0 ||
                                       nodes[n].next_reader || nodes[n].next_same_run)) ||
-            (!nodes[n].reader && nodes[n].run != ThreadIdWidth'(n))) begin
+            (!nodes[n].reader && nodes[n].run != NodeIdWidth'(n))) begin
           queue_fault[14] = 1'b1;
         end
         if (on_lock[n] == '0) queue_fault[0] = 1'b1;
@@ -1206,7 +1206,7 @@ module bfa_lock_formal
     requeue_on_time = 1'b1;
     requeue_lands = 1'b1;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      if (mutex_waiter[thread] && mutex_held && mutex_holder == ThreadIdWidth'(thread)) begin
+      if (mutex_waiter[thread] && mutex_held && mutex_holder == NodeIdWidth'(thread)) begin
         mutex_after_grant = 1'b0;
       end
       if (moved_now[thread] && !(waiting_q[thread] && wait_lock_q[thread] == ConditionLock &&
@@ -1526,7 +1526,7 @@ module bfa_lock_formal
 
     a_mutex_after_grant :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mutex_waiter[thread] |-> !(mutex_held && mutex_holder == ThreadIdWidth'(thread)));
+      mutex_waiter[thread] |-> !(mutex_held && mutex_holder == NodeIdWidth'(thread)));
 
     a_move_sound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -2,47 +2,47 @@
 module bfa_deadline_sched
   import bfa_pkg::*;
 #(
-    parameter bfa_cfg_t Cfg = BfaDefaultCfg
+    parameter bfa_cfg_t Cfg = BfaDefaultCfg,
+    parameter int unsigned NumNodes = Cfg.num_threads + Cfg.peer_threads
 ) (
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic [TimeWidth-1:0] timebase_i,
 
-    input logic [Cfg.num_threads-1:0] linked_i,
-    input logic [Cfg.num_threads-1:0] transit_i,  // moved, not yet on the mutex
-    input logic [Cfg.num_threads-1:0] granted_i,
+    input logic [NumNodes-1:0] linked_i,
+    input logic [NumNodes-1:0] transit_i,  // moved, not yet on the mutex
+    input logic [NumNodes-1:0] granted_i,
 
     // Deadline check at acceptance, for S1, and insertion at S1
-    input  logic [    TimeWidth-1:0] next_deadline_i,
-    input  logic                     advance_i,
-    input  logic [    TimeWidth-1:0] check_deadline_i,
-    output logic                     reached_o,
-    output logic                     close_o,
-    input  logic                     insert_valid_i,
-    input  logic [ThreadIdWidth-1:0] insert_node_i,
+    input  logic [  TimeWidth-1:0] next_deadline_i,
+    input  logic                   advance_i,
+    input  logic [  TimeWidth-1:0] check_deadline_i,
+    output logic                   reached_o,
+    output logic                   close_o,
+    input  logic                   insert_valid_i,
+    input  logic [NodeIdWidth-1:0] insert_node_i,
 
     // Second S1 cycle of a WAIT, which queues whatever the deadline
     input logic step_i,
     input logic insert_step_i,
 
-    output logic [Cfg.num_threads-1:0] expired_o,
-    output logic [Cfg.num_threads-1:0] expiring_o,
-    output logic [Cfg.num_threads-1:0] timeout_wake_o,
+    output logic [NumNodes-1:0] expired_o,
+    output logic [NumNodes-1:0] expiring_o,
+    output logic [NumNodes-1:0] timeout_wake_o,
 
     // Unlinker, kept off the locks that S1, S2 and the walkers change in this cycle
-    input  logic [Cfg.num_threads-1:0] busy_nodes_i,
-    input  logic                       pause_i,
-    input  logic                       first_valid_i,
-    input  logic [  ThreadIdWidth-1:0] first_node_i,
-    input  logic [Cfg.num_threads-1:0] first_hit_i,
-    output logic                       unlink_valid_o,
-    output logic                       unlink_first_o,
-    output logic [Cfg.num_threads-1:0] unlink_lowest_o,
-    output logic [  ThreadIdWidth-1:0] unlink_lowest_node_o,
-    output logic [Cfg.num_threads-1:0] unlink_hit_o
+    input  logic [   NumNodes-1:0] busy_nodes_i,
+    input  logic                   pause_i,
+    input  logic                   first_valid_i,
+    input  logic [NodeIdWidth-1:0] first_node_i,
+    input  logic [   NumNodes-1:0] first_hit_i,
+    output logic                   unlink_valid_o,
+    output logic                   unlink_first_o,
+    output logic [   NumNodes-1:0] unlink_lowest_o,
+    output logic [NodeIdWidth-1:0] unlink_lowest_node_o,
+    output logic [   NumNodes-1:0] unlink_hit_o
 );
 
-  localparam int unsigned NumNodes = Cfg.num_threads;
 
   typedef logic [NumNodes-1:0] node_set_t;
 
@@ -121,7 +121,7 @@ module bfa_deadline_sched
   // A node granted in the cycle before its deadline is not expired
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      insert_hit[n] = insert_valid_i && insert_node_i == ThreadIdWidth'(n);
+      insert_hit[n] = insert_valid_i && insert_node_i == NodeIdWidth'(n);
       due[n] = (linked_i[n] || transit_i[n]) && timed_q[n] && !expired_q[n] &&
           deadline_q[n] == ahead_q;
       hit[n] = due[n] && !granted_i[n];
@@ -164,11 +164,11 @@ module bfa_deadline_sched
   // UNLINKER
   // The lowest candidate comes from flops alone. The node of an acquire held at S0 is chosen
   // late, so its one-hot select arrives from the lock engine already decoded.
-  node_set_t                     eligible;
-  node_set_t                     lowest;
-  logic      [ThreadIdWidth-1:0] lowest_node;
-  logic                          first_hit;
-  logic      [ThreadIdWidth-1:0] unlink_node;
+  node_set_t                   eligible;
+  node_set_t                   lowest;
+  logic      [NodeIdWidth-1:0] lowest_node;
+  logic                        first_hit;
+  logic      [NodeIdWidth-1:0] unlink_node;
 
   // The lowest candidate is found through a prefix OR of log depth, because a ripple through
   // 128 nodes does not fit the cycle ahead of the pointer updates that depend on it.
@@ -194,7 +194,7 @@ module bfa_deadline_sched
 
     lowest_node = '0;
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      if (lowest[n]) lowest_node |= ThreadIdWidth'(n);
+      if (lowest[n]) lowest_node |= NodeIdWidth'(n);
     end
   end
 

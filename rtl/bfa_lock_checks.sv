@@ -4,6 +4,7 @@ module bfa_lock_checks
   import bfa_lock_pkg::*;
 #(
     parameter bfa_cfg_t    Cfg         = BfaDefaultCfg,
+    parameter int unsigned NumNodes    = Cfg.num_threads + Cfg.peer_threads,
     parameter int unsigned NumVisitors = Cfg.num_walkers + 1
 ) (
     input logic clk_i,
@@ -17,7 +18,8 @@ module bfa_lock_checks
     input logic s1_alt_i,
     input bfa_sync_cmd_t s1_cmd_i,
     input logic [LockIdWidth-1:0] s1_lock_i,
-    input logic [Cfg.num_threads-1:0] s1_thread_i,
+    input logic [NumNodes-1:0] s1_thread_i,  // node, one-hot
+    input logic [NodeIdWidth-1:0] s1_node_i,
     input bfa_lock_mode_e s1_mode_i,
     input logic s1_held_i,
     input logic s1_holder_i,
@@ -38,23 +40,23 @@ module bfa_lock_checks
     input logic [NumVisitors-1:0] posted_i,
 
     // Threads and nodes
-    input logic [Cfg.num_threads-1:0] thread_waiting_i,
-    input logic [Cfg.num_threads-1:0] grant_wake_i,
-    input logic [Cfg.num_threads-1:0] timeout_wake_i,
-    input logic [Cfg.num_threads-1:0] linked_i,
-    input logic [Cfg.num_threads-1:0] expired_i,
-    input logic [Cfg.num_threads-1:0] expiring_i,
+    input logic [NumNodes-1:0] thread_waiting_i,
+    input logic [NumNodes-1:0] grant_wake_i,
+    input logic [NumNodes-1:0] timeout_wake_i,
+    input logic [NumNodes-1:0] linked_i,
+    input logic [NumNodes-1:0] expired_i,
+    input logic [NumNodes-1:0] expiring_i,
     input logic [SemCountWidth-1:0] count_i,
     input logic reached_i,  // the command's deadline has passed
 
     // Waiter pool on S1's lock
     input logic head_valid_i,
-    input logic [Cfg.num_threads-1:0] head_hit_i,
-    input logic [ThreadIdWidth-1:0] head_i,
+    input logic [NumNodes-1:0] head_hit_i,
+    input logic [NodeIdWidth-1:0] head_i,
     input bfa_waiter_node_t head_node_i,
     input logic linked_lock_i,  // a node is queued
     input logic live_i,  // a node is queued and not expired
-    input logic [ThreadIdWidth-1:0] tail_i,
+    input logic [NodeIdWidth-1:0] tail_i,
     input logic [LockIdWidth-1:0] presented_mutex_i,
 
     // Descriptor writes
@@ -85,18 +87,20 @@ module bfa_lock_checks
     output logic done_valid_o,
     output bfa_sync_done_t done_o,
     output logic status_write_valid_o,
-    output logic [ThreadIdWidth-1:0] status_write_thread_o,
+    output logic [NodeIdWidth-1:0] status_write_node_o,
     output bfa_status_t status_write_o,
     output logic error_valid_o,
     output bfa_err_event_t error_o
 );
 
-  localparam int unsigned NumNodes = Cfg.num_threads;
+  localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned PeerThreads = Cfg.peer_threads;
   localparam int unsigned NumLocks = Cfg.num_locks;
 
   // COMMAND
   logic [LockIdWidth-1:0] lock;
-  logic [ThreadIdWidth-1:0] thread;
+  logic [NodeIdWidth-1:0] node;
+  logic [7:0] source;  // the thread in node numbering, also when out of range
   logic acquire;
   logic shared;
   logic release_command;
@@ -107,14 +111,16 @@ module bfa_lock_checks
   logic bad_index;
 
   assign lock = s1_lock_i;
-  assign thread = s1_cmd_i.thread;
+  assign node = s1_node_i;
   assign acquire = s1_cmd_i.kind == SyncAcquire || s1_cmd_i.kind == SyncAcquireShared;
   assign shared = s1_cmd_i.kind == SyncAcquireShared;
   assign release_command = s1_cmd_i.kind == SyncRelease;
   assign wait_command = s1_cmd_i.kind == SyncWait;
   assign signal_command = s1_cmd_i.kind == SyncSignal || s1_cmd_i.kind == SyncBroadcast;
   assign wait_first = s1_valid_i && wait_command;
-  assign bad_thread = 32'(thread) >= NumNodes;
+  assign bad_thread = 32'(node) >= NumNodes;
+  assign source = PeerThreads != 0 && s1_cmd_i.peer ? 8'(NumThreads) + 8'(s1_cmd_i.thread) :
+      8'(s1_cmd_i.thread);
   assign bad_index = 32'(s1_cmd_i.index) >= NumLocks;
 
   // Fields not read in S1
@@ -268,7 +274,7 @@ module bfa_lock_checks
   assign insert_valid_o = fresh_insert || s1_requeue_i && !requeue_grant;
   assign readers_leave_o = visited & {NumVisitors{release_reader && !others_read}};
 
-  assign lookup_o.node = thread;
+  assign lookup_o.node = node;
   assign lookup_o.lock = lock;
   assign lookup_o.level = s1_cmd_i.level;
   assign lookup_o.reader = shared;
@@ -314,13 +320,13 @@ module bfa_lock_checks
 
   // A requeue that is granted writes its status with the wake
   assign status_write_valid_o = s1_valid_i && !bad_thread || s1_requeue_i && !requeue_grant;
-  assign status_write_thread_o = thread;
+  assign status_write_node_o = node;
   assign status_write_o = status;
 
   assign error_valid_o = rejected;
   assign error_o.err_class = ErrClassSync;
   assign error_o.code = error_code;
-  assign error_o.source = 8'(thread);
+  assign error_o.source = source;
   assign error_o.addr = AddrWidth'(s1_cmd_i.index);
 
   // WALK STARTS

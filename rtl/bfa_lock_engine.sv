@@ -3,7 +3,8 @@ module bfa_lock_engine
   import bfa_pkg::*;
   import bfa_lock_pkg::*;
 #(
-    parameter bfa_cfg_t Cfg = BfaDefaultCfg
+    parameter bfa_cfg_t Cfg = BfaDefaultCfg,
+    parameter int unsigned NumNodes = Cfg.num_threads + Cfg.peer_threads
 ) (
     input logic                 clk_i,
     input logic                 rst_ni,
@@ -16,15 +17,15 @@ module bfa_lock_engine
     output logic           done_valid_o,
     output bfa_sync_done_t done_o,
 
-    output logic                            status_write_valid_o,
-    output logic        [ThreadIdWidth-1:0] status_write_thread_o,
-    output bfa_status_t                     status_write_o,
+    output logic                          status_write_valid_o,
+    output logic        [NodeIdWidth-1:0] status_write_node_o,
+    output bfa_status_t                   status_write_o,
 
-    input  logic [Cfg.num_threads-1:0]                  thread_waiting_i,
-    output logic [Cfg.num_threads-1:0]                  grant_wake_o,
-    output logic [Cfg.num_threads-1:0]                  timeout_wake_o,
-    output logic [Cfg.num_threads-1:0][LockIdWidth-1:0] wake_lock_o,
-    output logic [Cfg.num_threads-1:0]                  wake_shared_o,
+    input  logic [NumNodes-1:0]                  thread_waiting_i,
+    output logic [NumNodes-1:0]                  grant_wake_o,
+    output logic [NumNodes-1:0]                  timeout_wake_o,
+    output logic [NumNodes-1:0][LockIdWidth-1:0] wake_lock_o,
+    output logic [NumNodes-1:0]                  wake_shared_o,
 
     input  bfa_lock_cfg_t [Cfg.num_locks-1:0]                    lock_cfg_i,
     output logic          [Cfg.num_locks-1:0]                    lock_busy_o,
@@ -38,7 +39,6 @@ module bfa_lock_engine
     output bfa_err_event_t error_o
 );
 
-  localparam int unsigned NumNodes = Cfg.num_threads;
   localparam int unsigned NumLocks = Cfg.num_locks;
   localparam int unsigned NumWalkers = Cfg.num_walkers;
   localparam int unsigned NumVisitors = NumWalkers + 1;  // S2, then the walkers
@@ -52,7 +52,8 @@ module bfa_lock_engine
     $error("bfa_lock_engine needs at least two walkers");
   end
 
-  if (NumNodes > 2 ** ThreadIdWidth || NumLocks > 2 ** LockIdWidth) begin : g_too_large
+  if (NumNodes > 2 ** NodeIdWidth || Cfg.num_threads > 2 ** ThreadIdWidth ||
+      Cfg.peer_threads > 2 ** ThreadIdWidth || NumLocks > 2 ** LockIdWidth) begin : g_too_large
     $error("bfa_lock_engine sizes exceed the package index widths");
   end
 
@@ -112,7 +113,8 @@ module bfa_lock_engine
   logic s1_alt_q;
   bfa_sync_cmd_t s1_cmd_q;
   logic [LockIdWidth-1:0] s1_lock_q;  // the descriptor that S1 works on
-  node_set_t s1_thread_q;  // thread, one-hot
+  node_set_t s1_thread_q;  // node, one-hot
+  logic [NodeIdWidth-1:0] s1_node_q;
   bfa_lock_mode_e s1_mode_q;
   logic s1_held_q;
   logic s1_holder_q;  // the thread holds the lock
@@ -126,7 +128,7 @@ module bfa_lock_engine
   bfa_lock_mode_e s1_lookup_mode_q;  // of the queue that S1 may insert into
 
   logic [LockIdWidth-1:0] lock;
-  logic [ThreadIdWidth-1:0] thread;
+  logic [NodeIdWidth-1:0] node;
   logic s1_active;
   logic wait_first;
   logic s1_changes;
@@ -137,7 +139,7 @@ module bfa_lock_engine
   logic readers_left;
 
   assign lock = s1_lock_q;
-  assign thread = s1_cmd_q.thread;
+  assign node = s1_node_q;
   assign s1_active = s1_valid_q || s1_second_q || s1_requeue_q;
   assign wait_first = s1_valid_q && s1_cmd_q.kind == SyncWait;
 
@@ -146,23 +148,24 @@ module bfa_lock_engine
   assign unused_fields = ^{cmd_i.sense, cmd_i.stamp, s1_cmd_q.sense, s1_cmd_q.stamp};
 
   // S0
-  logic                               accept;
-  node_set_t                          arriving;
-  bfa_lock_mode_e                     read_mode;
-  logic                               requeue_valid;
-  logic           [ThreadIdWidth-1:0] requeue_node;
-  logic           [  LockIdWidth-1:0] requeue_mutex;
-  logic           [   LevelWidth-1:0] requeue_level;
-  logic           [  LockIdWidth-1:0] requeue_source;
-  logic           [  LockIdWidth-1:0] s1_source;
-  node_set_t                          moved_nodes;
-  logic           [  LockIdWidth-1:0] moved_mutex;
-  logic           [   CountWidth-1:0] committed;
-  logic                               wait_ready;
-  logic           [  LockIdWidth-1:0] presented_mutex;
-  logic                               advance;
-  logic                               second_select;
-  logic           [  LockIdWidth-1:0] second_lock;
+  logic                             accept;
+  node_set_t                        arriving;
+  logic           [NodeIdWidth-1:0] arriving_node;
+  bfa_lock_mode_e                   read_mode;
+  logic                             requeue_valid;
+  logic           [NodeIdWidth-1:0] requeue_node;
+  logic           [LockIdWidth-1:0] requeue_mutex;
+  logic           [ LevelWidth-1:0] requeue_level;
+  logic           [LockIdWidth-1:0] requeue_source;
+  logic           [LockIdWidth-1:0] s1_source;
+  node_set_t                        moved_nodes;
+  logic           [LockIdWidth-1:0] moved_mutex;
+  logic           [ CountWidth-1:0] committed;
+  logic                             wait_ready;
+  logic           [LockIdWidth-1:0] presented_mutex;
+  logic                             advance;
+  logic                             second_select;
+  logic           [LockIdWidth-1:0] second_lock;
 
   bfa_lock_intake #(
       .Cfg        (Cfg),
@@ -176,6 +179,7 @@ module bfa_lock_engine
       .cmd_i            (cmd_i),
       .accept_o         (accept),
       .arriving_o       (arriving),
+      .node_o           (arriving_node),
       .read_mode_i      (read_mode),
       .lock_cfg_i       (lock_cfg_i),
       .linked_i         (linked),
@@ -229,8 +233,8 @@ module bfa_lock_engine
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .read_lock_i         (cmd_i.index),
-      .read_thread_i       (cmd_i.thread),
-      .read_thread_hit_i   (arriving),
+      .read_node_i         (arriving_node),
+      .read_node_hit_i     (arriving),
       .lock_cfg_i          (lock_cfg_i),
       .read_mode_o         (read_mode),
       .read_held_o         (read_held),
@@ -244,8 +248,8 @@ module bfa_lock_engine
       .second_holder_o     (second_holder),
       .s1_write_i          (s1_changes),
       .s1_lock_i           (lock),
-      .s1_thread_i         (thread),
-      .s1_thread_hit_i     (s1_thread_q),
+      .s1_node_i           (node),
+      .s1_node_hit_i       (s1_thread_q),
       .grant_writer_i      (grant_writer),
       .grant_reader_i      (grant_reader),
       .release_writer_i    (release_writer),
@@ -281,6 +285,7 @@ module bfa_lock_engine
       .accept_i         (accept),
       .cmd_i            (cmd_i),
       .arriving_i       (arriving),
+      .node_i           (arriving_node),
       .wait_ready_i     (wait_ready),
       .presented_mutex_i(presented_mutex),
       .visiting_i       (visiting),
@@ -307,6 +312,7 @@ module bfa_lock_engine
       .s1_cmd_o         (s1_cmd_q),
       .s1_lock_o        (s1_lock_q),
       .s1_thread_o      (s1_thread_q),
+      .s1_node_o        (s1_node_q),
       .s1_mode_o        (s1_mode_q),
       .s1_held_o        (s1_held_q),
       .s1_holder_o      (s1_holder_q),
@@ -321,105 +327,106 @@ module bfa_lock_engine
   );
 
   // S1 CHECKS
-  logic             [  NumVisitors-1:0] visited;
-  logic                                 reached;
-  logic                                 pool_head_valid;
-  node_set_t                            pool_head_hit;
-  logic             [ThreadIdWidth-1:0] pool_head;
-  bfa_waiter_node_t                     pool_head_node;
-  logic                                 pool_linked;
-  logic                                 pool_live;
-  logic             [ThreadIdWidth-1:0] pool_tail;
-  logic                                 readers_after;
-  logic                                 start_handoff;
-  logic                                 start_move;
-  bfa_walk_t                            release_walk;
-  bfa_walk_t                            move_walk;
+  logic             [NumVisitors-1:0] visited;
+  logic                               reached;
+  logic                               pool_head_valid;
+  node_set_t                          pool_head_hit;
+  logic             [NodeIdWidth-1:0] pool_head;
+  bfa_waiter_node_t                   pool_head_node;
+  logic                               pool_linked;
+  logic                               pool_live;
+  logic             [NodeIdWidth-1:0] pool_tail;
+  logic                               readers_after;
+  logic                               start_handoff;
+  logic                               start_move;
+  bfa_walk_t                          release_walk;
+  bfa_walk_t                          move_walk;
 
   bfa_lock_checks #(
       .Cfg        (Cfg),
       .NumVisitors(NumVisitors)
   ) u_checks (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .s1_valid_i           (s1_valid_q),
-      .s1_second_i          (s1_second_q),
-      .s1_step_i            (s1_step_q),
-      .s1_requeue_i         (s1_requeue_q),
-      .s1_alt_i             (s1_alt_q),
-      .s1_cmd_i             (s1_cmd_q),
-      .s1_lock_i            (s1_lock_q),
-      .s1_thread_i          (s1_thread_q),
-      .s1_mode_i            (s1_mode_q),
-      .s1_held_i            (s1_held_q),
-      .s1_holder_i          (s1_holder_q),
-      .s1_readers_i         (s1_readers_q),
-      .s1_reader_i          (s1_reader_q),
-      .s1_others_i          (s1_others_q),
-      .s1_visited_i         (s1_visited_q),
-      .s1_alt_mode_i        (s1_alt_mode_q),
-      .s1_alt_held_i        (s1_alt_held_q),
-      .s1_alt_holder_i      (s1_alt_holder_q),
-      .s1_lookup_mode_i     (s1_lookup_mode_q),
-      .walks_i              (walks),
-      .writer_grant_i       (writer_grant),
-      .reader_grant_i       (reader_grant),
-      .continues_i          (continues),
-      .posted_i             (posted),
-      .thread_waiting_i     (thread_waiting_i),
-      .grant_wake_i         (grant_wake_o),
-      .timeout_wake_i       (timeout_wake_o),
-      .linked_i             (linked),
-      .expired_i            (expired),
-      .expiring_i           (expiring),
-      .count_i              (s1_count),
-      .reached_i            (reached),
-      .head_valid_i         (pool_head_valid),
-      .head_hit_i           (pool_head_hit),
-      .head_i               (pool_head),
-      .head_node_i          (pool_head_node),
-      .linked_lock_i        (pool_linked),
-      .live_i               (pool_live),
-      .tail_i               (pool_tail),
-      .presented_mutex_i    (presented_mutex),
-      .visited_o            (visited),
-      .changes_o            (s1_changes),
-      .grant_writer_o       (grant_writer),
-      .grant_reader_o       (grant_reader),
-      .release_writer_o     (release_writer),
-      .release_reader_o     (release_reader),
-      .readers_left_o       (readers_left),
-      .requeue_grant_o      (requeue_grant),
-      .count_write_o        (s1_count_write),
-      .count_o              (s1_count_new),
-      .step_o               (step_next),
-      .fresh_insert_o       (fresh_insert),
-      .insert_valid_o       (insert_valid),
-      .lookup_o             (lookup),
-      .readers_leave_o      (readers_leave),
-      .readers_after_o      (readers_after),
-      .start_handoff_o      (start_handoff),
-      .release_walk_o       (release_walk),
-      .start_move_o         (start_move),
-      .move_walk_o          (move_walk),
-      .done_valid_o         (done_valid_o),
-      .done_o               (done_o),
-      .status_write_valid_o (status_write_valid_o),
-      .status_write_thread_o(status_write_thread_o),
-      .status_write_o       (status_write_o),
-      .error_valid_o        (error_valid_o),
-      .error_o              (error_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .s1_valid_i          (s1_valid_q),
+      .s1_second_i         (s1_second_q),
+      .s1_step_i           (s1_step_q),
+      .s1_requeue_i        (s1_requeue_q),
+      .s1_alt_i            (s1_alt_q),
+      .s1_cmd_i            (s1_cmd_q),
+      .s1_lock_i           (s1_lock_q),
+      .s1_thread_i         (s1_thread_q),
+      .s1_node_i           (s1_node_q),
+      .s1_mode_i           (s1_mode_q),
+      .s1_held_i           (s1_held_q),
+      .s1_holder_i         (s1_holder_q),
+      .s1_readers_i        (s1_readers_q),
+      .s1_reader_i         (s1_reader_q),
+      .s1_others_i         (s1_others_q),
+      .s1_visited_i        (s1_visited_q),
+      .s1_alt_mode_i       (s1_alt_mode_q),
+      .s1_alt_held_i       (s1_alt_held_q),
+      .s1_alt_holder_i     (s1_alt_holder_q),
+      .s1_lookup_mode_i    (s1_lookup_mode_q),
+      .walks_i             (walks),
+      .writer_grant_i      (writer_grant),
+      .reader_grant_i      (reader_grant),
+      .continues_i         (continues),
+      .posted_i            (posted),
+      .thread_waiting_i    (thread_waiting_i),
+      .grant_wake_i        (grant_wake_o),
+      .timeout_wake_i      (timeout_wake_o),
+      .linked_i            (linked),
+      .expired_i           (expired),
+      .expiring_i          (expiring),
+      .count_i             (s1_count),
+      .reached_i           (reached),
+      .head_valid_i        (pool_head_valid),
+      .head_hit_i          (pool_head_hit),
+      .head_i              (pool_head),
+      .head_node_i         (pool_head_node),
+      .linked_lock_i       (pool_linked),
+      .live_i              (pool_live),
+      .tail_i              (pool_tail),
+      .presented_mutex_i   (presented_mutex),
+      .visited_o           (visited),
+      .changes_o           (s1_changes),
+      .grant_writer_o      (grant_writer),
+      .grant_reader_o      (grant_reader),
+      .release_writer_o    (release_writer),
+      .release_reader_o    (release_reader),
+      .readers_left_o      (readers_left),
+      .requeue_grant_o     (requeue_grant),
+      .count_write_o       (s1_count_write),
+      .count_o             (s1_count_new),
+      .step_o              (step_next),
+      .fresh_insert_o      (fresh_insert),
+      .insert_valid_o      (insert_valid),
+      .lookup_o            (lookup),
+      .readers_leave_o     (readers_leave),
+      .readers_after_o     (readers_after),
+      .start_handoff_o     (start_handoff),
+      .release_walk_o      (release_walk),
+      .start_move_o        (start_move),
+      .move_walk_o         (move_walk),
+      .done_valid_o        (done_valid_o),
+      .done_o              (done_o),
+      .status_write_valid_o(status_write_valid_o),
+      .status_write_node_o (status_write_node_o),
+      .status_write_o      (status_write_o),
+      .error_valid_o       (error_valid_o),
+      .error_o             (error_o)
   );
 
   // WAITER POOL
-  logic                                 unlink_valid;
-  logic                                 unlink_first;
-  node_set_t                            unlink_lowest;
-  logic             [ThreadIdWidth-1:0] unlink_lowest_node;
-  node_set_t                            unlink_hit;
-  node_set_t                            s1_match;
-  node_set_t                            successor_hit;
-  bfa_waiter_node_t                     successor;
+  logic                               unlink_valid;
+  logic                               unlink_first;
+  node_set_t                          unlink_lowest;
+  logic             [NodeIdWidth-1:0] unlink_lowest_node;
+  node_set_t                          unlink_hit;
+  node_set_t                          s1_match;
+  node_set_t                          successor_hit;
+  bfa_waiter_node_t                   successor;
 
   bfa_waiter_pool #(
       .Cfg    (Cfg),
@@ -456,7 +463,7 @@ module bfa_lock_engine
       .moved_mutex_i       (moved_mutex),
       .unlink_valid_i      (unlink_valid),
       .unlink_first_i      (unlink_first),
-      .unlink_first_node_i (cmd_i.thread),
+      .unlink_first_node_i (arriving_node),
       .unlink_first_hit_i  (arriving),
       .unlink_lowest_i     (unlink_lowest),
       .unlink_lowest_node_i(unlink_lowest_node),
@@ -495,7 +502,7 @@ module bfa_lock_engine
       .reached_o           (reached),
       .close_o             (fresh_close),
       .insert_valid_i      (fresh_insert),
-      .insert_node_i       (thread),
+      .insert_node_i       (node),
       .step_i              (wait_first),
       .insert_step_i       (s1_step_q),
       .expired_o           (expired),
@@ -504,7 +511,7 @@ module bfa_lock_engine
       .busy_nodes_i        (node_walked_q | s1_match),
       .pause_i             (pause_unlink),
       .first_valid_i       (cmd_valid_i && (is_acquire(cmd_i.kind) || cmd_i.kind == SyncWait)),
-      .first_node_i        (cmd_i.thread),
+      .first_node_i        (arriving_node),
       .first_hit_i         (arriving),
       .unlink_valid_o      (unlink_valid),
       .unlink_first_o      (unlink_first),
@@ -679,7 +686,7 @@ module bfa_lock_engine
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= (owed_q & ~wakes) | (node_sets::decode(thread) & {NumNodes{fresh_insert}});
+      owed_q <= (owed_q & ~wakes) | (node_sets::decode(node) & {NumNodes{fresh_insert}});
     end
   end
 
@@ -706,7 +713,7 @@ module bfa_lock_engine
 
   a_insert_not_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !fresh_insert || (owed_q & node_sets::decode(
-      thread
+      node
   )) == '0);
 
   a_transit_owed :

@@ -4,39 +4,41 @@ module bfa_lock_intake
   import bfa_lock_pkg::*;
 #(
     parameter bfa_cfg_t    Cfg         = BfaDefaultCfg,
+    parameter int unsigned NumNodes    = Cfg.num_threads + Cfg.peer_threads,
     parameter int unsigned NumVisitors = Cfg.num_walkers + 1,
     parameter int unsigned CountWidth  = $clog2(NumVisitors + 2)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                                 cmd_valid_i,
-    output logic                                 cmd_ready_o,
-    input  bfa_sync_cmd_t                        cmd_i,
-    output logic                                 accept_o,
-    output logic           [Cfg.num_threads-1:0] arriving_o,   // thread of cmd_i, one-hot
-    input  bfa_lock_mode_e                       read_mode_i,  // mode of cmd_i's lock
-    input  bfa_lock_cfg_t  [  Cfg.num_locks-1:0] lock_cfg_i,
+    input  logic                               cmd_valid_i,
+    output logic                               cmd_ready_o,
+    input  bfa_sync_cmd_t                      cmd_i,
+    output logic                               accept_o,
+    output logic           [     NumNodes-1:0] arriving_o,   // node of cmd_i, one-hot
+    output logic           [  NodeIdWidth-1:0] node_o,       // node of cmd_i
+    input  bfa_lock_mode_e                     read_mode_i,  // mode of cmd_i's lock
+    input  bfa_lock_cfg_t  [Cfg.num_locks-1:0] lock_cfg_i,
 
-    input logic [Cfg.num_threads-1:0] linked_i,
-    input logic [Cfg.num_threads-1:0] expired_i,
+    input logic [NumNodes-1:0] linked_i,
+    input logic [NumNodes-1:0] expired_i,
 
     // Command in S1, and the visits of this cycle
-    input logic                                                 s1_valid_i,
-    input bfa_sync_cmd_t                                        s1_cmd_i,
-    input bfa_walk_t     [NumVisitors-1:0]                      walks_i,
-    input logic          [NumVisitors-1:0]                      moved_i,
-    input logic          [NumVisitors-1:0][Cfg.num_threads-1:0] cut_nodes_i,
+    input logic                                          s1_valid_i,
+    input bfa_sync_cmd_t                                 s1_cmd_i,
+    input bfa_walk_t     [NumVisitors-1:0]               walks_i,
+    input logic          [NumVisitors-1:0]               moved_i,
+    input logic          [NumVisitors-1:0][NumNodes-1:0] cut_nodes_i,
 
     // Requeue slot, taken by S0 whenever it is valid
-    output logic                       requeue_valid_o,
-    output logic [  ThreadIdWidth-1:0] requeue_node_o,
-    output logic [    LockIdWidth-1:0] requeue_mutex_o,
-    output logic [     LevelWidth-1:0] requeue_level_o,
-    output logic [    LockIdWidth-1:0] requeue_source_o,  // the condition variable it left
-    output logic [    LockIdWidth-1:0] s1_source_o,       // same, for the requeue in S1
-    output logic [Cfg.num_threads-1:0] moved_nodes_o,
-    output logic [    LockIdWidth-1:0] moved_mutex_o,
+    output logic                   requeue_valid_o,
+    output logic [NodeIdWidth-1:0] requeue_node_o,
+    output logic [LockIdWidth-1:0] requeue_mutex_o,
+    output logic [ LevelWidth-1:0] requeue_level_o,
+    output logic [LockIdWidth-1:0] requeue_source_o,  // the condition variable it left
+    output logic [LockIdWidth-1:0] s1_source_o,       // same, for the requeue in S1
+    output logic [   NumNodes-1:0] moved_nodes_o,
+    output logic [LockIdWidth-1:0] moved_mutex_o,
 
     // Walker budget
     output logic [CountWidth-1:0] committed_o,
@@ -49,7 +51,8 @@ module bfa_lock_intake
     output logic [LockIdWidth-1:0] second_lock_o
 );
 
-  localparam int unsigned NumNodes = Cfg.num_threads;
+  localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned PeerThreads = Cfg.peer_threads;
   localparam int unsigned NumLocks = Cfg.num_locks;
   localparam int unsigned NumWalkers = NumVisitors - 1;
 
@@ -75,16 +78,16 @@ module bfa_lock_intake
   // REQUEUE SLOT
   // A node that a move cuts from a condition variable is registered here, and S0 takes it in the
   // next cycle, ahead of the sync lane.
-  logic                     requeue_valid_q;
-  logic [ThreadIdWidth-1:0] requeue_node_q;
-  logic [  LockIdWidth-1:0] requeue_mutex_q;
-  logic [   LevelWidth-1:0] requeue_level_q;
-  logic [  LockIdWidth-1:0] requeue_source_q;
-  logic [  LockIdWidth-1:0] s1_source_q;
-  logic                     moved_any;
-  logic [ThreadIdWidth-1:0] moved_node;
-  logic [   LevelWidth-1:0] moved_level;
-  logic [  LockIdWidth-1:0] moved_source;
+  logic                   requeue_valid_q;
+  logic [NodeIdWidth-1:0] requeue_node_q;
+  logic [LockIdWidth-1:0] requeue_mutex_q;
+  logic [ LevelWidth-1:0] requeue_level_q;
+  logic [LockIdWidth-1:0] requeue_source_q;
+  logic [LockIdWidth-1:0] s1_source_q;
+  logic                   moved_any;
+  logic [NodeIdWidth-1:0] moved_node;
+  logic [ LevelWidth-1:0] moved_level;
+  logic [LockIdWidth-1:0] moved_source;
 
   always_comb begin
     moved_any = |moved_i;
@@ -143,28 +146,58 @@ module bfa_lock_intake
     if (s1_valid_i && is_walk_start(s1_cmd_i.kind)) committed_o++;
   end
 
+  // NODE OF THE COMMAND
+  // The one-hot is decoded per thread set, and a thread number out of range selects no node
+  // and gives node NumNodes.
+  node_set_t arriving;
+
+  if (PeerThreads != 0) begin : g_peer_nodes
+    always_comb begin
+      arriving = '0;
+      for (int unsigned n = 0; n < NumThreads; n++) begin
+        arriving[n] = !cmd_i.peer && cmd_i.thread == ThreadIdWidth'(n);
+      end
+      for (int unsigned t = 0; t < PeerThreads; t++) begin
+        arriving[NumThreads+t] = cmd_i.peer && cmd_i.thread == ThreadIdWidth'(t);
+      end
+
+      if (cmd_i.peer) begin
+        node_o = 32'(cmd_i.thread) < PeerThreads ?
+            NodeIdWidth'(NumThreads) + NodeIdWidth'(cmd_i.thread) : NodeIdWidth'(NumNodes);
+      end else begin
+        node_o = 32'(cmd_i.thread) < NumThreads ? NodeIdWidth'(cmd_i.thread) :
+            NodeIdWidth'(NumNodes);
+      end
+    end
+  end else begin : g_own_nodes
+    // A single-die build has no peer commands and ignores the bit
+    always_comb begin
+      arriving = '0;
+      for (int unsigned n = 0; n < NumThreads; n++) arriving[n] = cmd_i.thread == ThreadIdWidth'(n);
+      node_o = 32'(cmd_i.thread) < NumThreads ? NodeIdWidth'(cmd_i.thread) : NodeIdWidth'(NumNodes);
+    end
+  end
+
   // HOLDS
   // A WAIT is held in the first cycle it is presented, and its mutex is read in the next from
   // the lock number kept in index_q, so the read adds nothing to the paths from cmd_i. Commands
   // held at S0 are stable, which keeps index_q valid until acceptance.
-  node_set_t                   arriving;
-  logic                        own_stale;  // the thread's node is linked and expired
-  logic                        wait_ready_q;  // the presented WAIT was presented before
-  logic      [LockIdWidth-1:0] index_q;
-  logic                        move_busy;
-  logic                        post_walked;  // a walk or S1's RELEASE is on the lock
-  logic                        hold_all;
-  logic                        hold_own;
-  logic                        hold_walker;
-  logic                        hold_first;
-  logic                        hold_move;
-  logic                        hold_post;
+  logic                   own_stale;  // the thread's node is linked and expired
+  logic                   wait_ready_q;  // the presented WAIT was presented before
+  logic [LockIdWidth-1:0] index_q;
+  logic                   move_busy;
+  logic                   post_walked;  // a walk or S1's RELEASE is on the lock
+  logic                   hold_all;
+  logic                   hold_own;
+  logic                   hold_walker;
+  logic                   hold_first;
+  logic                   hold_move;
+  logic                   hold_post;
 
   always_comb begin
-    arriving = node_sets::decode(cmd_i.thread);
-    own_stale = |(arriving & linked_i & expired_i);
+    own_stale   = |(arriving & linked_i & expired_i);
 
-    move_busy = s1_signal;
+    move_busy   = s1_signal;
     post_walked = s1_release && s1_cmd_i.index == cmd_i.index;
     for (int unsigned v = 0; v < NumVisitors; v++) begin
       if (walks_i[v].valid && walks_i[v].move) move_busy = 1'b1;

@@ -4,14 +4,15 @@ module bfa_lock_node_flags
   import bfa_lock_pkg::*;
 #(
     parameter bfa_cfg_t    Cfg         = BfaDefaultCfg,
+    parameter int unsigned NumNodes    = Cfg.num_threads + Cfg.peer_threads,
     parameter int unsigned NumVisitors = Cfg.num_walkers + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input bfa_waiter_node_t [Cfg.num_threads-1:0] nodes_i,
-    input logic             [Cfg.num_threads-1:0] expired_i,
-    input logic             [Cfg.num_threads-1:0] expiring_i,
+    input bfa_waiter_node_t [NumNodes-1:0] nodes_i,
+    input logic             [NumNodes-1:0] expired_i,
+    input logic             [NumNodes-1:0] expiring_i,
 
     // Visits of this cycle
     input bfa_walk_t [NumVisitors-1:0] walks_i,
@@ -19,33 +20,32 @@ module bfa_lock_node_flags
     input logic      [NumVisitors-1:0] continues_i,
 
     // S1: its lock's nodes, its thread and what it leaves behind
-    input logic [Cfg.num_threads-1:0] s1_match_i,
-    input logic [Cfg.num_threads-1:0] s1_thread_i,
-    input logic [    NumVisitors-1:0] s1_visited_i,    // visitors on S1's lock
-    input logic                       s1_refresh_i,    // S1 read its own lock's readers
-    input logic                       s1_readers_i,    // readers hold that lock after S1
-    input logic                       s1_clear_i,      // a step or requeue queues the thread
-    input logic                       insert_valid_i,
-    input logic                       s1_walk_start_i, // S1 starts a hand-off or a move
+    input logic [   NumNodes-1:0] s1_match_i,
+    input logic [   NumNodes-1:0] s1_thread_i,
+    input logic [NumVisitors-1:0] s1_visited_i,    // visitors on S1's lock
+    input logic                   s1_refresh_i,    // S1 read its own lock's readers
+    input logic                   s1_readers_i,    // readers hold that lock after S1
+    input logic                   s1_clear_i,      // a step or requeue queues the thread
+    input logic                   insert_valid_i,
+    input logic                   s1_walk_start_i, // S1 starts a hand-off or a move
 
     // Unlinker
     input logic unlink_valid_i,
     input logic unlink_first_i,
-    input logic [Cfg.num_threads-1:0] unlink_first_hit_i,
-    input logic [Cfg.num_threads-1:0] unlink_lowest_i,
+    input logic [NumNodes-1:0] unlink_first_hit_i,
+    input logic [NumNodes-1:0] unlink_lowest_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input bfa_waiter_node_t gone_i,  // only its lock and next are read
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [Cfg.num_threads-1:0] successor_hit_i,
+    input logic [NumNodes-1:0] successor_hit_i,
     input bfa_waiter_node_t successor_i,
     output logic unlink_start_o,
     output bfa_walk_t unlink_walk_o,
 
-    output logic [Cfg.num_threads-1:0] node_readers_o,  // readers hold the node's lock
-    output logic [Cfg.num_threads-1:0] node_walked_o    // the node's lock has a walk
+    output logic [NumNodes-1:0] node_readers_o,  // readers hold the node's lock
+    output logic [NumNodes-1:0] node_walked_o    // the node's lock has a walk
 );
 
-  localparam int unsigned NumNodes = Cfg.num_threads;
 
   typedef logic [NumNodes-1:0] node_set_t;
 

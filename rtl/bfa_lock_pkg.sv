@@ -8,39 +8,39 @@ package bfa_lock_pkg;
   // A reader's run field names the first node of its run, so a run number is never reused
   // while the run is queued.
   typedef struct packed {
-    logic                     linked;
-    logic [LockIdWidth-1:0]   lock;
-    logic [LevelWidth-1:0]    level;
-    logic                     reader;
-    logic [ThreadIdWidth-1:0] run;
-    logic                     prev_valid;
-    logic [ThreadIdWidth-1:0] prev;
-    logic                     next_valid;
-    logic [ThreadIdWidth-1:0] next;
-    logic [LevelWidth-1:0]    next_level;
-    logic                     next_reader;
-    logic                     next_same_run;
+    logic                   linked;
+    logic [LockIdWidth-1:0] lock;
+    logic [LevelWidth-1:0]  level;
+    logic                   reader;
+    logic [NodeIdWidth-1:0] run;
+    logic                   prev_valid;
+    logic [NodeIdWidth-1:0] prev;
+    logic                   next_valid;
+    logic [NodeIdWidth-1:0] next;
+    logic [LevelWidth-1:0]  next_level;
+    logic                   next_reader;
+    logic                   next_same_run;
   } bfa_waiter_node_t;
 
   // S1 insertion, also the lookup key of the waiter pool
   typedef struct packed {
-    logic [ThreadIdWidth-1:0] node;
-    logic [LockIdWidth-1:0]   lock;
-    logic [LevelWidth-1:0]    level;
-    logic                     reader;
-    bfa_lock_mode_e           mode;
+    logic [NodeIdWidth-1:0] node;
+    logic [LockIdWidth-1:0] lock;
+    logic [LevelWidth-1:0]  level;
+    logic                   reader;
+    bfa_lock_mode_e         mode;
   } bfa_queue_insert_t;
 
   // Stretch of one queue taken out by a grant (a writer, or a whole reader run)
   typedef struct packed {
-    logic                     valid;
-    logic [LockIdWidth-1:0]   lock;
-    logic                     prior_valid;
-    logic [ThreadIdWidth-1:0] prior;
-    logic                     following_valid;
-    logic [ThreadIdWidth-1:0] following;
-    logic [LevelWidth-1:0]    following_level;
-    logic                     following_reader;
+    logic                   valid;
+    logic [LockIdWidth-1:0] lock;
+    logic                   prior_valid;
+    logic [NodeIdWidth-1:0] prior;
+    logic                   following_valid;
+    logic [NodeIdWidth-1:0] following;
+    logic [LevelWidth-1:0]  following_level;
+    logic                   following_reader;
   } bfa_queue_cut_t;
 
   // Hand-off position: the node visited this cycle with a copy of its state, and where the
@@ -48,20 +48,20 @@ package bfa_lock_pkg;
   // early, so a visit decides from flops. The copy leaves out the insertion that S1 makes in the
   // cycle it is taken.
   typedef struct packed {
-    logic                     valid;
-    logic [LockIdWidth-1:0]   lock;
-    logic [ThreadIdWidth-1:0] node;
-    bfa_waiter_node_t         state;
-    logic                     expired;
-    logic                     readers;       // readers hold the lock
-    logic                     resume_valid;
-    logic [ThreadIdWidth-1:0] resume;
-    logic [LevelWidth-1:0]    resume_level;
-    logic                     semaphore;     // a walk that grants nothing posts a unit
-    logic                     move;          // SIGNAL or BROADCAST on a condition variable
-    logic                     broadcast;
-    logic [ThreadIdWidth-1:0] last;          // tail at the BROADCAST's S1
-    logic [LockIdWidth-1:0]   mutex;         // where a moved node goes
+    logic                   valid;
+    logic [LockIdWidth-1:0] lock;
+    logic [NodeIdWidth-1:0] node;
+    bfa_waiter_node_t       state;
+    logic                   expired;
+    logic                   readers;       // readers hold the lock
+    logic                   resume_valid;
+    logic [NodeIdWidth-1:0] resume;
+    logic [LevelWidth-1:0]  resume_level;
+    logic                   semaphore;     // a walk that grants nothing posts a unit
+    logic                   move;          // SIGNAL or BROADCAST on a condition variable
+    logic                   broadcast;
+    logic [NodeIdWidth-1:0] last;          // tail at the BROADCAST's S1
+    logic [LockIdWidth-1:0] mutex;         // where a moved node goes
   } bfa_walk_t;
 
   // How the insertion left out of a walk copy changes the visit, if S1 made it
@@ -89,11 +89,11 @@ package bfa_lock_pkg;
   // The width of a node set follows the node count of the build, so these functions sit in a
   // class parameterized by that count.
   virtual class bfa_node_sets #(
-      parameter int unsigned NumNodes = 2 ** ThreadIdWidth
+      parameter int unsigned NumNodes = 2 ** NodeIdWidth
   );
-    static function automatic logic [NumNodes-1:0] decode(input logic [ThreadIdWidth-1:0] index);
+    static function automatic logic [NumNodes-1:0] decode(input logic [NodeIdWidth-1:0] index);
       logic [NumNodes-1:0] set;
-      for (int unsigned n = 0; n < NumNodes; n++) set[n] = index == ThreadIdWidth'(n);
+      for (int unsigned n = 0; n < NumNodes; n++) set[n] = index == NodeIdWidth'(n);
       return set;
     endfunction
 

@@ -4,24 +4,26 @@ module bfa_lock_s1_regs
   import bfa_lock_pkg::*;
 #(
     parameter bfa_cfg_t    Cfg         = BfaDefaultCfg,
+    parameter int unsigned NumNodes    = Cfg.num_threads + Cfg.peer_threads,
     parameter int unsigned NumVisitors = Cfg.num_walkers + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Command accepted by S0
-    input logic                                 accept_i,
-    input bfa_sync_cmd_t                        cmd_i,
-    input logic           [Cfg.num_threads-1:0] arriving_i,         // thread of cmd_i, one-hot
-    input logic                                 wait_ready_i,
-    input logic           [    LockIdWidth-1:0] presented_mutex_i,
-    input logic           [    NumVisitors-1:0] visiting_i,
-    input bfa_lock_mode_e                       read_mode_i,
-    input logic                                 read_held_i,
-    input logic                                 read_holder_i,
-    input logic                                 read_readers_i,
-    input logic                                 read_reader_i,
-    input logic                                 read_others_i,
+    input logic                             accept_i,
+    input bfa_sync_cmd_t                    cmd_i,
+    input logic           [   NumNodes-1:0] arriving_i,         // node of cmd_i, one-hot
+    input logic           [NodeIdWidth-1:0] node_i,             // node of cmd_i
+    input logic                             wait_ready_i,
+    input logic           [LockIdWidth-1:0] presented_mutex_i,
+    input logic           [NumVisitors-1:0] visiting_i,
+    input bfa_lock_mode_e                   read_mode_i,
+    input logic                             read_held_i,
+    input logic                             read_holder_i,
+    input logic                             read_readers_i,
+    input logic                             read_reader_i,
+    input logic                             read_others_i,
 
     // Second descriptor read
     input bfa_lock_mode_e second_mode_i,
@@ -29,37 +31,37 @@ module bfa_lock_s1_regs
     input logic           second_holder_i,
 
     // Requeue slot
-    input logic                     requeue_valid_i,
-    input logic [ThreadIdWidth-1:0] requeue_node_i,
-    input logic [  LockIdWidth-1:0] requeue_mutex_i,
-    input logic [   LevelWidth-1:0] requeue_level_i,
+    input logic                   requeue_valid_i,
+    input logic [NodeIdWidth-1:0] requeue_node_i,
+    input logic [LockIdWidth-1:0] requeue_mutex_i,
+    input logic [ LevelWidth-1:0] requeue_level_i,
 
     // Second cycle of a WAIT
     input logic wait_first_i,
     input logic step_i,
 
-    output logic                                 s1_valid_o,
-    output logic                                 s1_second_o,
-    output logic                                 s1_step_o,
-    output logic                                 s1_requeue_o,
-    output logic                                 s1_alt_o,
-    output bfa_sync_cmd_t                        s1_cmd_o,
-    output logic           [    LockIdWidth-1:0] s1_lock_o,
-    output logic           [Cfg.num_threads-1:0] s1_thread_o,
-    output bfa_lock_mode_e                       s1_mode_o,
-    output logic                                 s1_held_o,
-    output logic                                 s1_holder_o,
-    output logic                                 s1_readers_o,
-    output logic                                 s1_reader_o,
-    output logic                                 s1_others_o,
-    output logic           [    NumVisitors-1:0] s1_visited_o,
-    output bfa_lock_mode_e                       s1_alt_mode_o,
-    output logic                                 s1_alt_held_o,
-    output logic                                 s1_alt_holder_o,
-    output bfa_lock_mode_e                       s1_lookup_mode_o
+    output logic                             s1_valid_o,
+    output logic                             s1_second_o,
+    output logic                             s1_step_o,
+    output logic                             s1_requeue_o,
+    output logic                             s1_alt_o,
+    output bfa_sync_cmd_t                    s1_cmd_o,
+    output logic           [LockIdWidth-1:0] s1_lock_o,
+    output logic           [   NumNodes-1:0] s1_thread_o,      // node, one-hot
+    output logic           [NodeIdWidth-1:0] s1_node_o,
+    output bfa_lock_mode_e                   s1_mode_o,
+    output logic                             s1_held_o,
+    output logic                             s1_holder_o,
+    output logic                             s1_readers_o,
+    output logic                             s1_reader_o,
+    output logic                             s1_others_o,
+    output logic           [NumVisitors-1:0] s1_visited_o,
+    output bfa_lock_mode_e                   s1_alt_mode_o,
+    output logic                             s1_alt_held_o,
+    output logic                             s1_alt_holder_o,
+    output bfa_lock_mode_e                   s1_lookup_mode_o
 );
 
-  localparam int unsigned NumNodes = Cfg.num_threads;
 
   typedef bfa_node_sets#(NumNodes) node_sets;
 
@@ -71,6 +73,7 @@ module bfa_lock_s1_regs
   bfa_sync_cmd_t                    s1_cmd_q;
   logic           [LockIdWidth-1:0] s1_lock_q;
   logic           [   NumNodes-1:0] s1_thread_q;
+  logic           [NodeIdWidth-1:0] s1_node_q;
   bfa_lock_mode_e                   s1_mode_q;
   logic                             s1_held_q;
   logic                             s1_holder_q;
@@ -91,6 +94,7 @@ module bfa_lock_s1_regs
   assign s1_cmd_o = s1_cmd_q;
   assign s1_lock_o = s1_lock_q;
   assign s1_thread_o = s1_thread_q;
+  assign s1_node_o = s1_node_q;
   assign s1_mode_o = s1_mode_q;
   assign s1_held_o = s1_held_q;
   assign s1_holder_o = s1_holder_q;
@@ -116,6 +120,7 @@ module bfa_lock_s1_regs
       s1_cmd_q        <= '0;
       s1_lock_q       <= '0;
       s1_thread_q     <= '0;
+      s1_node_q       <= '0;
       s1_mode_q       <= LockFifo;
       s1_held_q       <= 1'b0;
       s1_holder_q     <= 1'b0;
@@ -139,6 +144,7 @@ module bfa_lock_s1_regs
         s1_cmd_q     <= cmd_i;
         s1_lock_q    <= wait_ready_i ? presented_mutex_i : cmd_i.index;
         s1_thread_q  <= arriving_i;
+        s1_node_q    <= node_i;
         s1_mode_q    <= read_mode_i;
         s1_held_q    <= read_held_i;
         s1_holder_q  <= read_holder_i;
@@ -147,13 +153,13 @@ module bfa_lock_s1_regs
         s1_others_q  <= read_others_i;
         s1_visited_q <= visiting_i;
       end else if (requeue_valid_i) begin
-        s1_cmd_q        <= '0;
-        s1_cmd_q.kind   <= SyncAcquire;
-        s1_cmd_q.index  <= requeue_mutex_i;
-        s1_cmd_q.thread <= requeue_node_i;
-        s1_cmd_q.level  <= requeue_level_i;
-        s1_lock_q       <= requeue_mutex_i;
-        s1_thread_q     <= node_sets::decode(requeue_node_i);
+        s1_cmd_q       <= '0;
+        s1_cmd_q.kind  <= SyncAcquire;
+        s1_cmd_q.index <= requeue_mutex_i;
+        s1_cmd_q.level <= requeue_level_i;
+        s1_lock_q      <= requeue_mutex_i;
+        s1_thread_q    <= node_sets::decode(requeue_node_i);
+        s1_node_q      <= requeue_node_i;
       end else if (wait_first_i) begin
         s1_lock_q <= s1_cmd_q.index;
       end

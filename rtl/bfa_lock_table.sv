@@ -4,42 +4,43 @@ module bfa_lock_table
   import bfa_lock_pkg::*;
 #(
     parameter bfa_cfg_t    Cfg         = BfaDefaultCfg,
+    parameter int unsigned NumNodes    = Cfg.num_threads + Cfg.peer_threads,
     parameter int unsigned NumVisitors = Cfg.num_walkers + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Read at acceptance, with the writes of this cycle applied
-    input  logic           [    LockIdWidth-1:0] read_lock_i,
-    input  logic           [  ThreadIdWidth-1:0] read_thread_i,
-    input  logic           [Cfg.num_threads-1:0] read_thread_hit_i,
-    input  bfa_lock_cfg_t  [  Cfg.num_locks-1:0] lock_cfg_i,
-    output bfa_lock_mode_e                       read_mode_o,
-    output logic                                 read_held_o,
-    output logic                                 read_holder_o,        // the thread holds it
-    output logic                                 read_readers_o,
-    output logic                                 read_reader_o,        // the thread reads it
-    output logic                                 read_other_readers_o,
+    input  logic           [  LockIdWidth-1:0] read_lock_i,
+    input  logic           [  NodeIdWidth-1:0] read_node_i,
+    input  logic           [     NumNodes-1:0] read_node_hit_i,
+    input  bfa_lock_cfg_t  [Cfg.num_locks-1:0] lock_cfg_i,
+    output bfa_lock_mode_e                     read_mode_o,
+    output logic                               read_held_o,
+    output logic                               read_holder_o,        // the node holds it
+    output logic                               read_readers_o,
+    output logic                               read_reader_o,        // the node reads it
+    output logic                               read_other_readers_o,
 
     // Second read, of a lock number that comes from flops (a WAIT's mutex or a requeue's)
     input  logic           [LockIdWidth-1:0] second_lock_i,
     output bfa_lock_mode_e                   second_mode_o,
     output logic                             second_held_o,
-    output logic                             second_holder_o, // read_thread_i holds it
+    output logic                             second_holder_o, // read_node_i holds it
 
     // Writes of S1
-    input  logic                       s1_write_i,
-    input  logic [    LockIdWidth-1:0] s1_lock_i,
-    input  logic [  ThreadIdWidth-1:0] s1_thread_i,
-    input  logic [Cfg.num_threads-1:0] s1_thread_hit_i,
-    input  logic                       grant_writer_i,
-    input  logic                       grant_reader_i,
-    input  logic                       release_writer_i,
-    input  logic                       release_reader_i,
-    input  logic                       readers_left_i,
-    input  logic                       s1_count_write_i,
-    input  logic [  SemCountWidth-1:0] s1_count_i,
-    output logic [  SemCountWidth-1:0] s1_count_o,        // count of the S1 lock before this cycle
+    input  logic                     s1_write_i,
+    input  logic [  LockIdWidth-1:0] s1_lock_i,
+    input  logic [  NodeIdWidth-1:0] s1_node_i,
+    input  logic [     NumNodes-1:0] s1_node_hit_i,
+    input  logic                     grant_writer_i,
+    input  logic                     grant_reader_i,
+    input  logic                     release_writer_i,
+    input  logic                     release_reader_i,
+    input  logic                     readers_left_i,
+    input  logic                     s1_count_write_i,
+    input  logic [SemCountWidth-1:0] s1_count_i,
+    output logic [SemCountWidth-1:0] s1_count_o,        // count of the S1 lock before this cycle
 
     // Count loaded by a mode write
     input logic                     count_load_valid_i,
@@ -47,12 +48,12 @@ module bfa_lock_table
     input logic [SemCountWidth-1:0] count_load_value_i,
 
     // Grants and posts of S2 and the walkers
-    input bfa_walk_t [    NumVisitors-1:0]                      walks_i,
-    input logic      [    NumVisitors-1:0]                      writer_grant_i,
-    input logic      [    NumVisitors-1:0]                      reader_grant_i,
-    input logic      [    NumVisitors-1:0]                      posted_i,
-    input logic      [    NumVisitors-1:0][Cfg.num_threads-1:0] granted_i,
-    input logic      [Cfg.num_threads-1:0][    LockIdWidth-1:0] node_lock_i,
+    input bfa_walk_t [NumVisitors-1:0]                  walks_i,
+    input logic      [NumVisitors-1:0]                  writer_grant_i,
+    input logic      [NumVisitors-1:0]                  reader_grant_i,
+    input logic      [NumVisitors-1:0]                  posted_i,
+    input logic      [NumVisitors-1:0][   NumNodes-1:0] granted_i,
+    input logic      [   NumNodes-1:0][LockIdWidth-1:0] node_lock_i,
 
     output logic [Cfg.num_locks-1:0]                    held_o,
     output logic [Cfg.num_locks-1:0]                    readers_o,
@@ -60,7 +61,6 @@ module bfa_lock_table
     output logic [Cfg.num_locks-1:0][SemCountWidth-1:0] count_o
 );
 
-  localparam int unsigned NumNodes = Cfg.num_threads;
   localparam int unsigned NumLocks = Cfg.num_locks;
   localparam int unsigned LowBits = LockIdWidth / 2;
   localparam int unsigned HighBits = LockIdWidth - LowBits;
@@ -68,7 +68,7 @@ module bfa_lock_table
   typedef logic [NumNodes-1:0] node_set_t;
 
   logic      [NumLocks-1:0]                    held_q;
-  logic      [NumLocks-1:0][ThreadIdWidth-1:0] holder_q;
+  logic      [NumLocks-1:0][  NodeIdWidth-1:0] holder_q;
   logic      [NumLocks-1:0]                    readers_any_q;
   node_set_t                                   readers_q     [NumLocks];
   logic      [NumLocks-1:0][SemCountWidth-1:0] count_q;
@@ -126,15 +126,15 @@ module bfa_lock_table
   typedef struct packed {
     bfa_lock_mode_e mode;
     logic           held;
-    logic           holder;  // read_thread_i holds it
+    logic           holder;  // read_node_i holds it
   } writer_view_t;
 
   function automatic writer_view_t writer_view(input logic [LockIdWidth-1:0] lock);
-    writer_view_t                     view;
-    logic                             base_held;
-    logic         [ThreadIdWidth-1:0] base_holder;
-    logic                             visitor_writer;
-    logic         [ThreadIdWidth-1:0] visitor_holder;
+    writer_view_t                   view;
+    logic                           base_held;
+    logic         [NodeIdWidth-1:0] base_holder;
+    logic                           visitor_writer;
+    logic         [NodeIdWidth-1:0] visitor_holder;
 
     view.mode   = LockFifo;
     base_held   = 1'b0;
@@ -157,13 +157,13 @@ module bfa_lock_table
     end
 
     view.held = base_held || visitor_writer;
-    view.holder = visitor_writer ? visitor_holder == read_thread_i :
-        base_held && base_holder == read_thread_i;
+    view.holder = visitor_writer ? visitor_holder == read_node_i :
+        base_held && base_holder == read_node_i;
 
     if (s1_write_i && s1_lock_i == lock) begin
       if (grant_writer_i) begin
         view.held   = 1'b1;
-        view.holder = s1_thread_i == read_thread_i;
+        view.holder = s1_node_i == read_node_i;
       end
       if (release_writer_i) begin
         view.held   = 1'b0;
@@ -187,7 +187,7 @@ module bfa_lock_table
   logic                           row_others;
   logic                           row_others_left;  // without the thread of S1
   logic                           s1_here;
-  logic                           s1_same_thread;
+  logic                           s1_same_node;
 
   always_comb begin
     read_view = writer_view(read_lock_i);
@@ -210,14 +210,14 @@ module bfa_lock_table
     // selects single bits rather than a 128-bit set.
     for (int unsigned v = 0; v < NumVisitors; v++) begin
       visitor_here[v] = reader_grant_i[v] && walks_i[v].valid && walks_i[v].lock == read_lock_i;
-      visitor_reader[v] = |(granted_i[v] & read_thread_hit_i);
-      visitor_others[v] = |(granted_i[v] & ~read_thread_hit_i);
-      visitor_others_left[v] = |(granted_i[v] & ~read_thread_hit_i & ~s1_thread_hit_i);
+      visitor_reader[v] = |(granted_i[v] & read_node_hit_i);
+      visitor_others[v] = |(granted_i[v] & ~read_node_hit_i);
+      visitor_others_left[v] = |(granted_i[v] & ~read_node_hit_i & ~s1_node_hit_i);
     end
 
-    row_reader = |(row & read_thread_hit_i) || |(visitor_here & visitor_reader);
-    row_others = |(row & ~read_thread_hit_i) || |(visitor_here & visitor_others);
-    row_others_left = |(row & ~read_thread_hit_i & ~s1_thread_hit_i) ||
+    row_reader = |(row & read_node_hit_i) || |(visitor_here & visitor_reader);
+    row_others = |(row & ~read_node_hit_i) || |(visitor_here & visitor_others);
+    row_others_left = |(row & ~read_node_hit_i & ~s1_node_hit_i) ||
         |(visitor_here & visitor_others_left);
 
     // Visitor grants
@@ -227,16 +227,16 @@ module bfa_lock_table
 
     // S1 write
     s1_here = s1_write_i && s1_lock_i == read_lock_i;
-    s1_same_thread = s1_thread_i == read_thread_i;
+    s1_same_node = s1_node_i == read_node_i;
     if (s1_here) begin
       if (grant_reader_i) begin
         read_readers_o = 1'b1;
-        if (s1_same_thread) read_reader_o = 1'b1;
+        if (s1_same_node) read_reader_o = 1'b1;
         else read_other_readers_o = 1'b1;
       end
       if (release_reader_i) begin
         read_readers_o = readers_left_i;
-        if (s1_same_thread) read_reader_o = 1'b0;
+        if (s1_same_node) read_reader_o = 1'b0;
         else read_other_readers_o = row_others_left;
       end
     end
@@ -264,9 +264,9 @@ module bfa_lock_table
   end
 
   // DESCRIPTOR UPDATE
-  logic [NumLocks-1:0]                    held_d;
-  logic [NumLocks-1:0][ThreadIdWidth-1:0] holder_d;
-  logic [NumLocks-1:0]                    readers_any_d;
+  logic [NumLocks-1:0]                  held_d;
+  logic [NumLocks-1:0][NodeIdWidth-1:0] holder_d;
+  logic [NumLocks-1:0]                  readers_any_d;
 
   always_comb begin
     held_d = held_q;
@@ -287,7 +287,7 @@ module bfa_lock_table
       if (s1_write_i && s1_lock_i == LockIdWidth'(index)) begin
         if (grant_writer_i) begin
           held_d[index]   = 1'b1;
-          holder_d[index] = s1_thread_i;
+          holder_d[index] = s1_node_i;
         end
         if (grant_reader_i) begin
           readers_any_d[index] = 1'b1;
@@ -341,9 +341,9 @@ module bfa_lock_table
 
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      column_write[n] = reader_granted[n] || (s1_column && s1_thread_hit_i[n]);
-      column_value[n] = !(s1_column && s1_thread_hit_i[n]) || grant_reader_i;
-      column_lock[n]  = (s1_column && s1_thread_hit_i[n]) ? s1_lock_i : node_lock_i[n];
+      column_write[n] = reader_granted[n] || (s1_column && s1_node_hit_i[n]);
+      column_value[n] = !(s1_column && s1_node_hit_i[n]) || grant_reader_i;
+      column_lock[n]  = (s1_column && s1_node_hit_i[n]) ? s1_lock_i : node_lock_i[n];
       for (int unsigned high = 0; high < (1 << HighBits); high++) begin
         column_high[n][high] = column_write[n] && column_lock[n][LockIdWidth-1:LowBits] ==
             HighBits'(high);
@@ -409,7 +409,7 @@ module bfa_lock_table
 
   a_one_column_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !s1_column || (reader_granted & s1_thread_hit_i) == '0);
+    !s1_column || (reader_granted & s1_node_hit_i) == '0);
 
   // Counts move by one at a time and never wrap
   logic [NumLocks-1:0] count_step_sound;

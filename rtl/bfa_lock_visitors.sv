@@ -4,6 +4,7 @@ module bfa_lock_visitors
   import bfa_lock_pkg::*;
 #(
     parameter bfa_cfg_t    Cfg         = BfaDefaultCfg,
+    parameter int unsigned NumNodes    = Cfg.num_threads + Cfg.peer_threads,
     parameter int unsigned NumVisitors = Cfg.num_walkers + 1
 ) (
     input logic clk_i,
@@ -19,18 +20,18 @@ module bfa_lock_visitors
     input logic      [LockIdWidth-1:0] s1_lock_i,
     input logic      [LockIdWidth-1:0] next_lock_i,
 
-    input bfa_waiter_node_t [Cfg.num_threads-1:0] nodes_i,
-    input logic             [Cfg.num_threads-1:0] expired_i,
-    input logic             [Cfg.num_threads-1:0] expiring_i,
-    input logic             [    NumVisitors-1:0] readers_leave_i,
+    input bfa_waiter_node_t [   NumNodes-1:0] nodes_i,
+    input logic             [   NumNodes-1:0] expired_i,
+    input logic             [   NumNodes-1:0] expiring_i,
+    input logic             [NumVisitors-1:0] readers_leave_i,
 
     // S1 insertion in this cycle
-    input logic                                    insert_valid_i,
-    input bfa_queue_insert_t                       insert_i,
-    input logic              [Cfg.num_threads-1:0] insert_prev_hit_i,
-    input logic              [Cfg.num_threads-1:0] insert_next_hit_i,
-    input bfa_waiter_node_t                        fresh_i,
-    input logic                                    fresh_expired_i,
+    input logic                             insert_valid_i,
+    input bfa_queue_insert_t                insert_i,
+    input logic              [NumNodes-1:0] insert_prev_hit_i,
+    input logic              [NumNodes-1:0] insert_next_hit_i,
+    input bfa_waiter_node_t                 fresh_i,
+    input logic                             fresh_expired_i,
 
     // Visits of this cycle
     output bfa_walk_t [NumVisitors-1:0] walks_o,
@@ -39,10 +40,10 @@ module bfa_lock_visitors
     output logic [NumVisitors-1:0] reader_grant_o,
     output logic [NumVisitors-1:0] moved_o,
     output logic [NumVisitors-1:0] posted_o,
-    output logic [NumVisitors-1:0][Cfg.num_threads-1:0] granted_o,
-    output logic [Cfg.num_threads-1:0] granted_all_o,
+    output logic [NumVisitors-1:0][NumNodes-1:0] granted_o,
+    output logic [NumNodes-1:0] granted_all_o,
     output bfa_queue_cut_t [NumVisitors-1:0] cuts_o,
-    output logic [NumVisitors-1:0][Cfg.num_threads-1:0] cut_nodes_o,
+    output logic [NumVisitors-1:0][NumNodes-1:0] cut_nodes_o,
     output bfa_waiter_node_t [NumVisitors-1:0] cut_priors_o,
     output logic [NumVisitors-1:0] visiting_o  // on next_lock_i
 );
@@ -167,9 +168,9 @@ module bfa_lock_visitors
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic                       visitors_apart;
-  logic [    NumVisitors-1:0] move_walks;
-  logic [Cfg.num_threads-1:0] moved_nodes;
+  logic                   visitors_apart;
+  logic [NumVisitors-1:0] move_walks;
+  logic [   NumNodes-1:0] moved_nodes;
 
   always_comb begin
     moved_nodes = '0;

@@ -3,8 +3,9 @@ module bfa_lock_walker
   import bfa_pkg::*;
   import bfa_lock_pkg::*;
 #(
-    parameter bfa_cfg_t Cfg  = BfaDefaultCfg,
-    parameter bit       Keep = 1'b1            // the walk goes on here, else it is handed on
+    parameter bfa_cfg_t Cfg = BfaDefaultCfg,
+    parameter int unsigned NumNodes = Cfg.num_threads + Cfg.peer_threads,
+    parameter bit Keep = 1'b1  // the walk goes on here, else it is handed on
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,17 +15,17 @@ module bfa_lock_walker
     input  bfa_walk_insert_t load_insert_i,
     output bfa_walk_t        walk_o,
 
-    input bfa_waiter_node_t [Cfg.num_threads-1:0] nodes_i,
-    input logic             [Cfg.num_threads-1:0] expired_i,
-    input logic             [Cfg.num_threads-1:0] expiring_i,
-    input logic                                   readers_leave_i, // S1 frees the lock now
+    input bfa_waiter_node_t [NumNodes-1:0] nodes_i,
+    input logic             [NumNodes-1:0] expired_i,
+    input logic             [NumNodes-1:0] expiring_i,
+    input logic                            readers_leave_i, // S1 frees the lock now
 
     // Where an S1 insertion of this cycle would go, whether or not it happens, and the insertion
     // of the previous cycle. Each side reads only the fields it needs.
     /* verilator lint_off UNUSEDSIGNAL */
-    input bfa_queue_insert_t                       insert_i,
-    input logic              [Cfg.num_threads-1:0] insert_prev_hit_i,
-    input logic              [Cfg.num_threads-1:0] insert_next_hit_i,
+    input bfa_queue_insert_t                insert_i,
+    input logic              [NumNodes-1:0] insert_prev_hit_i,
+    input logic              [NumNodes-1:0] insert_next_hit_i,
 
     input logic              insert_valid_i,
     input bfa_queue_insert_t inserted_insert_i,
@@ -40,13 +41,12 @@ module bfa_lock_walker
     output logic reader_grant_o,
     output logic moved_o,  // the visited node leaves the condition variable
     output logic posted_o,  // a semaphore walk ends without a grant
-    output logic [Cfg.num_threads-1:0] granted_o,
+    output logic [NumNodes-1:0] granted_o,
     output bfa_queue_cut_t cut_o,
-    output logic [Cfg.num_threads-1:0] cut_nodes_o,
+    output logic [NumNodes-1:0] cut_nodes_o,
     output bfa_waiter_node_t cut_prior_o  // state of the node before the cut
 );
 
-  localparam int unsigned NumNodes = Cfg.num_threads;
 
   typedef logic [NumNodes-1:0] node_set_t;
   typedef bfa_node_sets#(NumNodes) node_sets;
@@ -120,12 +120,12 @@ module bfa_lock_walker
   // A live writer is left queued while readers hold the lock (a hand-off started by an unlink).
   // A move takes a live node off the condition variable without a grant, and a BROADCAST then
   // goes on until it has visited the node that was the tail at its start.
-  logic                     live;
-  logic                     sweep;
-  logic                     at_last;
-  logic                     continue_valid;
-  logic [ThreadIdWidth-1:0] continue_node;
-  logic [   LevelWidth-1:0] continue_level;
+  logic                   live;
+  logic                   sweep;
+  logic                   at_last;
+  logic                   continue_valid;
+  logic [NodeIdWidth-1:0] continue_node;
+  logic [ LevelWidth-1:0] continue_level;
 
   // Nothing is queued on a condition variable during a move, so the copy's node is the visited one
   assign at_last = walk_q.node == walk_q.last;

@@ -66,6 +66,7 @@ module bfa_top
 
   localparam int unsigned NumPorts = Cfg.num_ports;
   localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned NumNodes = Cfg.num_threads + Cfg.peer_threads;  // own and peer threads
   localparam int unsigned NumLocks = Cfg.num_locks;
   localparam int unsigned NumBarriers = Cfg.num_barriers;
   localparam int unsigned NumTrackers = Cfg.num_trackers;
@@ -281,52 +282,52 @@ module bfa_top
   );
 
   // LOCK ENGINE
-  bfa_lock_cfg_t [     NumLocks-1:0]                    lock_cfg;
-  logic          [     NumLocks-1:0]                    lock_busy;
-  logic          [     NumLocks-1:0][SemCountWidth-1:0] lock_count;
-  logic                                                 count_load_valid;
-  logic                                                 requeue_take;
-  logic          [  LockIdWidth-1:0]                    count_load_lock;
-  logic          [SemCountWidth-1:0]                    count_load_value;
+  bfa_lock_cfg_t [NumLocks-1:0] lock_cfg;
+  logic [NumLocks-1:0] lock_busy;
+  logic [NumLocks-1:0][SemCountWidth-1:0] lock_count;
+  logic count_load_valid;
+  logic requeue_take;
+  logic [LockIdWidth-1:0] count_load_lock;
+  logic [SemCountWidth-1:0] count_load_value;
 
-  logic                                                 lock_status_valid;
-  logic          [ThreadIdWidth-1:0]                    lock_status_thread;
-  bfa_status_t                                          lock_status;
+  logic lock_status_valid;
+  logic [NodeIdWidth-1:0] lock_status_node;  // peer nodes' writes dropped
+  bfa_status_t lock_status;
 
-  logic          [   NumThreads-1:0]                    thread_waiting;
-  logic          [   NumThreads-1:0]                    grant_wake;
-  logic          [   NumThreads-1:0]                    timeout_wake;
-  logic          [   NumThreads-1:0][  LockIdWidth-1:0] wake_lock;
-  logic          [   NumThreads-1:0]                    wake_shared;
+  logic [NumNodes-1:0] thread_waiting;
+  logic [NumNodes-1:0] grant_wake;
+  logic [NumNodes-1:0] timeout_wake;
+  logic [NumNodes-1:0][LockIdWidth-1:0] wake_lock;
+  logic [NumNodes-1:0] wake_shared;
 
   bfa_lock_engine #(
       .Cfg(Cfg)
   ) u_lock_engine (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .timebase_i           (timebase_i),
-      .cmd_valid_i          (lane_valid && !lane_to_barrier),
-      .cmd_ready_o          (lock_cmd_ready),
-      .cmd_i                (lane_cmd),
-      .done_valid_o         (sync_done_valid[0]),
-      .done_o               (sync_done[0]),
-      .status_write_valid_o (lock_status_valid),
-      .status_write_thread_o(lock_status_thread),
-      .status_write_o       (lock_status),
-      .thread_waiting_i     (thread_waiting),
-      .grant_wake_o         (grant_wake),
-      .timeout_wake_o       (timeout_wake),
-      .wake_lock_o          (wake_lock),
-      .wake_shared_o        (wake_shared),
-      .lock_cfg_i           (lock_cfg),
-      .lock_busy_o          (lock_busy),
-      .count_load_valid_i   (count_load_valid),
-      .count_load_lock_i    (count_load_lock),
-      .count_load_value_i   (count_load_value),
-      .lock_count_o         (lock_count),
-      .requeue_take_o       (requeue_take),
-      .error_valid_o        (error_valid[ErrSourceLock]),
-      .error_o              (error_event[ErrSourceLock])
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .timebase_i          (timebase_i),
+      .cmd_valid_i         (lane_valid && !lane_to_barrier),
+      .cmd_ready_o         (lock_cmd_ready),
+      .cmd_i               (lane_cmd),
+      .done_valid_o        (sync_done_valid[0]),
+      .done_o              (sync_done[0]),
+      .status_write_valid_o(lock_status_valid),
+      .status_write_node_o (lock_status_node),
+      .status_write_o      (lock_status),
+      .thread_waiting_i    (thread_waiting),
+      .grant_wake_o        (grant_wake),
+      .timeout_wake_o      (timeout_wake),
+      .wake_lock_o         (wake_lock),
+      .wake_shared_o       (wake_shared),
+      .lock_cfg_i          (lock_cfg),
+      .lock_busy_o         (lock_busy),
+      .count_load_valid_i  (count_load_valid),
+      .count_load_lock_i   (count_load_lock),
+      .count_load_value_i  (count_load_value),
+      .lock_count_o        (lock_count),
+      .requeue_take_o      (requeue_take),
+      .error_valid_o       (error_valid[ErrSourceLock]),
+      .error_o             (error_event[ErrSourceLock])
   );
 
   // BARRIER UNIT
@@ -359,8 +360,8 @@ module bfa_top
       .status_write_valid_o (barrier_status_valid),
       .status_write_thread_o(barrier_status_thread),
       .status_write_o       (barrier_status),
-      .thread_waiting_i     (thread_waiting),
-      .lock_accept_i        (lane_valid && !lane_to_barrier && lock_cmd_ready),
+      .thread_waiting_i     (thread_waiting[NumThreads-1:0]),
+      .lock_accept_i        (lane_valid && !lane_to_barrier && lock_cmd_ready && !lane_cmd.peer),
       .lock_accept_thread_i (lane_cmd.thread),
       .lock_accept_kind_i   (lane_cmd.kind),
       .requeue_take_i       (requeue_take),
@@ -384,8 +385,8 @@ module bfa_top
   ) u_thread_status (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .lock_write_valid_i    (lock_status_valid),
-      .lock_write_thread_i   (lock_status_thread),
+      .lock_write_valid_i    (lock_status_valid && 32'(lock_status_node) < NumThreads),
+      .lock_write_thread_i   (ThreadIdWidth'(lock_status_node)),
       .lock_write_i          (lock_status),
       .barrier_write_valid_i (barrier_status_valid),
       .barrier_write_thread_i(barrier_status_thread),

@@ -3,63 +3,63 @@ module bfa_waiter_pool
   import bfa_pkg::*;
   import bfa_lock_pkg::*;
 #(
-    parameter bfa_cfg_t    Cfg     = BfaDefaultCfg,
-    parameter int unsigned NumCuts = Cfg.num_walkers + 1
+    parameter bfa_cfg_t    Cfg      = BfaDefaultCfg,
+    parameter int unsigned NumNodes = Cfg.num_threads + Cfg.peer_threads,
+    parameter int unsigned NumCuts  = Cfg.num_walkers + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    output bfa_waiter_node_t [Cfg.num_threads-1:0] nodes_o,
-    output logic             [  Cfg.num_locks-1:0] queued_o,
-    input  logic             [Cfg.num_threads-1:0] expired_i,
+    output bfa_waiter_node_t [     NumNodes-1:0] nodes_o,
+    output logic             [Cfg.num_locks-1:0] queued_o,
+    input  logic             [     NumNodes-1:0] expired_i,
 
     // S1 lookup and insertion, matched against the lock at acceptance, or against a lock number
     // from a flop when the select (also from a flop) is set
-    input  logic              [    LockIdWidth-1:0] next_lock_i,
-    input  logic              [    LockIdWidth-1:0] second_lock_i,
-    input  logic                                    second_select_i,
-    input  logic                                    advance_i,
-    input  bfa_queue_insert_t                       lookup_i,
-    input  logic              [Cfg.num_threads-1:0] lookup_hit_i,     // lookup_i.node, one-hot
-    output logic              [Cfg.num_threads-1:0] lookup_match_o,
-    input  logic                                    insert_valid_i,
-    output logic                                    head_valid_o,
-    output logic              [Cfg.num_threads-1:0] head_hit_o,
-    output logic              [  ThreadIdWidth-1:0] head_o,
-    output bfa_waiter_node_t                        head_node_o,
-    output logic                                    linked_o,
-    output logic                                    live_o,
-    output logic              [  ThreadIdWidth-1:0] tail_o,
+    input  logic              [LockIdWidth-1:0] next_lock_i,
+    input  logic              [LockIdWidth-1:0] second_lock_i,
+    input  logic                                second_select_i,
+    input  logic                                advance_i,
+    input  bfa_queue_insert_t                   lookup_i,
+    input  logic              [   NumNodes-1:0] lookup_hit_i,     // lookup_i.node, one-hot
+    output logic              [   NumNodes-1:0] lookup_match_o,
+    input  logic                                insert_valid_i,
+    output logic                                head_valid_o,
+    output logic              [   NumNodes-1:0] head_hit_o,
+    output logic              [NodeIdWidth-1:0] head_o,
+    output bfa_waiter_node_t                    head_node_o,
+    output logic                                linked_o,
+    output logic                                live_o,
+    output logic              [NodeIdWidth-1:0] tail_o,
 
     // Where the insertion goes when no grant cuts the queue, for a walk that goes on beside it
-    output logic             [Cfg.num_threads-1:0] walk_prev_hit_o,
-    output logic             [Cfg.num_threads-1:0] walk_next_hit_o,
-    output bfa_waiter_node_t                       walk_fresh_o,
+    output logic             [NumNodes-1:0] walk_prev_hit_o,
+    output logic             [NumNodes-1:0] walk_next_hit_o,
+    output bfa_waiter_node_t                walk_fresh_o,
 
     // Grants, with those of reader runs marked
     input bfa_queue_cut_t [NumCuts-1:0] cut_i,
-    input logic [NumCuts-1:0][Cfg.num_threads-1:0] cut_nodes_i,
+    input logic [NumCuts-1:0][NumNodes-1:0] cut_nodes_i,
     input logic [NumCuts-1:0] cut_run_i,
     input bfa_waiter_node_t [NumCuts-1:0] cut_prior_i,  // node before each cut
 
     // A node cut by a move takes the mutex as its lock
-    input logic [Cfg.num_threads-1:0] moved_i,
+    input logic [NumNodes-1:0] moved_i,
     input logic [LockIdWidth-1:0] moved_mutex_i,
 
     // Unlinker: the node of an acquire held at S0, or the lowest candidate
-    input  logic                                   unlink_valid_i,
-    input  logic                                   unlink_first_i,
-    input  logic             [  ThreadIdWidth-1:0] unlink_first_node_i,
-    input  logic             [Cfg.num_threads-1:0] unlink_first_hit_i,
-    input  logic             [Cfg.num_threads-1:0] unlink_lowest_i,
-    input  logic             [  ThreadIdWidth-1:0] unlink_lowest_node_i,
-    input  logic             [Cfg.num_threads-1:0] unlink_hit_i,
-    output bfa_waiter_node_t                       gone_o,
-    output logic             [Cfg.num_threads-1:0] successor_hit_o,
-    output bfa_waiter_node_t                       successor_o
+    input  logic                               unlink_valid_i,
+    input  logic                               unlink_first_i,
+    input  logic             [NodeIdWidth-1:0] unlink_first_node_i,
+    input  logic             [   NumNodes-1:0] unlink_first_hit_i,
+    input  logic             [   NumNodes-1:0] unlink_lowest_i,
+    input  logic             [NodeIdWidth-1:0] unlink_lowest_node_i,
+    input  logic             [   NumNodes-1:0] unlink_hit_i,
+    output bfa_waiter_node_t                   gone_o,
+    output logic             [   NumNodes-1:0] successor_hit_o,
+    output bfa_waiter_node_t                   successor_o
 );
 
-  localparam int unsigned NumNodes = Cfg.num_threads;
   localparam int unsigned NumLocks = Cfg.num_locks;
 
   typedef logic [NumNodes-1:0] node_set_t;
@@ -73,10 +73,10 @@ module bfa_waiter_pool
   assign nodes_o  = node_q;
   assign queued_o = queued_q;
 
-  function automatic logic [ThreadIdWidth-1:0] encode(input node_set_t set);
-    logic [ThreadIdWidth-1:0] index = '0;
+  function automatic logic [NodeIdWidth-1:0] encode(input node_set_t set);
+    logic [NodeIdWidth-1:0] index = '0;
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      if (set[n]) index |= ThreadIdWidth'(n);
+      if (set[n]) index |= NodeIdWidth'(n);
     end
     return index;
   endfunction
@@ -100,7 +100,7 @@ module bfa_waiter_pool
       removed |= cut_nodes_i[k];
       if (cut_run_i[k]) removed_runs |= cut_nodes_i[k];
       for (int unsigned n = 0; n < NumNodes; n++) begin
-        if (cut_i[k].valid && cut_i[k].prior_valid && cut_i[k].prior == ThreadIdWidth'(n)) begin
+        if (cut_i[k].valid && cut_i[k].prior_valid && cut_i[k].prior == NodeIdWidth'(n)) begin
           cut_prior[n] = 1'b1;
         end
       end
@@ -225,14 +225,14 @@ module bfa_waiter_pool
   always_comb begin
     fresh = '0;
     fresh.prev_valid = anchor_removed ? lookup_cut.prior_valid : anchor_valid;
-    fresh.prev = anchor_removed ? lookup_cut.prior & {ThreadIdWidth{lookup_cut.prior_valid}} :
+    fresh.prev = anchor_removed ? lookup_cut.prior & {NodeIdWidth{lookup_cut.prior_valid}} :
         encode(anchor_hit);
     if (follow_removed) begin
       fresh.next_valid = lookup_cut.following_valid;
-      fresh.next = lookup_cut.following & {ThreadIdWidth{lookup_cut.following_valid}};
+      fresh.next = lookup_cut.following & {NodeIdWidth{lookup_cut.following_valid}};
     end else if (anchor_valid) begin
       fresh.next_valid = anchor.next_valid;
-      fresh.next = anchor.next & {ThreadIdWidth{anchor.next_valid}};
+      fresh.next = anchor.next & {NodeIdWidth{anchor.next_valid}};
     end else begin
       fresh.next_valid = |head_hit;
       fresh.next = head_o;
@@ -284,22 +284,22 @@ module bfa_waiter_pool
   localparam int unsigned First = 0;
   localparam int unsigned Lowest = 1;
 
-  node_set_t                                               unlink_hit;
-  node_set_t                                               before_gone;
-  node_set_t                                               after_gone;
-  node_set_t                                               retag_hit;
-  logic             [ThreadIdWidth-1:0]                    retag_to;
+  node_set_t                                           unlink_hit;
+  node_set_t                                           before_gone;
+  node_set_t                                           after_gone;
+  node_set_t                                           retag_hit;
+  logic             [NodeIdWidth-1:0]                  retag_to;
 
-  logic             [              1:0][ThreadIdWidth-1:0] candidate;
-  bfa_waiter_node_t [              1:0]                    candidate_node;
-  bfa_waiter_node_t [              1:0]                    candidate_prev;
-  node_set_t        [              1:0]                    candidate_before;
-  node_set_t        [              1:0]                    candidate_after;
-  node_set_t        [              1:0]                    candidate_retag;
-  logic             [              1:0][ThreadIdWidth-1:0] candidate_retag_to;
-  logic             [              1:0]                    leader_moves;
-  logic             [              1:0]                    runs_merge;
-  logic                                                    chosen;
+  logic             [            1:0][NodeIdWidth-1:0] candidate;
+  bfa_waiter_node_t [            1:0]                  candidate_node;
+  bfa_waiter_node_t [            1:0]                  candidate_prev;
+  node_set_t        [            1:0]                  candidate_before;
+  node_set_t        [            1:0]                  candidate_after;
+  node_set_t        [            1:0]                  candidate_retag;
+  logic             [            1:0][NodeIdWidth-1:0] candidate_retag_to;
+  logic             [            1:0]                  leader_moves;
+  logic             [            1:0]                  runs_merge;
+  logic                                                chosen;
 
   always_comb begin
     candidate[First] = unlink_first_node_i;
@@ -361,7 +361,7 @@ module bfa_waiter_pool
       if (removed[n] || unlink_hit[n]) node_d[n].linked = 1'b0;
 
       for (int unsigned k = 0; k < NumCuts; k++) begin
-        if (cut_i[k].valid && cut_i[k].prior_valid && cut_i[k].prior == ThreadIdWidth'(n)) begin
+        if (cut_i[k].valid && cut_i[k].prior_valid && cut_i[k].prior == NodeIdWidth'(n)) begin
           node_d[n].next_valid = cut_i[k].following_valid;
           node_d[n].next = cut_i[k].following;
           node_d[n].next_level = cut_i[k].following_level;
@@ -369,7 +369,7 @@ module bfa_waiter_pool
           node_d[n].next_same_run = 1'b0;
         end
         if (cut_i[k].valid && cut_i[k].following_valid &&
-            cut_i[k].following == ThreadIdWidth'(n)) begin
+            cut_i[k].following == NodeIdWidth'(n)) begin
           node_d[n].prev_valid = cut_i[k].prior_valid;
           node_d[n].prev = cut_i[k].prior;
         end
@@ -425,7 +425,7 @@ module bfa_waiter_pool
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      node_q   <= '0;
+      for (int unsigned n = 0; n < NumNodes; n++) node_q[n] <= '0;
       queued_q <= '0;
     end else begin
       node_q   <= node_d;
@@ -472,7 +472,7 @@ module bfa_waiter_pool
             node_sound[n] = 1'b0;
           end else begin
             next = node_q[int'(node.next)];
-            if (!next.linked || !next.prev_valid || next.prev != ThreadIdWidth'(n) ||
+            if (!next.linked || !next.prev_valid || next.prev != NodeIdWidth'(n) ||
                 next.lock != node.lock || next.level != node.next_level ||
                 next.reader != node.next_reader ||
                 node.next_same_run != (node.reader && next.reader && next.run == node.run)) begin
@@ -484,7 +484,7 @@ module bfa_waiter_pool
           if (int'(node.prev) >= NumNodes) begin
             node_sound[n] = 1'b0;
           end else if (!node_q[int'(node.prev)].linked || !node_q[int'(node.prev)].next_valid ||
-                       node_q[int'(node.prev)].next != ThreadIdWidth'(n)) begin
+                       node_q[int'(node.prev)].next != NodeIdWidth'(n)) begin
             node_sound[n] = 1'b0;
           end
         end
@@ -498,7 +498,7 @@ module bfa_waiter_pool
                 leader.lock != node.lock) begin
               node_sound[n] = 1'b0;
             end
-            if ((node.run == ThreadIdWidth'(n)) != (!node.prev_valid ||
+            if ((node.run == NodeIdWidth'(n)) != (!node.prev_valid ||
                                                      !node_q[int'(node.prev)].next_same_run)) begin
               node_sound[n] = 1'b0;
             end

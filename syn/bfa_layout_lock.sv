@@ -16,14 +16,14 @@ module bfa_layout_lock
     output bfa_sync_done_t done_o,
 
     output logic                            status_write_valid_o,
-    output logic        [ThreadIdWidth-1:0] status_write_thread_o,
+    output logic        [NodeIdWidth-1:0] status_write_node_o,
     output bfa_status_t                     status_write_o,
 
-    input  logic [Cfg.num_threads-1:0]                  thread_waiting_i,
-    output logic [Cfg.num_threads-1:0]                  grant_wake_o,
-    output logic [Cfg.num_threads-1:0]                  timeout_wake_o,
-    output logic [Cfg.num_threads-1:0][LockIdWidth-1:0] wake_lock_o,
-    output logic [Cfg.num_threads-1:0]                  wake_shared_o,
+    input  logic [Cfg.num_threads+Cfg.peer_threads-1:0]                  thread_waiting_i,
+    output logic [Cfg.num_threads+Cfg.peer_threads-1:0]                  grant_wake_o,
+    output logic [Cfg.num_threads+Cfg.peer_threads-1:0]                  timeout_wake_o,
+    output logic [Cfg.num_threads+Cfg.peer_threads-1:0][LockIdWidth-1:0] wake_lock_o,
+    output logic [Cfg.num_threads+Cfg.peer_threads-1:0]                  wake_shared_o,
 
     input  bfa_lock_cfg_t [Cfg.num_locks-1:0]                    lock_cfg_i,
     output logic          [Cfg.num_locks-1:0]                    lock_busy_o,
@@ -37,7 +37,7 @@ module bfa_layout_lock
     output bfa_err_event_t error_o
 );
 
-  localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned NumNodes = Cfg.num_threads + Cfg.peer_threads;
   localparam int unsigned NumLocks = Cfg.num_locks;
 
   // INPUT REGISTERS
@@ -46,7 +46,7 @@ module bfa_layout_lock
   logic          [    TimeWidth-1:0] timebase_q;
   logic                              cmd_valid_q;
   bfa_sync_cmd_t                     cmd_q;
-  logic          [   NumThreads-1:0] thread_waiting_q;
+  logic          [     NumNodes-1:0] thread_waiting_q;
   bfa_lock_cfg_t [     NumLocks-1:0] lock_cfg_q;
   logic                              count_load_valid_q;
   logic          [  LockIdWidth-1:0] count_load_lock_q;
@@ -87,7 +87,7 @@ module bfa_layout_lock
       .done_valid_o         (done_valid_o),
       .done_o               (done_o),
       .status_write_valid_o (status_write_valid_o),
-      .status_write_thread_o(status_write_thread_o),
+      .status_write_node_o  (status_write_node_o),
       .status_write_o       (status_write_o),
       .thread_waiting_i     (thread_waiting_q),
       .grant_wake_o         (grant_wake_o),
