@@ -24,29 +24,29 @@ class lock_model;
   // DESCRIPTORS
   bit held[NumLocks];
   int holder[NumLocks];
-  bit readers[NumLocks][NumThreads];
+  bit readers[NumLocks][NumNodes];
   int queue[NumLocks][$];
   int unit_count[NumLocks];
 
   // NODES
-  bit linked[NumThreads];
-  int node_lock[NumThreads];
-  int level[NumThreads];
-  bit reader[NumThreads];
-  int run[NumThreads];
-  longint unsigned deadline[NumThreads];
-  bit expired[NumThreads];
-  bit transit[NumThreads];  // moved, not yet queued on the mutex
+  bit linked[NumNodes];
+  int node_lock[NumNodes];
+  int level[NumNodes];
+  bit reader[NumNodes];
+  int run[NumNodes];
+  longint unsigned deadline[NumNodes];
+  bit expired[NumNodes];
+  bit transit[NumNodes];  // moved, not yet queued on the mutex
 
   // PIPELINE
   bit s1_valid;
   bfa_sync_cmd_t s1_cmd;
   int s1_accepted;
   walk_t visitor[NumVisitors];  // S2 first, then the walkers
-  bit grant_next[NumThreads];
-  int grant_start_next[NumThreads];
-  int grant_visits_next[NumThreads];
-  bit timeout_next[NumThreads];
+  bit grant_next[NumNodes];
+  int grant_start_next[NumNodes];
+  int grant_visits_next[NumNodes];
+  bit timeout_next[NumNodes];
   int run_counter;
   bit s1_second;  // second S1 cycle of a WAIT, whatever the first decided
   bit s1_step;  // second S1 cycle of a WAIT that queues its node
@@ -75,13 +75,13 @@ class lock_model;
   bfa_status_t status;
   bit error_valid;
   bfa_err_event_t error;
-  bit [NumThreads-1:0] grant_wake;
-  bit [NumThreads-1:0] timeout_wake;
-  int wake_lock[NumThreads];
-  bit wake_shared[NumThreads];
-  longint unsigned wake_deadline[NumThreads];
-  int grant_start[NumThreads];
-  int grant_visits[NumThreads];
+  bit [NumNodes-1:0] grant_wake;
+  bit [NumNodes-1:0] timeout_wake;
+  int wake_lock[NumNodes];
+  bit wake_shared[NumNodes];
+  longint unsigned wake_deadline[NumNodes];
+  int grant_start[NumNodes];
+  int grant_visits[NumNodes];
   bit [NumLocks-1:0] busy;
   int count_out[NumLocks];  // counts as the engine shows them, before this cycle's changes
   bit requeue_take;  // S0 takes a moved node in this cycle
@@ -108,9 +108,9 @@ class lock_model;
       holder[lock] = 0;
       unit_count[lock] = 0;
       queue[lock].delete();
-      for (int n = 0; n < NumThreads; n++) readers[lock][n] = 1'b0;
+      for (int n = 0; n < NumNodes; n++) readers[lock][n] = 1'b0;
     end
-    for (int n = 0; n < NumThreads; n++) begin
+    for (int n = 0; n < NumNodes; n++) begin
       linked[n] = 1'b0;
       node_lock[n] = 0;
       level[n] = 0;
@@ -163,8 +163,21 @@ class lock_model;
     linked[node] = 1'b0;
   endfunction
 
+  // Own thread n is node n and peer thread t is node OwnThreads + t. A thread out of range has
+  // no node (-1), and the error capture names it by the same numbering.
+  function int node_of(bfa_sync_cmd_t command);
+    int thread = int'(command.thread);
+    if (PeerThreads != 0 && command.peer) return thread < PeerThreads ? OwnThreads + thread : -1;
+    return thread < OwnThreads ? thread : -1;
+  endfunction
+
+  function int source_of(bfa_sync_cmd_t command);
+    return PeerThreads != 0 && command.peer ? OwnThreads + int'(command.thread) :
+        int'(command.thread);
+  endfunction
+
   function bit any_readers(int lock);
-    for (int n = 0; n < NumThreads; n++) if (readers[lock][n]) return 1'b1;
+    for (int n = 0; n < NumNodes; n++) if (readers[lock][n]) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -234,16 +247,17 @@ class lock_model;
   endfunction
 
   // ONE CYCLE
-  function void step(bit cmd_valid, bfa_sync_cmd_t cmd, bit [NumThreads-1:0] waiting,
+  function void step(bit cmd_valid, bfa_sync_cmd_t cmd, bit [NumNodes-1:0] waiting,
                      bfa_lock_cfg_t [NumLocks-1:0] cfg, longint unsigned now, int cycle);
-    bit linked_start[NumThreads];
-    bit expired_start[NumThreads];
+    bit linked_start[NumNodes];
+    bit expired_start[NumNodes];
     visit_e result[NumVisitors];
     int continue_node[NumVisitors];
     walk_t next_visitor[NumVisitors];
     int committed;
     bit acquire_in;
     bit wait_in;
+    int arriving;
     bit stale;
     bit post_blocked;
     bit hold_all;
@@ -258,7 +272,7 @@ class lock_model;
     // Registered outputs
     grant_wake   = '0;
     timeout_wake = '0;
-    for (int n = 0; n < NumThreads; n++) begin
+    for (int n = 0; n < NumNodes; n++) begin
       grant_wake[n] = grant_next[n];
       timeout_wake[n] = timeout_next[n];
       grant_start[n] = grant_start_next[n];
@@ -283,7 +297,7 @@ class lock_model;
 
     // Expiry: a node is expired from the cycle in which the timebase equals its deadline, also
     // while a move carries it to the mutex
-    for (int n = 0; n < NumThreads; n++) begin
+    for (int n = 0; n < NumNodes; n++) begin
       if ((linked[n] || transit[n]) && !expired[n] && deadline[n] != NoDeadline) begin
         if (deadline[n] == now) begin
           expired[n] = 1'b1;
@@ -312,7 +326,8 @@ class lock_model;
     committed = walkers_busy() + ((s1_valid && is_walk_start(s1_cmd.kind)) ? 1 : 0);
     acquire_in = cmd.kind == SyncAcquire || cmd.kind == SyncAcquireShared;
     wait_in = cmd.kind == SyncWait;
-    stale = int'(cmd.thread) < NumThreads && linked[int'(cmd.thread)] && expired[int'(cmd.thread)];
+    arriving = node_of(cmd);
+    stale = arriving >= 0 && linked[arriving] && expired[arriving];
     post_blocked = cmd.kind == SyncRelease && int'(cmd.index) < NumLocks &&
         cfg[int'(cmd.index)].mode == LockSemaphore && (visited(int'(cmd.index)) ||
         (s1_valid && s1_cmd.kind == SyncRelease && s1_cmd.index == cmd.index));
@@ -335,13 +350,11 @@ class lock_model;
     // Unlinker choice
     unlink = -1;
     if (committed < NumWalkers) begin
-      if (cmd_valid && (acquire_in || wait_in) && stale && unlinkable(
-              int'(cmd.thread), target
-          )) begin
-        unlink = int'(cmd.thread);
+      if (cmd_valid && (acquire_in || wait_in) && stale && unlinkable(arriving, target)) begin
+        unlink = arriving;
         bump("unlink for a held acquire");
       end else begin
-        for (int n = 0; n < NumThreads; n++) begin
+        for (int n = 0; n < NumNodes; n++) begin
           if (unlinkable(n, target)) begin
             unlink = n;
             break;
@@ -484,7 +497,7 @@ class lock_model;
 
   function int expired_linked_count();
     int total = 0;
-    for (int n = 0; n < NumThreads; n++) if (linked[n] && expired[n]) total++;
+    for (int n = 0; n < NumNodes; n++) if (linked[n] && expired[n]) total++;
     return total;
   endfunction
 
@@ -587,11 +600,11 @@ class lock_model;
 
   // S1
   function void execute(
-      bit [NumThreads-1:0] waiting, bfa_lock_cfg_t [NumLocks-1:0] cfg, longint unsigned now,
-      bit linked_start[NumThreads], bit expired_start[NumThreads], visit_e result[NumVisitors],
+      bit [NumNodes-1:0] waiting, bfa_lock_cfg_t [NumLocks-1:0] cfg, longint unsigned now,
+      bit linked_start[NumNodes], bit expired_start[NumNodes], visit_e result[NumVisitors],
       output int walk_lock, output bit start_move, output bit step_next, output int inserted);
     bfa_sync_cmd_t command = s1_cmd;
-    int thread = int'(command.thread);
+    int thread = node_of(command);
     int lock = int'(command.index);
     bit acquire = command.kind == SyncAcquire || command.kind == SyncAcquireShared;
     bit shared = command.kind == SyncAcquireShared;
@@ -616,7 +629,7 @@ class lock_model;
     counting = lock_mode == LockSemaphore;
     walking = walking_on(waits ? mutex : lock, result);
 
-    if (thread >= NumThreads) begin
+    if (thread < 0) begin
       code = SyncErrBadThread;
     end else if (lock >= NumLocks) begin
       code = SyncErrBadIndex;
@@ -645,7 +658,7 @@ class lock_model;
     done_valid = 1'b1;
     done.tag = command.tag;
     done.error = code != SyncErrNone;
-    status_valid = thread < NumThreads;
+    status_valid = thread >= 0;
     status_thread = thread;
     status = '0;
     status.error = code;
@@ -656,7 +669,7 @@ class lock_model;
     if (error_valid) begin
       error.err_class = ErrClassSync;
       error.code = code;
-      error.source = 8'(thread);
+      error.source = 8'(source_of(command));
       error.addr = AddrWidth'(lock);
       status.state = StatusError;
       bump($sformatf("rejected %s", code.name()));
@@ -739,7 +752,7 @@ class lock_model;
   // Second S1 cycle of a WAIT: the node goes to the condition variable's tail, expired if its
   // deadline is the timebase of this cycle
   function void queue_wait(longint unsigned now, output int inserted);
-    int thread = int'(s1_cmd.thread);
+    int thread = node_of(s1_cmd);
     int lock = int'(s1_cmd.index);
     deadline[thread] = s1_cmd.deadline;
     expired[thread]  = 1'b0;
@@ -782,7 +795,7 @@ class lock_model;
 
   function void enqueue(bfa_lock_mode_e lock_mode, longint unsigned now);
     bfa_sync_cmd_t command = s1_cmd;
-    int thread = int'(command.thread);
+    int thread = node_of(command);
     deadline[thread] = command.deadline;
     expired[thread]  = 1'b0;
     if (command.deadline != NoDeadline && command.deadline - now <= 4) begin

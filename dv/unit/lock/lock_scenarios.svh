@@ -481,10 +481,10 @@ task automatic mass_expiry();
   acquire_now(202, 0);
   acquire_now(203, 0);
   acquire_now(201, 1);
-  deadline_cycle = cycle + NumThreads + 60;
+  deadline_cycle = cycle + NumNodes + 60;
   void'(send(SyncAcquire, 201, 0, time_of(deadline_cycle), 2));
   void'(send(SyncAcquire, 200, 1, time_of(deadline_cycle)));
-  for (int thread = 2; thread < NumThreads; thread++) begin
+  for (int thread = 2; thread < NumNodes; thread++) begin
     lock = 200 + thread % 4;
     void'(send(
         (lock == 202 && thread % 3 != 0) ? SyncAcquireShared : SyncAcquire,
@@ -498,18 +498,18 @@ task automatic mass_expiry();
   end
   until_cycle(deadline_cycle + 1);
   expired_now = 0;
-  for (int thread = 0; thread < NumThreads; thread++) begin
+  for (int thread = 0; thread < NumNodes; thread++) begin
     if (timeout_cycle[thread] == deadline_cycle + 1) expired_now++;
   end
   checks++;
-  if (expired_now != NumThreads) fail($sformatf("%0d timeout wakes in one cycle", expired_now));
+  if (expired_now != NumNodes) fail($sformatf("%0d timeout wakes in one cycle", expired_now));
 
   // Releases walk the expired queues while the unlinker clears them, and re-acquires jump it
   void'(send(SyncRelease, 202, 0));
   void'(send(SyncRelease, 203, 0));
   void'(send(SyncRelease, 201, 1));
   void'(send(SyncRelease, 200, 0));
-  for (int thread = 120; thread < NumThreads; thread++) void'(send(SyncAcquire, 200, thread));
+  for (int thread = 120; thread < NumNodes; thread++) void'(send(SyncAcquire, 200, thread));
   release_everything();
 endtask
 
@@ -857,7 +857,7 @@ task automatic random_command(int lock_base, int lock_count, int thread_count, b
 
   // Anything at all, mostly rejected; the small build reaches bad indices and threads
   if ($urandom_range(0, 99) < 6) begin
-    thread = $urandom_range(0, Directed ? thread_count - 1 : NumThreads + 7);
+    thread = $urandom_range(0, Directed ? thread_count - 1 : NumNodes + 7);
     lock = Directed ? lock_base + $urandom_range(0, lock_count - 1) :
         $urandom_range(0, NumLocks + 3);
     kind = bfa_sync_kind_e'($urandom_range(0, 5));
@@ -972,9 +972,9 @@ task automatic reset_while_queued();
   int id;
   int first;
   random_modes(lock_base, lock_count);
-  traffic(600, lock_base, lock_count, Directed ? 32 : NumThreads, 80);
+  traffic(600, lock_base, lock_count, Directed ? 32 : NumNodes, 80);
   linked_count = 0;
-  for (int n = 0; n < NumThreads; n++) if (model.linked[n]) linked_count++;
+  for (int n = 0; n < NumNodes; n++) if (model.linked[n]) linked_count++;
   checks++;
   if (linked_count == 0) fail("nothing queued when reset came");
 
@@ -993,7 +993,7 @@ task automatic reset_while_queued();
   if (accepted_at[id] != first)
     fail($sformatf("command after reset accepted at %0d, not %0d", accepted_at[id], first));
   expect_state(id, StatusGranted, "first command after reset");
-  traffic(600, lock_base, lock_count, Directed ? 32 : NumThreads, 60);
+  traffic(600, lock_base, lock_count, Directed ? 32 : NumNodes, 60);
   release_everything();
 endtask
 
@@ -1064,6 +1064,55 @@ task automatic coverage_check();
   end
   if (Directed) begin
     checks++;
-    if (most_timeouts != NumThreads) fail("the timeouts of all nodes never fell in one cycle");
+    if (most_timeouts != NumNodes) fail("the timeouts of all nodes never fell in one cycle");
   end
+endtask
+
+// PEER NODES
+// Thread t of the peer die is node OwnThreads + t. It shares a thread number with own thread t
+// and nothing else, so the pairs below meet on one lock.
+task automatic peer_handoffs();
+  int peer = OwnThreads;
+  int id;
+  int late;
+  int plan;
+  set_mode(6, LockFifo);
+
+  // Hand-offs between the dies, both ways
+  acquire_now(6, 0);
+  id = send(SyncAcquire, 6, peer);
+  expect_state(id, StatusWaiting, "peer thread 0 behind own thread 0");
+  id = send(SyncAcquire, 6, 1);
+  expect_state(id, StatusWaiting, "own thread 1 behind peer thread 0");
+  settle();
+  id = send(SyncRelease, 6, 0);
+  expect_handoff(peer, id, 0, "hand-off to a peer node");
+  id = send(SyncRelease, 6, 1);
+  expect_error(id, SyncErrThreadWaiting, "release by a waiting own thread");
+  id = send(SyncRelease, 6, peer + 1);
+  expect_error(id, SyncErrNotHolder, "release by a peer thread that holds nothing");
+  settle();
+  id = send(SyncRelease, 6, peer);
+  expect_handoff(1, id, 0, "hand-off from a peer node");
+  release_everything();
+
+  // The own thread of the same number neither holds nor releases the peer's lock
+  acquire_now(6, peer + 2);
+  id = send(SyncRelease, 6, 2);
+  expect_error(id, SyncErrNotHolder, "release by the own thread of the holder's number");
+  id = send(SyncAcquire, 6, 2);
+  expect_state(id, StatusWaiting, "own thread queued behind the peer thread of its number");
+  id = send(SyncAcquire, 6, peer + 2);
+  expect_error(id, SyncErrAlreadyHeld, "peer holder acquiring again");
+  release_everything();
+
+  // A peer node skipped as expired ahead of an own waiter
+  acquire_now(6, 3);
+  plan = cycle + 14;
+  void'(send(SyncAcquire, 6, peer + 3, time_of(plan + 1)));
+  late = send(SyncAcquire, 6, 4);
+  expect_state(late, StatusWaiting, "own waiter behind a timed peer node");
+  release_at(6, 3, plan, id);
+  expect_handoff(4, id, 1, "hand-off past an expired peer node");
+  release_everything();
 endtask

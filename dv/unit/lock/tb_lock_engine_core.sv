@@ -15,10 +15,12 @@ module tb_lock_engine_core
 );
 
   localparam int NumLocks = Cfg.num_locks;
-  localparam int NumThreads = Cfg.num_threads;
+  localparam int OwnThreads = Cfg.num_threads;
+  localparam int PeerThreads = Cfg.peer_threads;
+  localparam int NumNodes = OwnThreads + PeerThreads;
   localparam int NumWalkers = Cfg.num_walkers;
   localparam int NumVisitors = NumWalkers + 1;
-  localparam int MaxThreads = 2 ** ThreadIdWidth;
+  localparam int MaxNodes = 2 ** NodeIdWidth;
   localparam longint unsigned TimeStart = 64'h0000_0000_ffff_f000;  // crosses bit 32 early
   localparam int ChecksMin = Directed ? 60000 : 20000;
   localparam int ReportsMax = 20;
@@ -35,13 +37,13 @@ module tb_lock_engine_core
   logic                                                  done_valid;
   bfa_sync_done_t                                        done;
   logic                                                  status_valid;
-  logic           [ThreadIdWidth-1:0]                    status_thread;
+  logic           [  NodeIdWidth-1:0]                    status_node;
   bfa_status_t                                           status;
-  logic           [   NumThreads-1:0]                    thread_waiting;
-  logic           [   NumThreads-1:0]                    grant_wake;
-  logic           [   NumThreads-1:0]                    timeout_wake;
-  logic           [   NumThreads-1:0][  LockIdWidth-1:0] wake_lock;
-  logic           [   NumThreads-1:0]                    wake_shared;
+  logic           [     NumNodes-1:0]                    thread_waiting;
+  logic           [     NumNodes-1:0]                    grant_wake;
+  logic           [     NumNodes-1:0]                    timeout_wake;
+  logic           [     NumNodes-1:0][  LockIdWidth-1:0] wake_lock;
+  logic           [     NumNodes-1:0]                    wake_shared;
   bfa_lock_mode_e [     NumLocks-1:0]                    lock_mode;
   logic           [     NumLocks-1:0][  LockIdWidth-1:0] lock_mutex;
   bfa_lock_cfg_t  [     NumLocks-1:0]                    lock_cfg;
@@ -65,53 +67,53 @@ module tb_lock_engine_core
   bfa_lock_engine #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_n),
-      .timebase_i           (timebase),
-      .cmd_valid_i          (cmd_valid),
-      .cmd_ready_o          (cmd_ready),
-      .cmd_i                (cmd),
-      .done_valid_o         (done_valid),
-      .done_o               (done),
-      .status_write_valid_o (status_valid),
-      .status_write_thread_o(status_thread),
-      .status_write_o       (status),
-      .thread_waiting_i     (thread_waiting),
-      .grant_wake_o         (grant_wake),
-      .timeout_wake_o       (timeout_wake),
-      .wake_lock_o          (wake_lock),
-      .wake_shared_o        (wake_shared),
-      .lock_cfg_i           (lock_cfg),
-      .lock_busy_o          (lock_busy),
-      .count_load_valid_i   (count_load_valid),
-      .count_load_lock_i    (count_load_lock),
-      .count_load_value_i   (count_load_value),
-      .lock_count_o         (counts),
-      .requeue_take_o       (requeue_take),
-      .error_valid_o        (error_valid),
-      .error_o              (error)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .timebase_i          (timebase),
+      .cmd_valid_i         (cmd_valid),
+      .cmd_ready_o         (cmd_ready),
+      .cmd_i               (cmd),
+      .done_valid_o        (done_valid),
+      .done_o              (done),
+      .status_write_valid_o(status_valid),
+      .status_write_node_o (status_node),
+      .status_write_o      (status),
+      .thread_waiting_i    (thread_waiting),
+      .grant_wake_o        (grant_wake),
+      .timeout_wake_o      (timeout_wake),
+      .wake_lock_o         (wake_lock),
+      .wake_shared_o       (wake_shared),
+      .lock_cfg_i          (lock_cfg),
+      .lock_busy_o         (lock_busy),
+      .count_load_valid_i  (count_load_valid),
+      .count_load_lock_i   (count_load_lock),
+      .count_load_value_i  (count_load_value),
+      .lock_count_o        (counts),
+      .requeue_take_o      (requeue_take),
+      .error_valid_o       (error_valid),
+      .error_o             (error)
   );
 
   // BENCH STATE
-  lock_model                      model;
-  int                             cycle;
-  bit                             reset_request;
-  bfa_sync_cmd_t                  pending       [         $];
-  int                             pending_id    [         $];
-  int                             next_id;
-  int                             accepted_at   [int];
-  bfa_status_t                    result_of     [int];
-  int                             s1_id;
-  bit            [NumThreads-1:0] waiting;
-  int                             grant_cycle   [MaxThreads];
-  int                             timeout_cycle [MaxThreads];
-  int                             checks;
-  int                             errors;
-  int                             latency_count [int];
-  int                             most_timeouts;
-  int                             largest_run;
-  int                             stalled;
-  int                             longest_stall;
+  lock_model                    model;
+  int                           cycle;
+  bit                           reset_request;
+  bfa_sync_cmd_t                pending       [       $];
+  int                           pending_id    [       $];
+  int                           next_id;
+  int                           accepted_at   [int];
+  bfa_status_t                  result_of     [int];
+  int                           s1_id;
+  bit            [NumNodes-1:0] waiting;
+  int                           grant_cycle   [MaxNodes];
+  int                           timeout_cycle [MaxNodes];
+  int                           checks;
+  int                           errors;
+  int                           latency_count [int];
+  int                           most_timeouts;
+  int                           largest_run;
+  int                           stalled;
+  int                           longest_stall;
 
   // The run stops after the last report, so a broken design costs little time
   function automatic void fail(string message);
@@ -143,7 +145,7 @@ module tb_lock_engine_core
     count_load_value = '0;
     thread_waiting = '0;
     timebase = TimeStart;
-    for (int n = 0; n < MaxThreads; n++) begin
+    for (int n = 0; n < MaxNodes; n++) begin
       grant_cycle[n]   = -1;
       timeout_cycle[n] = -1;
     end
@@ -181,10 +183,10 @@ module tb_lock_engine_core
       fail($sformatf("status_write_valid %b, expected %b", status_valid, model.status_valid));
     end else if (model.status_valid) begin
       checks++;
-      if (int'(status_thread) != model.status_thread || status !== model.status) begin
+      if (int'(status_node) != model.status_thread || status !== model.status) begin
         fail($sformatf(
-             "status write thread %0d %p, expected thread %0d %p",
-             status_thread,
+             "status write node %0d %p, expected node %0d %p",
+             status_node,
              status,
              model.status_thread,
              model.status
@@ -208,7 +210,7 @@ module tb_lock_engine_core
     if (rst_n) begin
       int timeouts = 0;
       int grants = 0;
-      for (int n = 0; n < NumThreads; n++) begin
+      for (int n = 0; n < NumNodes; n++) begin
         if (model.grant_wake[n] || model.timeout_wake[n]) begin
           checks++;
           if (int'(wake_lock[n]) != model.wake_lock[n] || wake_shared[n] !== model.wake_shared[n])
@@ -291,7 +293,7 @@ module tb_lock_engine_core
     end
 
     // Thread status as the status unit keeps it: a wake beats a status write
-    for (int n = 0; n < NumThreads; n++) begin
+    for (int n = 0; n < NumNodes; n++) begin
       if (!rst_n) begin
         waiting[n] = 1'b0;
       end else if (model.grant_wake[n] || model.timeout_wake[n]) begin
@@ -310,7 +312,13 @@ module tb_lock_engine_core
     command = '0;
     command.kind = kind;
     command.index = LockIdWidth'(lock);
-    command.thread = ThreadIdWidth'(thread);
+    // Nodes past the own threads are peer threads, and a single-die build has none
+    if (PeerThreads != 0 && thread >= OwnThreads) begin
+      command.peer   = 1'b1;
+      command.thread = ThreadIdWidth'(thread - OwnThreads);
+    end else begin
+      command.thread = ThreadIdWidth'(thread);
+    end
     command.deadline = deadline;
     command.level = 2'(level);
     command.sense = 1'($urandom());
@@ -432,10 +440,10 @@ module tb_lock_engine_core
         if (model.held[lock] && !blocked(model.holder[lock])) begin
           void'(send(SyncRelease, lock, model.holder[lock]));
         end
-        for (int n = 0; n < NumThreads; n++) begin
+        for (int n = 0; n < NumNodes; n++) begin
           if (model.readers[lock][n] && !blocked(n)) void'(send(SyncRelease, lock, n));
         end
-        poster = free_thread(NumThreads);
+        poster = free_thread(NumNodes);
         if (model.queue[lock].size() != 0 && poster >= 0) begin
           if (lock_mode[lock] == LockCondition) void'(send(SyncBroadcast, lock, poster));
           if (lock_mode[lock] == LockSemaphore && model.unit_count[lock] < 65535) begin
@@ -519,10 +527,16 @@ module tb_lock_engine_core
       for (int phase = 7; phase < 11; phase++) random_phase(phase, 3000, 3, 64, 1'b1);
       note("acquire queued while two locks hand off");
       acquire_beside_other_grant();
+      if (PeerThreads != 0) begin
+        note("peer nodes");
+        peer_handoffs();
+        note("random traffic from both thread sets");
+        for (int phase = 11; phase < 15; phase++) random_phase(phase, 3000, 3, NumNodes, phase[0]);
+      end
     end else begin
-      for (int phase = 0; phase < 8; phase++) random_phase(phase, 3000, NumLocks, NumThreads);
+      for (int phase = 0; phase < 8; phase++) random_phase(phase, 3000, NumLocks, NumNodes);
       for (int phase = 8; phase < 12; phase++) begin
-        random_phase(phase, 3000, NumLocks, NumThreads, 1'b1);
+        random_phase(phase, 3000, NumLocks, NumNodes, 1'b1);
       end
       reset_while_queued();
     end
