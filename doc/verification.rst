@@ -667,6 +667,45 @@ We checked that the test fails on planted faults, each in a copy of the reposito
 
 No fault was planted in the RTL, because the test was written without reading it.
 
+Peer nodes in the lock engine
+=============================
+
+The lock engine works in node space. Own thread n is node n, and thread t of the peer die is
+node num_threads + t. The lock engine bench (``dv/unit/lock``) and its model count nodes in the
+same way, and the bench sends every node past the own threads as a command with the peer bit
+set, so peer nodes are checked exactly as own ones. At a single-die configuration the bench
+sends the same commands as before.
+
+``lock_engine_peer`` runs the bench at two configurations side by side. The figures are from
+its simulator run.
+
+.. list-table:: Builds of ``lock_engine_peer``
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Build
+     - Configuration
+     - Traffic and figures
+   * - ``dual``
+     - dual-die (128 own and 128 peer threads, 256 locks)
+     - Every directed case of ``lock_engine``, then peer and own threads of one number on one
+       lock, hand-offs both ways between the sets, an expired peer node skipped ahead of an
+       own waiter, and random traffic over all 256 nodes. 216,652 checks in 64,565 cycles, 256
+       timeout wakes in one cycle.
+   * - ``small_peer``
+     - proof sizes with 8 peer threads (16 nodes, 4 locks)
+     - Random traffic over both sets, with thread numbers out of range. 126,723 checks in 38,191
+       cycles.
+
+We checked that the test fails on two faults planted in copies of ``rtl/``, with
+``dv/run_test.sh -r COPY sim lock_engine_peer``:
+
+- A peer command decoded to the own node of its thread number fails at cycle 27.
+- A status write that names the thread number in place of the node fails at cycle 11.
+
+The peer-down flag, the flush of forwarded commands, the node drop and the revoke slot are not
+built yet, so the bench has no peer reset.
+
 Mutants
 =======
 
