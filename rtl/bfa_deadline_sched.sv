@@ -43,7 +43,6 @@ module bfa_deadline_sched
     output logic [   NumNodes-1:0] unlink_hit_o
 );
 
-
   typedef logic [NumNodes-1:0] node_set_t;
 
   // LOOK-AHEAD TIMEBASE

@@ -46,7 +46,6 @@ module bfa_lock_node_flags
     output logic [NumNodes-1:0] node_walked_o    // the node's lock has a walk
 );
 
-
   typedef logic [NumNodes-1:0] node_set_t;
 
   // LOCKS HELD BY READERS, PER NODE

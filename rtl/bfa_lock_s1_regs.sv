@@ -62,7 +62,6 @@ module bfa_lock_s1_regs
     output bfa_lock_mode_e                   s1_lookup_mode_o
 );
 
-
   typedef bfa_node_sets#(NumNodes) node_sets;
 
   logic                             s1_valid_q;

@@ -47,7 +47,6 @@ module bfa_lock_walker
     output bfa_waiter_node_t cut_prior_o  // state of the node before the cut
 );
 
-
   typedef logic [NumNodes-1:0] node_set_t;
   typedef bfa_node_sets#(NumNodes) node_sets;
 
