@@ -34,6 +34,7 @@ rtl/bfa_lock_visitors.sv
 rtl/bfa_lock_table.sv
 rtl/bfa_lock_node_flags.sv
 rtl/bfa_lock_checks.sv
+rtl/bfa_lock_cleanup.sv
 rtl/bfa_lock_intake.sv
 rtl/bfa_lock_s1_regs.sv
 rtl/bfa_lock_engine.sv

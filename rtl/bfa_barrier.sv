@@ -26,6 +26,8 @@ module bfa_barrier
     input  logic                                                     lock_accept_i,
     input  logic           [  ThreadIdWidth-1:0]                     lock_accept_thread_i,
     input  bfa_sync_kind_e                                           lock_accept_kind_i,
+    input  logic                                                     lock_accept_forward_i,
+    input  logic           [Cfg.num_threads-1:0]                     peer_busy_i,
     input  logic                                                     requeue_take_i,
     output logic           [Cfg.num_threads-1:0]                     wake_o,
     output logic           [Cfg.num_threads-1:0][BarrierIdWidth-1:0] wake_barrier_o,
@@ -104,7 +106,14 @@ module bfa_barrier
     assign closes[index] = arrived_q[index] + 1'b1 >= barrier_cfg_i[index].count;
   end
 
-  assign thread_busy = thread_waiting_i | waiting_q;
+  // A thread that waits at the peer die is waiting here too
+  if (Cfg.peer_threads != 0) begin : g_peer_busy
+    assign thread_busy = thread_waiting_i | waiting_q | peer_busy_i;
+  end else begin : g_own_busy
+    logic unused_peer;
+    assign unused_peer = ^{peer_busy_i, lock_accept_forward_i};
+    assign thread_busy = thread_waiting_i | waiting_q;
+  end
 
   assign barrier = cmd_i.index[BarrierIdWidth-1:0];
   assign thread = cmd_i.thread;
@@ -143,12 +152,16 @@ module bfa_barrier
   // An ARRIVE waits behind an acquire of its own thread that the lock engine accepted in the
   // cycle before, and behind a WAIT of its own thread for both of the WAIT's S1 cycles. The
   // lock command's S1 result then shows in thread_waiting_i, so a queued acquire or WAIT
-  // rejects the ARRIVE and the thread never waits on a lock and a barrier at once.
+  // rejects the ARRIVE and the thread never waits on a lock and a barrier at once. A bit-15
+  // ACQUIRE, ACQUIRE_SHARED or WAIT has one S1 cycle, which sets the thread peer-busy.
+  logic lock_forward;
   logic lock_acquire_q;
   logic [ThreadIdWidth-1:0] lock_acquire_thread_q;
   logic [1:0] lock_wait_q;  // WAIT accepted one and two cycles before
   logic [1:0][ThreadIdWidth-1:0] lock_wait_thread_q;
   logic wait_hold;
+
+  assign lock_forward = Cfg.peer_threads != 0 && lock_accept_forward_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,9 +171,12 @@ module bfa_barrier
       lock_wait_thread_q    <= '0;
     end else begin
       lock_acquire_q <= lock_accept_i
-          && (lock_accept_kind_i == SyncAcquire || lock_accept_kind_i == SyncAcquireShared);
+          && (lock_accept_kind_i == SyncAcquire || lock_accept_kind_i == SyncAcquireShared
+              || lock_forward && lock_accept_kind_i == SyncWait);
       lock_acquire_thread_q <= lock_accept_thread_i;
-      lock_wait_q <= {lock_wait_q[0], lock_accept_i && lock_accept_kind_i == SyncWait};
+      lock_wait_q <= {
+        lock_wait_q[0], lock_accept_i && lock_accept_kind_i == SyncWait && !lock_forward
+      };
       lock_wait_thread_q <= {lock_wait_thread_q[0], lock_accept_thread_i};
     end
   end
@@ -168,7 +184,8 @@ module bfa_barrier
   assign wait_hold = (lock_wait_q[0] && lock_wait_thread_q[0] == thread)
       || (lock_wait_q[1] && lock_wait_thread_q[1] == thread);
 
-  // The lock engine's S0 takes a moved node, and the sync lane hands on nothing in that cycle
+  // The lock engine's S0 takes a moved node or a revocation, and the sync lane hands on nothing
+  // in that cycle
   assign cmd_ready_o = !(lock_acquire_q && lock_acquire_thread_q == thread) && !wait_hold
       && !requeue_take_i;
   assign accept = cmd_valid_i && cmd_ready_o;
@@ -193,6 +210,7 @@ module bfa_barrier
     if (accept) begin
       done_o.tag             <= cmd_i.tag;
       done_o.error           <= rejected;
+      done_o.peer            <= 1'b0;
       error_o.err_class      <= ErrClassSync;
       error_o.code           <= reject_code;
       error_o.source         <= 8'(thread);
@@ -446,7 +464,7 @@ module bfa_barrier
 
   a_wait_holds_second :
   assert property (@(posedge clk_i) disable iff (!rst_ni) warm_q[1] && $past(
-      lock_accept_i && lock_accept_kind_i == SyncWait, 2
+      lock_accept_i && lock_accept_kind_i == SyncWait && !lock_forward, 2
   ) && cmd_valid_i && cmd_i.thread == $past(
       lock_accept_thread_i, 2
   ) |-> !cmd_ready_o);

@@ -13,6 +13,9 @@ module bfa_deadline_sched
     input logic [NumNodes-1:0] transit_i,  // moved, not yet on the mutex
     input logic [NumNodes-1:0] granted_i,
 
+    // Home clean-up: every peer node counts as expired and makes no timeout wake
+    input logic peer_down_i,
+
     // Deadline check at acceptance, for S1, and insertion at S1
     input  logic [  TimeWidth-1:0] next_deadline_i,
     input  logic                   advance_i,
@@ -43,7 +46,21 @@ module bfa_deadline_sched
     output logic [   NumNodes-1:0] unlink_hit_o
 );
 
+  localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned PeerThreads = NumNodes - NumThreads;
+
   typedef logic [NumNodes-1:0] node_set_t;
+
+  // PEER NODES DROPPED
+  node_set_t dropped;
+
+  if (PeerThreads != 0) begin : g_dropped
+    assign dropped = {{PeerThreads{peer_down_i}}, {NumThreads{1'b0}}};
+  end else begin : g_none_dropped
+    logic unused_down;
+    assign unused_down = peer_down_i;
+    assign dropped = '0;
+  end
 
   // LOOK-AHEAD TIMEBASE
   // The timebase is registered on entry. time_q lags it by one cycle, so time_q + 3 is the
@@ -144,21 +161,21 @@ module bfa_deadline_sched
         if (insert_hit[n]) begin
           timed_q[n]    <= timed;
           expired_q[n]  <= close;
-          newly_expired_q[n] <= close && !late;
-          wake_q[n] <= newly_expired_q[n] || late;
+          newly_expired_q[n] <= close && !late && !dropped[n];
+          wake_q[n] <= (newly_expired_q[n] || late) && !dropped[n];
         end else begin
           expired_q[n] <= expired_q[n] || hit[n];
-          newly_expired_q[n] <= hit[n];
-          wake_q[n] <= newly_expired_q[n];
+          newly_expired_q[n] <= hit[n] && !dropped[n];
+          wake_q[n] <= newly_expired_q[n] && !dropped[n];
         end
       end
     end
   end
 
-  assign expired_o = expired_q;
+  assign expired_o = expired_q | dropped;
   assign expiring_o = due;
   assign close_o = close;
-  assign timeout_wake_o = wake_q;
+  assign timeout_wake_o = wake_q & ~dropped;
 
   // UNLINKER
   // The lowest candidate comes from flops alone. The node of an acquire held at S0 is chosen
@@ -174,11 +191,13 @@ module bfa_deadline_sched
   localparam int unsigned PrefixSteps = $clog2(NumNodes);
 
   node_set_t below;  // a lower node is a candidate
-  node_set_t prefix[PrefixSteps+1];
+  node_set_t prefix                                                       [PrefixSteps+1];
+  node_set_t lowest_any;
+  logic      peer_first;  // a peer candidate goes first during a clean-up
 
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      eligible[n] = linked_i[n] && expired_q[n] && !busy_nodes_i[n];
+      eligible[n] = linked_i[n] && (expired_q[n] || dropped[n]) && !busy_nodes_i[n];
     end
 
     prefix[0] = eligible;
@@ -189,15 +208,46 @@ module bfa_deadline_sched
       end
     end
     below = prefix[PrefixSteps] << 1;
-    lowest = eligible & ~below;
+    lowest_any = eligible & ~below;
+  end
 
+  // The peer half has a prefix of its own, so the choice between the halves comes after both
+  if (PeerThreads != 0) begin : g_peer_first
+    localparam int unsigned PeerSteps = $clog2(PeerThreads);
+
+    logic [PeerThreads-1:0] peer_eligible;
+    logic [PeerThreads-1:0] peer_prefix[PeerSteps+1];
+    logic [PeerThreads-1:0] peer_lowest;
+
+    always_comb begin
+      peer_eligible  = eligible[NumNodes-1:NumThreads];
+      peer_prefix[0] = peer_eligible;
+      for (int unsigned step = 0; step < PeerSteps; step++) begin
+        for (int unsigned t = 0; t < PeerThreads; t++) begin
+          peer_prefix[step+1][t] = peer_prefix[step][t];
+          if (t >= (1 << step)) begin
+            peer_prefix[step+1][t] = peer_prefix[step][t] || peer_prefix[step][t-(1<<step)];
+          end
+        end
+      end
+      peer_lowest = peer_eligible & ~(peer_prefix[PeerSteps] << 1);
+    end
+
+    assign peer_first = peer_down_i && |peer_eligible;
+    assign lowest = peer_first ? {peer_lowest, {NumThreads{1'b0}}} : lowest_any;
+  end else begin : g_lowest
+    assign peer_first = 1'b0;
+    assign lowest = lowest_any;
+  end
+
+  always_comb begin
     lowest_node = '0;
     for (int unsigned n = 0; n < NumNodes; n++) begin
       if (lowest[n]) lowest_node |= NodeIdWidth'(n);
     end
   end
 
-  assign first_hit = first_valid_i && |(first_hit_i & eligible);
+  assign first_hit = first_valid_i && |(first_hit_i & eligible) && !peer_first;
 
   assign unlink_valid_o = !pause_i && |eligible;
   assign unlink_first_o = first_hit;
@@ -230,7 +280,14 @@ module bfa_deadline_sched
   a_lowest_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       lowest
-  ) && (lowest != '0) == (eligible != '0) && ((lowest - 1'b1) & eligible) == '0);
+  ) && (lowest != '0) == (eligible != '0) && (peer_first || ((lowest - 1'b1) & eligible) == '0));
+
+  a_peer_candidate_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(peer_down_i && |(eligible & dropped)) || (unlink_hit_o & ~dropped) == '0);
+
+  a_no_peer_timeout_while_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (timeout_wake_o & dropped) == '0);
 
   a_unlink_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -15,6 +15,7 @@ module bfa_lock_checks
     input logic s1_second_i,
     input logic s1_step_i,
     input logic s1_requeue_i,
+    input logic s1_revoke_i,  // S1 holds a revocation, a RELEASE without checks or results
     input logic s1_alt_i,
     input bfa_sync_cmd_t s1_cmd_i,
     input logic [LockIdWidth-1:0] s1_lock_i,
@@ -41,6 +42,8 @@ module bfa_lock_checks
 
     // Threads and nodes
     input logic [NumNodes-1:0] thread_waiting_i,
+    input logic [Cfg.num_threads-1:0] peer_busy_i,
+    input logic link_up_i,
     input logic [NumNodes-1:0] grant_wake_i,
     input logic [NumNodes-1:0] timeout_wake_i,
     input logic [NumNodes-1:0] linked_i,
@@ -83,6 +86,11 @@ module bfa_lock_checks
     output logic start_move_o,
     output bfa_walk_t move_walk_o,
 
+    // Bit-15 command passed to the link, or rejected here
+    output logic fwd_send_valid_o,
+    output bfa_sync_cmd_t fwd_send_o,
+    output logic fwd_drop_o,
+
     // Results
     output logic done_valid_o,
     output bfa_sync_done_t done_o,
@@ -117,7 +125,7 @@ module bfa_lock_checks
   assign release_command = s1_cmd_i.kind == SyncRelease;
   assign wait_command = s1_cmd_i.kind == SyncWait;
   assign signal_command = s1_cmd_i.kind == SyncSignal || s1_cmd_i.kind == SyncBroadcast;
-  assign wait_first = s1_valid_i && wait_command;
+  assign wait_first = local_valid && wait_command;
   assign bad_thread = 32'(node) >= NumNodes;
   assign source = PeerThreads != 0 && s1_cmd_i.peer ? 8'(NumThreads) + 8'(s1_cmd_i.thread) :
       8'(s1_cmd_i.thread);
@@ -127,8 +135,25 @@ module bfa_lock_checks
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_fields = ^{s1_cmd_i.deadline, s1_cmd_i.sense, s1_cmd_i.forward, s1_cmd_i.peer,
-                           s1_cmd_i.stamp};
+  assign unused_fields = ^{s1_cmd_i.deadline, s1_cmd_i.sense, s1_cmd_i.stamp};
+
+  // A bit-15 command is checked here and otherwise left to the peer die, and a revocation is
+  // not checked at all. Neither exists on a single die.
+  logic forward;
+  logic revoke;
+  logic local_valid;  // S1 runs a command on this lock table
+
+  if (PeerThreads != 0) begin : g_forward
+    assign forward = s1_cmd_i.forward;
+    assign revoke  = s1_revoke_i;
+  end else begin : g_no_forward
+    logic unused_peer;
+    assign unused_peer = ^{s1_cmd_i.forward, s1_revoke_i, peer_busy_i, link_up_i};
+    assign forward = 1'b0;
+    assign revoke = 1'b0;
+  end
+
+  assign local_valid = s1_valid_i && !forward;
 
   // DESCRIPTOR
   // Writes of S2 and the walkers in this cycle are forwarded, so a walk ending now is seen.
@@ -197,11 +222,18 @@ module bfa_lock_checks
   logic            requeue_grant;
   logic            fresh_insert;
 
+  logic            peer_busy;
+  logic            forward_waiting;
+
   always_comb begin
     // A rejected command overwrites the status word of a waiting thread, so the thread counts
-    // as waiting from its own queued node until its wake leaves
+    // as waiting from its own queued node until its wake leaves. A thread that waits at the
+    // peer die (peer-busy) counts as waiting for its local commands.
+    peer_busy = |(s1_thread_i[Cfg.num_threads-1:0] & peer_busy_i);
     thread_waiting = |(s1_thread_i & (thread_waiting_i | grant_wake_i | timeout_wake_i |
-        (linked_i & (~expired_i | {NumNodes{acquire || wait_command}}))));
+        (linked_i & (~expired_i | {NumNodes{acquire || wait_command}})))) || peer_busy;
+    forward_waiting = |(s1_thread_i & (thread_waiting_i | grant_wake_i | timeout_wake_i |
+        (linked_i & ~expired_i))) || peer_busy;
     is_holder = s1_alt_i ? s1_alt_holder_i : s1_holder_i;
     wrong_mode = (s1_cmd_i.kind == SyncAcquire || release_command) && mode == LockCondition ||
         (wait_command || signal_command) && mode != LockCondition ||
@@ -211,6 +243,12 @@ module bfa_lock_checks
 
     if (bad_thread) begin
       error_code = SyncErrBadThread;
+    end else if (revoke) begin
+      error_code = SyncErrNone;
+    end else if (forward) begin
+      if (forward_waiting) error_code = SyncErrThreadWaiting;
+      else if (!link_up_i) error_code = SyncErrPeerDown;
+      else error_code = SyncErrNone;
     end else if (bad_index) begin
       error_code = SyncErrBadIndex;
     end else if (thread_waiting) begin
@@ -241,19 +279,19 @@ module bfa_lock_checks
     end else begin
       grant_now = free;
     end
-    grant_now = s1_valid_i && acquire && !rejected && grant_now;
-    refuse = s1_valid_i && acquire && !rejected && !grant_now && reached_i;
-    queue_now = s1_valid_i && acquire && !rejected && !grant_now && !reached_i;
+    grant_now = local_valid && acquire && !rejected && grant_now;
+    refuse = local_valid && acquire && !rejected && !grant_now && reached_i;
+    queue_now = local_valid && acquire && !rejected && !grant_now && !reached_i;
 
-    release_writer = s1_valid_i && release_command && !rejected && !counting && is_holder;
-    release_reader = s1_valid_i && release_command && !rejected && !counting && !is_holder &&
+    release_writer = local_valid && release_command && !rejected && !counting && is_holder;
+    release_reader = local_valid && release_command && !rejected && !counting && !is_holder &&
         is_reader;
-    post = s1_valid_i && release_command && !rejected && counting;
+    post = local_valid && release_command && !rejected && counting;
     wait_refuse = wait_first && !rejected && reached_i;
     wait_release = wait_first && !rejected && !reached_i;
     start_handoff = (release_writer || wait_release || (release_reader && !others_read)) &&
         !walking_now && linked_lock_i || post && linked_lock_i;
-    start_move = s1_valid_i && signal_command && !rejected && linked_lock_i;
+    start_move = local_valid && signal_command && !rejected && linked_lock_i;
 
     // A moved node is granted only while live, and otherwise queued as it is
     requeue_live = !(|(s1_thread_i & expired_i));
@@ -268,7 +306,7 @@ module bfa_lock_checks
   end
 
   assign step_o = wait_release;
-  assign changes_o = s1_valid_i && !rejected || requeue_grant;
+  assign changes_o = local_valid && !rejected || requeue_grant;
   assign fresh_insert = queue_now || s1_step_i;
   assign fresh_insert_o = fresh_insert;
   assign insert_valid_o = fresh_insert || s1_requeue_i && !requeue_grant;
@@ -314,12 +352,23 @@ module bfa_lock_checks
     end
   end
 
-  assign done_valid_o = s1_valid_i;
+  // A bit-15 command passed to the link has its done from the link's answer, and a revocation
+  // has none. A forwarded command's done carries the peer bit, so the link takes it with the
+  // status word written in the same cycle.
+  logic results;
+
+  assign results = s1_valid_i && !revoke && !(forward && !rejected);
+  assign done_valid_o = results;
   assign done_o.tag = s1_cmd_i.tag;
   assign done_o.error = rejected;
+  assign done_o.peer = PeerThreads != 0 && s1_cmd_i.peer;
+
+  assign fwd_send_valid_o = s1_valid_i && forward && !rejected;
+  assign fwd_send_o = s1_cmd_i;
+  assign fwd_drop_o = s1_valid_i && forward && rejected;
 
   // A requeue that is granted writes its status with the wake
-  assign status_write_valid_o = s1_valid_i && !bad_thread || s1_requeue_i && !requeue_grant;
+  assign status_write_valid_o = results && !bad_thread || s1_requeue_i && !requeue_grant;
   assign status_write_node_o = node;
   assign status_write_o = status;
 
@@ -389,6 +438,15 @@ module bfa_lock_checks
 
   a_one_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_handoff && start_move));
+
+  a_revoke_releases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(s1_valid_i && revoke) || release_writer || release_reader);
+
+  a_forward_changes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(s1_valid_i && forward) || !(changes_o || insert_valid_o || start_handoff || start_move ||
+      count_write_o));
 
   a_lookup_mode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

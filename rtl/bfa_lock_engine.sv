@@ -1,4 +1,4 @@
-// Lock engine: the S0 to S2 command pipeline, the walkers and the requeue slot.
+// Lock engine: the S0 to S2 command pipeline, the walkers, the requeue and revoke slots.
 module bfa_lock_engine
   import bfa_pkg::*;
   import bfa_lock_pkg::*;
@@ -34,12 +34,28 @@ module bfa_lock_engine
     input  logic          [SemCountWidth-1:0]                    count_load_value_i,
     output logic          [Cfg.num_locks-1:0][SemCountWidth-1:0] lock_count_o,
     output logic                                                 requeue_take_o,
+    output logic                                                 revoke_take_o,
+
+    // Bit-15 commands at the requester
+    input  logic          [Cfg.num_threads-1:0] peer_busy_i,
+    input  logic                                link_up_i,
+    output logic                                fwd_send_valid_o,
+    output bfa_sync_cmd_t                       fwd_send_o,
+    output logic                                fwd_drop_o,
+
+    // Home clean-up after the peer die's reset
+    input  logic peer_down_i,
+    output logic cleanup_start_o,
+    output logic cleanup_done_o,
 
     output logic           error_valid_o,
     output bfa_err_event_t error_o
 );
 
   localparam int unsigned NumLocks = Cfg.num_locks;
+  localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned PeerThreads = Cfg.peer_threads;
+  localparam int unsigned NumPeerBits = PeerThreads == 0 ? 1 : PeerThreads;
   localparam int unsigned NumWalkers = Cfg.num_walkers;
   localparam int unsigned NumVisitors = NumWalkers + 1;  // S2, then the walkers
   localparam int unsigned CountWidth = $clog2(NumVisitors + 2);
@@ -110,6 +126,7 @@ module bfa_lock_engine
   logic s1_second_q;
   logic s1_step_q;
   logic s1_requeue_q;
+  logic s1_revoke_q;
   logic s1_alt_q;
   bfa_sync_cmd_t s1_cmd_q;
   logic [LockIdWidth-1:0] s1_lock_q;  // the descriptor that S1 works on
@@ -129,6 +146,8 @@ module bfa_lock_engine
 
   logic [LockIdWidth-1:0] lock;
   logic [NodeIdWidth-1:0] node;
+  logic s1_forward;  // S1 holds a bit-15 command, which only passes through
+  logic s1_local;
   logic s1_active;
   logic wait_first;
   logic s1_changes;
@@ -140,8 +159,10 @@ module bfa_lock_engine
 
   assign lock = s1_lock_q;
   assign node = s1_node_q;
-  assign s1_active = s1_valid_q || s1_second_q || s1_requeue_q;
-  assign wait_first = s1_valid_q && s1_cmd_q.kind == SyncWait;
+  assign s1_forward = PeerThreads != 0 && s1_cmd_q.forward;
+  assign s1_local = s1_valid_q && !s1_forward;
+  assign s1_active = s1_local || s1_second_q || s1_requeue_q;
+  assign wait_first = s1_local && s1_cmd_q.kind == SyncWait;
 
   // Fields of the shared command that the lock engine has no use for
   logic unused_fields;
@@ -151,6 +172,13 @@ module bfa_lock_engine
   logic                             accept;
   node_set_t                        arriving;
   logic           [NodeIdWidth-1:0] arriving_node;
+  bfa_sync_cmd_t                    s0_cmd;  // the lane's command, or a revocation
+  node_set_t                        s0_arriving;
+  logic           [NodeIdWidth-1:0] s0_node;
+  logic                             revoke_valid;
+  logic                             revoke_ready;
+  bfa_revoke_t                      revoke;
+  logic                             revoke_take;
   bfa_lock_mode_e                   read_mode;
   logic                             requeue_valid;
   logic           [NodeIdWidth-1:0] requeue_node;
@@ -182,6 +210,15 @@ module bfa_lock_engine
       .node_o           (arriving_node),
       .read_mode_i      (read_mode),
       .lock_cfg_i       (lock_cfg_i),
+      .s0_cmd_o         (s0_cmd),
+      .s0_arriving_o    (s0_arriving),
+      .s0_node_o        (s0_node),
+      .peer_down_i      (peer_down_i),
+      .revoke_valid_i   (revoke_valid),
+      .revoke_lock_i    (revoke.lock),
+      .revoke_node_i    (revoke.node),
+      .revoke_ready_o   (revoke_ready),
+      .revoke_take_o    (revoke_take),
       .linked_i         (linked),
       .expired_i        (expired),
       .s1_valid_i       (s1_valid_q),
@@ -206,6 +243,7 @@ module bfa_lock_engine
   );
 
   assign requeue_take_o = requeue_valid;
+  assign revoke_take_o  = revoke_take;
 
   // S0 DESCRIPTOR READ
   logic                                                read_held;
@@ -221,6 +259,11 @@ module bfa_lock_engine
   logic                                                s1_count_write;
   logic           [SemCountWidth-1:0]                  s1_count_new;
   logic                                                requeue_grant;
+  logic           [     NumLocks-1:0]                  peer_holds;
+  logic           [  LockIdWidth-1:0]                  revoke_read_lock;
+  logic                                                revoke_holder_valid;
+  logic           [  NodeIdWidth-1:0]                  revoke_holder;
+  logic           [  NumPeerBits-1:0]                  revoke_readers;
 
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) node_lock[n] = nodes[n].lock;
@@ -230,47 +273,52 @@ module bfa_lock_engine
       .Cfg        (Cfg),
       .NumVisitors(NumVisitors)
   ) u_lock_table (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .read_lock_i         (cmd_i.index),
-      .read_node_i         (arriving_node),
-      .read_node_hit_i     (arriving),
-      .lock_cfg_i          (lock_cfg_i),
-      .read_mode_o         (read_mode),
-      .read_held_o         (read_held),
-      .read_holder_o       (read_holder),
-      .read_readers_o      (read_readers),
-      .read_reader_o       (read_reader),
-      .read_other_readers_o(read_others),
-      .second_lock_i       (second_lock),
-      .second_mode_o       (second_mode),
-      .second_held_o       (second_held),
-      .second_holder_o     (second_holder),
-      .s1_write_i          (s1_changes),
-      .s1_lock_i           (lock),
-      .s1_node_i           (node),
-      .s1_node_hit_i       (s1_thread_q),
-      .grant_writer_i      (grant_writer),
-      .grant_reader_i      (grant_reader),
-      .release_writer_i    (release_writer),
-      .release_reader_i    (release_reader),
-      .readers_left_i      (readers_left),
-      .s1_count_write_i    (s1_count_write),
-      .s1_count_i          (s1_count_new),
-      .s1_count_o          (s1_count),
-      .count_load_valid_i  (count_load_valid_i),
-      .count_load_lock_i   (count_load_lock_i),
-      .count_load_value_i  (count_load_value_i),
-      .walks_i             (walks),
-      .writer_grant_i      (writer_grant),
-      .reader_grant_i      (reader_grant),
-      .posted_i            (posted),
-      .granted_i           (granted),
-      .node_lock_i         (node_lock),
-      .held_o              (held),
-      .readers_o           (readers_held),
-      .walked_o            (walked_locks),
-      .count_o             (lock_count_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .read_lock_i          (s0_cmd.index),
+      .read_node_i          (s0_node),
+      .read_node_hit_i      (s0_arriving),
+      .lock_cfg_i           (lock_cfg_i),
+      .read_mode_o          (read_mode),
+      .read_held_o          (read_held),
+      .read_holder_o        (read_holder),
+      .read_readers_o       (read_readers),
+      .read_reader_o        (read_reader),
+      .read_other_readers_o (read_others),
+      .second_lock_i        (second_lock),
+      .second_mode_o        (second_mode),
+      .second_held_o        (second_held),
+      .second_holder_o      (second_holder),
+      .s1_write_i           (s1_changes),
+      .s1_lock_i            (lock),
+      .s1_node_i            (node),
+      .s1_node_hit_i        (s1_thread_q),
+      .grant_writer_i       (grant_writer),
+      .grant_reader_i       (grant_reader),
+      .release_writer_i     (release_writer),
+      .release_reader_i     (release_reader),
+      .readers_left_i       (readers_left),
+      .s1_count_write_i     (s1_count_write),
+      .s1_count_i           (s1_count_new),
+      .s1_count_o           (s1_count),
+      .count_load_valid_i   (count_load_valid_i),
+      .count_load_lock_i    (count_load_lock_i),
+      .count_load_value_i   (count_load_value_i),
+      .walks_i              (walks),
+      .writer_grant_i       (writer_grant),
+      .reader_grant_i       (reader_grant),
+      .posted_i             (posted),
+      .granted_i            (granted),
+      .node_lock_i          (node_lock),
+      .peer_holds_o         (peer_holds),
+      .revoke_lock_i        (revoke_read_lock),
+      .revoke_holder_valid_o(revoke_holder_valid),
+      .revoke_holder_o      (revoke_holder),
+      .revoke_readers_o     (revoke_readers),
+      .held_o               (held),
+      .readers_o            (readers_held),
+      .walked_o             (walked_locks),
+      .count_o              (lock_count_o)
   );
 
   // S1 REGISTERS
@@ -283,9 +331,10 @@ module bfa_lock_engine
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .accept_i         (accept),
-      .cmd_i            (cmd_i),
-      .arriving_i       (arriving),
-      .node_i           (arriving_node),
+      .revoke_take_i    (revoke_take),
+      .cmd_i            (s0_cmd),
+      .arriving_i       (s0_arriving),
+      .node_i           (s0_node),
       .wait_ready_i     (wait_ready),
       .presented_mutex_i(presented_mutex),
       .visiting_i       (visiting),
@@ -308,6 +357,7 @@ module bfa_lock_engine
       .s1_second_o      (s1_second_q),
       .s1_step_o        (s1_step_q),
       .s1_requeue_o     (s1_requeue_q),
+      .s1_revoke_o      (s1_revoke_q),
       .s1_alt_o         (s1_alt_q),
       .s1_cmd_o         (s1_cmd_q),
       .s1_lock_o        (s1_lock_q),
@@ -352,6 +402,7 @@ module bfa_lock_engine
       .s1_second_i         (s1_second_q),
       .s1_step_i           (s1_step_q),
       .s1_requeue_i        (s1_requeue_q),
+      .s1_revoke_i         (s1_revoke_q),
       .s1_alt_i            (s1_alt_q),
       .s1_cmd_i            (s1_cmd_q),
       .s1_lock_i           (s1_lock_q),
@@ -374,6 +425,8 @@ module bfa_lock_engine
       .continues_i         (continues),
       .posted_i            (posted),
       .thread_waiting_i    (thread_waiting_i),
+      .peer_busy_i         (peer_busy_i),
+      .link_up_i           (link_up_i),
       .grant_wake_i        (grant_wake_o),
       .timeout_wake_i      (timeout_wake_o),
       .linked_i            (linked),
@@ -409,6 +462,9 @@ module bfa_lock_engine
       .release_walk_o      (release_walk),
       .start_move_o        (start_move),
       .move_walk_o         (move_walk),
+      .fwd_send_valid_o    (fwd_send_valid_o),
+      .fwd_send_o          (fwd_send_o),
+      .fwd_drop_o          (fwd_drop_o),
       .done_valid_o        (done_valid_o),
       .done_o              (done_o),
       .status_write_valid_o(status_write_valid_o),
@@ -437,7 +493,7 @@ module bfa_lock_engine
       .nodes_o             (nodes),
       .queued_o            (queued),
       .expired_i           (expired),
-      .next_lock_i         (cmd_i.index),
+      .next_lock_i         (s0_cmd.index),
       .second_lock_i       (second_lock),
       .second_select_i     (second_select),
       .advance_i           (advance),
@@ -487,6 +543,14 @@ module bfa_lock_engine
   ) & {NumNodes{requeue_valid}} | s1_thread_q & {NumNodes{s1_requeue_q}};
   assign requeue_granted = s1_thread_q & {NumNodes{requeue_grant}};
 
+  // An acquire or WAIT held by its own expired node has that node unlinked first. A bit-15
+  // command has no such hold, and a revocation takes S0 in place of the lane.
+  logic own_first;
+
+  assign own_first = cmd_valid_i && (is_acquire(
+      cmd_i.kind
+  ) || cmd_i.kind == SyncWait) && !(PeerThreads != 0 && cmd_i.forward) && !revoke_take;
+
   bfa_deadline_sched #(
       .Cfg(Cfg)
   ) u_deadline_sched (
@@ -496,7 +560,8 @@ module bfa_lock_engine
       .linked_i            (linked),
       .transit_i           (transit),
       .granted_i           (granted_all | requeue_granted),
-      .next_deadline_i     (cmd_i.deadline),
+      .peer_down_i         (peer_down_i),
+      .next_deadline_i     (s0_cmd.deadline),
       .advance_i           (accept),
       .check_deadline_i    (s1_cmd_q.deadline),
       .reached_o           (reached),
@@ -508,9 +573,9 @@ module bfa_lock_engine
       .expired_o           (expired),
       .expiring_o          (expiring),
       .timeout_wake_o      (timeout_wake_o),
-      .busy_nodes_i        (node_walked_q | s1_match),
+      .busy_nodes_i        (node_walked_q | s1_match & {NumNodes{!s1_forward}}),
       .pause_i             (pause_unlink),
-      .first_valid_i       (cmd_valid_i && (is_acquire(cmd_i.kind) || cmd_i.kind == SyncWait)),
+      .first_valid_i       (own_first),
       .first_node_i        (arriving_node),
       .first_hit_i         (arriving),
       .unlink_valid_o      (unlink_valid),
@@ -542,7 +607,7 @@ module bfa_lock_engine
       .s1_match_i        (s1_match),
       .s1_thread_i       (s1_thread_q),
       .s1_visited_i      (visited),
-      .s1_refresh_i      (s1_valid_q && !s1_alt_q),
+      .s1_refresh_i      (s1_local && !s1_alt_q),
       .s1_readers_i      (readers_after),
       .s1_clear_i        (s1_step_q || s1_requeue_q),
       .insert_valid_i    (insert_valid),
@@ -573,11 +638,12 @@ module bfa_lock_engine
       .unlink_start_i   (unlink_start),
       .unlink_walk_i    (unlink_walk),
       .s1_lock_i        (lock),
-      .next_lock_i      (cmd_i.index),
+      .next_lock_i      (s0_cmd.index),
       .nodes_i          (nodes),
       .expired_i        (expired),
       .expiring_i       (expiring),
       .readers_leave_i  (readers_leave),
+      .peer_down_i      (peer_down_i),
       .insert_valid_i   (insert_valid),
       .insert_i         (lookup),
       .insert_prev_hit_i(walk_prev_hit),
@@ -618,16 +684,66 @@ module bfa_lock_engine
     end
   end
 
+  // HOME CLEAN-UP
+  // Peer nodes, and where the clean-up starts and ends. A revocation's lock is busy anyway,
+  // because a peer node holds it until the revocation's S1.
+  node_set_t dropped;
+
+  if (PeerThreads != 0) begin : g_cleanup
+    logic s1_peer;
+
+    assign dropped = {{PeerThreads{peer_down_i}}, {NumThreads{1'b0}}};
+    assign s1_peer = (s1_valid_q && !s1_revoke_q || s1_second_q) && s1_cmd_q.peer;
+
+    bfa_lock_cleanup #(
+        .Cfg(Cfg)
+    ) u_cleanup (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .peer_down_i    (peer_down_i),
+        .s1_peer_i      (s1_peer),
+        .s1_revoke_i    (s1_revoke_q),
+        .linked_i       (linked[NumNodes-1:NumThreads]),
+        .transit_i      (transit[NumNodes-1:NumThreads]),
+        .peer_holds_i   (peer_holds),
+        .read_lock_o    (revoke_read_lock),
+        .holder_valid_i (revoke_holder_valid),
+        .holder_i       (revoke_holder),
+        .readers_i      (revoke_readers),
+        .revoke_valid_o (revoke_valid),
+        .revoke_o       (revoke),
+        .revoke_ready_i (revoke_ready),
+        .revoke_take_i  (revoke_take),
+        .cleanup_start_o(cleanup_start_o),
+        .cleanup_done_o (cleanup_done_o)
+    );
+  end else begin : g_no_cleanup
+    logic unused_cleanup;
+    assign unused_cleanup = ^{peer_holds, revoke_holder_valid, revoke_holder, revoke_readers,
+                              revoke_ready};
+    assign dropped = '0;
+    assign revoke_read_lock = '0;
+    assign revoke_valid = 1'b0;
+    assign revoke = '0;
+    assign cleanup_start_o = 1'b0;
+    assign cleanup_done_o = 1'b0;
+  end
+
   // BUSY LOCKS
   // A WAIT names its condition variable in both S1 cycles, and not the mutex that its first
   // cycle works on (a busy condition variable makes its mutex busy in the register block). A
-  // moved node at S0 or S1 names both its locks.
+  // moved node at S0 or S1 names both its locks. A bit-15 command names no lock here.
+  logic lane_names_lock;
+
+  assign lane_names_lock = cmd_valid_i && !(PeerThreads != 0 &&
+      (cmd_i.forward || cmd_i.peer && peer_down_i));
+
   always_comb begin
     for (int unsigned index = 0; index < NumLocks; index++) begin
       lock_busy_o[index] = held[index] || readers_held[index] || queued[index] ||
-          (cmd_valid_i && cmd_i.index == LockIdWidth'(index)) ||
+          (lane_names_lock && cmd_i.index == LockIdWidth'(index)) ||
           (s1_active && !wait_first && lock == LockIdWidth'(index)) ||
-          (s1_valid_q && s1_cmd_q.index == LockIdWidth'(index)) ||
+          (s1_local && s1_cmd_q.index == LockIdWidth'(index)) ||
           (s1_requeue_q && s1_source == LockIdWidth'(index)) ||
           (requeue_valid && (requeue_mutex == LockIdWidth'(index) ||
                                requeue_source == LockIdWidth'(index))) ||
@@ -686,7 +802,8 @@ module bfa_lock_engine
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= (owed_q & ~wakes) | (node_sets::decode(node) & {NumNodes{fresh_insert}});
+      owed_q <=
+          ((owed_q & ~wakes) | (node_sets::decode(node) & {NumNodes{fresh_insert}})) & ~dropped;
     end
   end
 
@@ -716,16 +833,38 @@ module bfa_lock_engine
       node
   )) == '0);
 
+  // A peer node owes no wake once the peer is down, since its thread is woken by its own die
   a_transit_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (transit & ~owed_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (transit & ~owed_q & ~dropped) == '0);
 
   a_leaving_node_wakes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (owed_q & ~linked & ~transit & ~wakes) == '0);
+    (owed_q & ~linked & ~transit & ~wakes & ~dropped) == '0);
+
+  // No visit and no requeue grants a peer node while the peer is down
+  a_no_peer_grant_while_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((granted_all | requeue_granted) & dropped) == '0);
+
+  a_forward_results :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(fwd_send_valid_o && (done_valid_o || status_write_valid_o || error_valid_o || fwd_drop_o)));
 
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {cmd_ready_o, done_valid_o, status_write_valid_o, error_valid_o, grant_wake_o, timeout_wake_o}
+      {
+        cmd_ready_o,
+        done_valid_o,
+        status_write_valid_o,
+        error_valid_o,
+        grant_wake_o,
+        timeout_wake_o,
+        fwd_send_valid_o,
+        fwd_drop_o,
+        cleanup_start_o,
+        cleanup_done_o,
+        revoke_take_o
+      }
   ));
 `endif
 

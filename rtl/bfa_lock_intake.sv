@@ -14,11 +14,24 @@ module bfa_lock_intake
     input  logic                               cmd_valid_i,
     output logic                               cmd_ready_o,
     input  bfa_sync_cmd_t                      cmd_i,
-    output logic                               accept_o,
+    output logic                               accept_o,     // the lane's command or a revocation
     output logic           [     NumNodes-1:0] arriving_o,   // node of cmd_i, one-hot
     output logic           [  NodeIdWidth-1:0] node_o,       // node of cmd_i
-    input  bfa_lock_mode_e                     read_mode_i,  // mode of cmd_i's lock
+    input  bfa_lock_mode_e                     read_mode_i,  // mode of the S0 command's lock
     input  bfa_lock_cfg_t  [Cfg.num_locks-1:0] lock_cfg_i,
+
+    // Command that S0 takes: the lane's, or a revocation in its place
+    output bfa_sync_cmd_t                   s0_cmd_o,
+    output logic          [   NumNodes-1:0] s0_arriving_o,
+    output logic          [NodeIdWidth-1:0] s0_node_o,
+
+    // Home clean-up: forwarded commands are dropped at S0, and the revoke slot feeds S0
+    input  logic                   peer_down_i,
+    input  logic                   revoke_valid_i,
+    input  logic [LockIdWidth-1:0] revoke_lock_i,
+    input  logic [NodeIdWidth-1:0] revoke_node_i,
+    output logic                   revoke_ready_o,
+    output logic                   revoke_take_o,
 
     input logic [NumNodes-1:0] linked_i,
     input logic [NumNodes-1:0] expired_i,
@@ -65,15 +78,34 @@ module bfa_lock_intake
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_fields = ^{cmd_i.deadline, cmd_i.level, cmd_i.sense, cmd_i.tag, cmd_i.stamp,
                            s1_cmd_i.thread, s1_cmd_i.deadline, s1_cmd_i.level, s1_cmd_i.sense,
-                           s1_cmd_i.forward, s1_cmd_i.peer, s1_cmd_i.tag, s1_cmd_i.stamp};
+                           s1_cmd_i.peer, s1_cmd_i.tag, s1_cmd_i.stamp};
+
+  // BIT-15 COMMANDS
+  // A command for a lock of the peer die has one S1 cycle here, reads nothing of this lock
+  // table and holds nothing else. A single-die build never sees one.
+  logic forward;
+  logic s1_forward;
+  logic dropping;  // a forwarded command removed while the peer is down
+
+  if (PeerThreads != 0) begin : g_forward
+    assign forward = cmd_i.forward;
+    assign s1_forward = s1_cmd_i.forward;
+    assign dropping = cmd_valid_i && cmd_i.peer && peer_down_i;
+  end else begin : g_no_forward
+    logic unused_peer;
+    assign unused_peer = ^{cmd_i.forward, s1_cmd_i.forward, peer_down_i};
+    assign forward = 1'b0;
+    assign s1_forward = 1'b0;
+    assign dropping = 1'b0;
+  end
 
   logic wait_first;  // S1 holds the first cycle of a WAIT
   logic s1_release;
   logic s1_signal;
 
-  assign wait_first = s1_valid_i && s1_cmd_i.kind == SyncWait;
-  assign s1_release = s1_valid_i && s1_cmd_i.kind == SyncRelease;
-  assign s1_signal  = s1_valid_i && is_signal(s1_cmd_i.kind);
+  assign wait_first = s1_valid_i && s1_cmd_i.kind == SyncWait && !s1_forward;
+  assign s1_release = s1_valid_i && s1_cmd_i.kind == SyncRelease && !s1_forward;
+  assign s1_signal  = s1_valid_i && is_signal(s1_cmd_i.kind) && !s1_forward;
 
   // REQUEUE SLOT
   // A node that a move cuts from a condition variable is registered here, and S0 takes it in the
@@ -143,7 +175,7 @@ module bfa_lock_intake
     for (int unsigned v = 0; v < NumVisitors; v++) begin
       if (walks_i[v].valid) committed_o++;
     end
-    if (s1_valid_i && is_walk_start(s1_cmd_i.kind)) committed_o++;
+    if (s1_valid_i && is_walk_start(s1_cmd_i.kind) && !s1_forward) committed_o++;
   end
 
   // NODE OF THE COMMAND
@@ -211,7 +243,6 @@ module bfa_lock_intake
   end
 
   assign arriving_o = arriving;
-  assign hold_all = requeue_valid_q || wait_first;
   // An acquire or WAIT waits while its thread's own timed-out node is still queued, and the
   // unlinker takes that node first.
   assign hold_own = (is_acquire(cmd_i.kind) || cmd_i.kind == SyncWait) && own_stale;
@@ -220,26 +251,74 @@ module bfa_lock_intake
   assign hold_move = (cmd_i.kind == SyncWait || is_signal(cmd_i.kind)) && move_busy;
   // A post waits while a walk on its semaphore could still add the unit
   assign hold_post = cmd_i.kind == SyncRelease && read_mode_i == LockSemaphore && post_walked;
-  assign cmd_ready_o = rst_ni && !hold_all &&
-      !(cmd_valid_i && (hold_own || hold_walker || hold_first || hold_move || hold_post));
-  assign accept_o = cmd_valid_i && cmd_ready_o;
+
+  // REVOKE SLOT
+  // A revocation is a RELEASE and obeys its holds. It takes S0 only in a cycle in which none of
+  // them applies, so a lane command is held only in that cycle.
+  logic                   revoke_take;
+  logic                   lane_accept;
+  logic [NodeIdWidth-1:0] lane_node;
+
+  assign lane_node = node_o;
+
+  if (PeerThreads != 0) begin : g_revoke
+    bfa_sync_cmd_t revoke_cmd;
+    node_set_t     revoke_arriving;
+
+    always_comb begin
+      revoke_cmd = '0;
+      revoke_cmd.kind = SyncRelease;
+      revoke_cmd.index = revoke_lock_i;
+      revoke_cmd.thread = ThreadIdWidth'(revoke_node_i - NodeIdWidth'(NumThreads));
+      revoke_cmd.deadline = NoDeadline;
+      revoke_cmd.peer = 1'b1;
+    end
+
+    assign revoke_arriving = node_sets::decode(revoke_node_i);
+    assign revoke_ready_o = !requeue_valid_q && !wait_first &&
+        committed_o < CountWidth'(NumWalkers - 1);
+    assign revoke_take = revoke_valid_i && revoke_ready_o;
+    assign s0_cmd_o = revoke_take ? revoke_cmd : cmd_i;
+    assign s0_arriving_o = revoke_take ? revoke_arriving : arriving;
+    assign s0_node_o = revoke_take ? revoke_node_i : lane_node;
+  end else begin : g_no_revoke
+    logic unused_revoke;
+    assign unused_revoke = ^{revoke_valid_i, revoke_lock_i, revoke_node_i};
+    assign revoke_ready_o = 1'b0;
+    assign revoke_take = 1'b0;
+    assign s0_cmd_o = cmd_i;
+    assign s0_arriving_o = arriving;
+    assign s0_node_o = lane_node;
+  end
+
+  assign revoke_take_o = revoke_take;
+
+  // HANDSHAKE
+  // A bit-15 command is held only by the second WAIT cycle, a requeue and a revocation.
+  assign hold_all = requeue_valid_q || wait_first || revoke_take;
+  assign cmd_ready_o = rst_ni && (dropping || !hold_all && !(cmd_valid_i && !forward &&
+      (hold_own || hold_walker || hold_first || hold_move || hold_post)));
+  assign lane_accept = cmd_valid_i && cmd_ready_o && !dropping;
+  assign accept_o = lane_accept || revoke_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_ready_q <= 1'b0;
       index_q      <= '0;
     end else begin
-      wait_ready_q <= cmd_valid_i && cmd_i.kind == SyncWait && !accept_o;
-      index_q      <= cmd_i.index;
+      wait_ready_q <= cmd_valid_i && cmd_i.kind == SyncWait && !forward && !lane_accept &&
+          !dropping;
+      index_q <= cmd_i.index;
     end
   end
 
-  assign wait_ready_o = wait_ready_q;
+  // A revocation in place of a WAIT whose mutex was read leaves the read for the next cycle
+  assign wait_ready_o = wait_ready_q && !revoke_take;
 
   // NEXT S1
   // A requeue and a WAIT's second cycle never meet, because a move holds WAITs at S0.
   assign advance_o = accept_o || requeue_valid_q || wait_first;
-  assign second_select_o = requeue_valid_q || wait_first || wait_ready_q;
+  assign second_select_o = requeue_valid_q || wait_first || wait_ready_q && !revoke_take;
 
   always_comb begin
     if (requeue_valid_q) begin
@@ -265,6 +344,18 @@ module bfa_lock_intake
 
   a_no_arrive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !cmd_valid_i || cmd_i.kind != SyncArrive);
+
+  a_revoke_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(revoke_take && lane_accept));
+
+  a_revoke_ready_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !revoke_valid_i || !$isunknown(
+      revoke_ready_o
+  ));
+
+  a_forward_not_peer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(cmd_valid_i && cmd_i.forward && cmd_i.peer));
 
   a_command_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -71,6 +71,12 @@ package bfa_lock_pkg;
     logic ahead;   // the new node precedes the visited one
   } bfa_walk_insert_t;
 
+  // Revocation of a peer node's hold during a home clean-up, a RELEASE of lock by node
+  typedef struct packed {
+    logic [LockIdWidth-1:0] lock;
+    logic [NodeIdWidth-1:0] node;
+  } bfa_revoke_t;
+
   // COMMAND KINDS
   function automatic logic is_acquire(input bfa_sync_kind_e kind);
     return kind == SyncAcquire || kind == SyncAcquireShared;

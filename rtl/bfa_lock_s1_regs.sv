@@ -12,6 +12,7 @@ module bfa_lock_s1_regs
 
     // Command accepted by S0
     input logic                             accept_i,
+    input logic                             revoke_take_i,      // the acceptance is a revocation
     input bfa_sync_cmd_t                    cmd_i,
     input logic           [   NumNodes-1:0] arriving_i,         // node of cmd_i, one-hot
     input logic           [NodeIdWidth-1:0] node_i,             // node of cmd_i
@@ -44,6 +45,7 @@ module bfa_lock_s1_regs
     output logic                             s1_second_o,
     output logic                             s1_step_o,
     output logic                             s1_requeue_o,
+    output logic                             s1_revoke_o,
     output logic                             s1_alt_o,
     output bfa_sync_cmd_t                    s1_cmd_o,
     output logic           [LockIdWidth-1:0] s1_lock_o,
@@ -68,6 +70,7 @@ module bfa_lock_s1_regs
   logic                             s1_second_q;
   logic                             s1_step_q;
   logic                             s1_requeue_q;
+  logic                             s1_revoke_q;
   logic                             s1_alt_q;
   bfa_sync_cmd_t                    s1_cmd_q;
   logic           [LockIdWidth-1:0] s1_lock_q;
@@ -89,6 +92,7 @@ module bfa_lock_s1_regs
   assign s1_second_o = s1_second_q;
   assign s1_step_o = s1_step_q;
   assign s1_requeue_o = s1_requeue_q;
+  assign s1_revoke_o = s1_revoke_q;
   assign s1_alt_o = s1_alt_q;
   assign s1_cmd_o = s1_cmd_q;
   assign s1_lock_o = s1_lock_q;
@@ -115,6 +119,7 @@ module bfa_lock_s1_regs
       s1_second_q     <= 1'b0;
       s1_step_q       <= 1'b0;
       s1_requeue_q    <= 1'b0;
+      s1_revoke_q     <= 1'b0;
       s1_alt_q        <= 1'b0;
       s1_cmd_q        <= '0;
       s1_lock_q       <= '0;
@@ -135,6 +140,7 @@ module bfa_lock_s1_regs
       s1_second_q     <= wait_first_i;
       s1_step_q       <= step_i;
       s1_requeue_q    <= requeue_valid_i;
+      s1_revoke_q     <= revoke_take_i;
       s1_alt_q        <= requeue_valid_i || (accept_i && wait_ready_i);
       s1_alt_mode_q   <= second_mode_i;
       s1_alt_held_q   <= second_held_i;
@@ -184,6 +190,9 @@ module bfa_lock_s1_regs
   a_requeue_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(s1_requeue_q && (s1_valid_q || s1_second_q)));
+
+  a_revoke_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_revoke_q |-> s1_valid_q);
 
   a_step_follows_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_step_q |-> s1_second_q);

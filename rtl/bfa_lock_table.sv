@@ -5,7 +5,8 @@ module bfa_lock_table
 #(
     parameter bfa_cfg_t    Cfg         = BfaDefaultCfg,
     parameter int unsigned NumNodes    = Cfg.num_threads + Cfg.peer_threads,
-    parameter int unsigned NumVisitors = Cfg.num_walkers + 1
+    parameter int unsigned NumVisitors = Cfg.num_walkers + 1,
+    parameter int unsigned NumPeerBits = Cfg.peer_threads == 0 ? 1 : Cfg.peer_threads
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -54,6 +55,13 @@ module bfa_lock_table
     input logic      [NumVisitors-1:0]                  posted_i,
     input logic      [NumVisitors-1:0][   NumNodes-1:0] granted_i,
     input logic      [   NumNodes-1:0][LockIdWidth-1:0] node_lock_i,
+
+    // Holds of peer nodes, for the home clean-up: which locks have one, and the holds of one lock
+    output logic [Cfg.num_locks-1:0] peer_holds_o,
+    input  logic [  LockIdWidth-1:0] revoke_lock_i,
+    output logic                     revoke_holder_valid_o,
+    output logic [  NodeIdWidth-1:0] revoke_holder_o,
+    output logic [  NumPeerBits-1:0] revoke_readers_o,
 
     output logic [Cfg.num_locks-1:0]                    held_o,
     output logic [Cfg.num_locks-1:0]                    readers_o,
@@ -372,6 +380,41 @@ module bfa_lock_table
         end
       end
     end
+  end
+
+  // PEER HOLDS
+  // Every lock's peer readers are reduced here, so the clean-up finds its locks from these bits
+  // and reads the holds of one lock at a time.
+  localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned PeerThreads = Cfg.peer_threads;
+
+  if (PeerThreads != 0) begin : g_peer_holds
+    logic [NumLocks-1:0] peer_holder;
+
+    always_comb begin
+      for (int unsigned index = 0; index < NumLocks; index++) begin
+        peer_holder[index]  = held_q[index] && 32'(holder_q[index]) >= NumThreads;
+        peer_holds_o[index] = peer_holder[index] || |readers_q[index][NumNodes-1:NumThreads];
+      end
+
+      revoke_holder_valid_o = 1'b0;
+      revoke_holder_o = '0;
+      revoke_readers_o = '0;
+      for (int unsigned index = 0; index < NumLocks; index++) begin
+        if (revoke_lock_i == LockIdWidth'(index)) begin
+          revoke_holder_valid_o = peer_holder[index];
+          revoke_holder_o = holder_q[index];
+          revoke_readers_o = readers_q[index][NumNodes-1:NumThreads];
+        end
+      end
+    end
+  end else begin : g_no_peer_holds
+    logic unused_revoke;
+    assign unused_revoke = ^revoke_lock_i;
+    assign peer_holds_o = '0;
+    assign revoke_holder_valid_o = 1'b0;
+    assign revoke_holder_o = '0;
+    assign revoke_readers_o = '0;
   end
 
   // ASSERTIONS

@@ -24,6 +24,7 @@ module bfa_lock_visitors
     input logic             [   NumNodes-1:0] expired_i,
     input logic             [   NumNodes-1:0] expiring_i,
     input logic             [NumVisitors-1:0] readers_leave_i,
+    input logic                               peer_down_i,
 
     // S1 insertion in this cycle
     input logic                             insert_valid_i,
@@ -89,6 +90,7 @@ module bfa_lock_visitors
         .expired_i               (expired_i),
         .expiring_i              (expiring_i),
         .readers_leave_i         (readers_leave_i[v]),
+        .peer_down_i             (peer_down_i),
         .insert_i                (insert_i),
         .insert_prev_hit_i       (insert_prev_hit_i),
         .insert_next_hit_i       (insert_next_hit_i),

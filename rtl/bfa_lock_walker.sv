@@ -18,7 +18,8 @@ module bfa_lock_walker
     input bfa_waiter_node_t [NumNodes-1:0] nodes_i,
     input logic             [NumNodes-1:0] expired_i,
     input logic             [NumNodes-1:0] expiring_i,
-    input logic                            readers_leave_i, // S1 frees the lock now
+    input logic                            readers_leave_i,  // S1 frees the lock now
+    input logic                            peer_down_i,      // peer nodes count as expired
 
     // Where an S1 insertion of this cycle would go, whether or not it happens, and the insertion
     // of the previous cycle. Each side reads only the fields it needs.
@@ -47,6 +48,8 @@ module bfa_lock_walker
     output bfa_waiter_node_t cut_prior_o  // state of the node before the cut
 );
 
+  localparam int unsigned NumThreads = Cfg.num_threads;
+
   typedef logic [NumNodes-1:0] node_set_t;
   typedef bfa_node_sets#(NumNodes) node_sets;
 
@@ -56,6 +59,21 @@ module bfa_lock_walker
   logic insert_first_q;  // the previous cycle's insertion changes this visit
   logic insert_behind_q;
   logic insert_ahead_q;
+
+  // PEER NODE DROPPED
+  // The copy was taken a cycle early, before the peer-down flag may have risen, so the flag is
+  // applied at the visit.
+  logic visit_dropped;
+
+  if (NumNodes > NumThreads) begin : g_dropped
+    logic [NodeIdWidth-1:0] visit_node;
+    assign visit_node = insert_first_q ? inserted_insert_i.node : walk_q.node;
+    assign visit_dropped = peer_down_i && 32'(visit_node) >= NumThreads;
+  end else begin : g_none_dropped
+    logic unused_down;
+    assign unused_down   = peer_down_i;
+    assign visit_dropped = 1'b0;
+  end
 
   // LAST CYCLE'S INSERTION
   // The copy in walk_q was taken without the insertion S1 made in that cycle, because S1
@@ -81,6 +99,7 @@ module bfa_lock_walker
         walk.state.prev = inserted_insert_i.node;
       end
     end
+    if (visit_dropped) walk.expired = 1'b1;
   end
 
   assign walk_o  = walk;
@@ -144,8 +163,8 @@ module bfa_lock_walker
 
   // S1 adds the post to the count it reads in the same cycle, so the post is taken from flops.
   // Only a priority lock gets a node queued first, so a semaphore walk never resumes.
-  assign posted_o = walk_q.valid && walk_q.semaphore && walk_q.expired && !insert_behind_q &&
-      !walk_q.state.next_valid;
+  assign posted_o = walk_q.valid && walk_q.semaphore && (walk_q.expired || visit_dropped) &&
+      !insert_behind_q && !walk_q.state.next_valid;
 
   // NEXT VISIT
   // The next node's copy leaves out this cycle's insertion and records where it would go. A

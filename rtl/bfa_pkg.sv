@@ -518,6 +518,7 @@ package bfa_pkg;
   typedef struct packed {
     bfa_mem_tag_t tag;
     logic         error;
+    logic         peer;   // a forwarded command at its home, answered over the link
   } bfa_sync_done_t;
 
   // Sync aperture: offset[15] peer die, [14] area, [13:12] command, [11:4] index, [3:0] zero.

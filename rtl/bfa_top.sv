@@ -288,6 +288,7 @@ module bfa_top
   logic [NumLocks-1:0][SemCountWidth-1:0] lock_count;
   logic count_load_valid;
   logic requeue_take;
+  logic revoke_take;
   logic [LockIdWidth-1:0] count_load_lock;
   logic [SemCountWidth-1:0] count_load_value;
 
@@ -300,6 +301,23 @@ module bfa_top
   logic [NumNodes-1:0] timeout_wake;
   logic [NumNodes-1:0][LockIdWidth-1:0] wake_lock;
   logic [NumNodes-1:0] wake_shared;
+
+  // Bit-15 commands and the home clean-up, inert until the link joins them
+  logic [NumThreads-1:0] fwd_peer_busy;
+  logic fwd_link_up;
+  logic fwd_peer_down;
+  logic fwd_send_valid;
+  bfa_sync_cmd_t fwd_send;
+  logic fwd_drop;
+  logic cleanup_start;
+  logic cleanup_done;
+
+  assign fwd_peer_busy = '0;
+  assign fwd_link_up   = 1'b0;
+  assign fwd_peer_down = 1'b0;
+
+  logic unused_forwarding;
+  assign unused_forwarding = ^{fwd_send_valid, fwd_send, fwd_drop, cleanup_start, cleanup_done};
 
   bfa_lock_engine #(
       .Cfg(Cfg)
@@ -327,6 +345,15 @@ module bfa_top
       .count_load_value_i  (count_load_value),
       .lock_count_o        (lock_count),
       .requeue_take_o      (requeue_take),
+      .revoke_take_o       (revoke_take),
+      .peer_busy_i         (fwd_peer_busy),
+      .link_up_i           (fwd_link_up),
+      .fwd_send_valid_o    (fwd_send_valid),
+      .fwd_send_o          (fwd_send),
+      .fwd_drop_o          (fwd_drop),
+      .peer_down_i         (fwd_peer_down),
+      .cleanup_start_o     (cleanup_start),
+      .cleanup_done_o      (cleanup_done),
       .error_valid_o       (error_valid[ErrSourceLock]),
       .error_o             (error_event[ErrSourceLock])
   );
@@ -365,7 +392,9 @@ module bfa_top
       .lock_accept_i        (lane_valid && !lane_to_barrier && lock_cmd_ready && !lane_cmd.peer),
       .lock_accept_thread_i (lane_cmd.thread),
       .lock_accept_kind_i   (lane_cmd.kind),
-      .requeue_take_i       (requeue_take),
+      .lock_accept_forward_i(lane_cmd.forward),
+      .peer_busy_i          (fwd_peer_busy),
+      .requeue_take_i       (requeue_take || revoke_take),
       .wake_o               (barrier_wake),
       .wake_barrier_o       (wake_barrier),
       .barrier_cfg_i        (barrier_cfg),

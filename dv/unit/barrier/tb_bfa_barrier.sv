@@ -48,6 +48,8 @@ module tb_bfa_barrier;
   logic                                                        lock_accept;
   logic               [ ThreadIdWidth-1:0]                     lock_accept_thread;
   bfa_sync_kind_e                                              lock_accept_kind;
+  logic                                                        lock_accept_forward;
+  logic               [    NumThreads-1:0]                     peer_busy;
   logic                                                        requeue_take;
   logic               [    NumThreads-1:0]                     wake;
   logic               [    NumThreads-1:0][BarrierIdWidth-1:0] wake_barrier;
@@ -80,6 +82,8 @@ module tb_bfa_barrier;
       .lock_accept_i        (lock_accept),
       .lock_accept_thread_i (lock_accept_thread),
       .lock_accept_kind_i   (lock_accept_kind),
+      .lock_accept_forward_i(lock_accept_forward),
+      .peer_busy_i          (peer_busy),
       .requeue_take_i       (requeue_take),
       .wake_o               (wake),
       .wake_barrier_o       (wake_barrier),
@@ -312,6 +316,7 @@ module tb_bfa_barrier;
           expect_done             = 1'b1;
           expect_done_value.tag   = cmd.tag;
           expect_done_value.error = code != SyncErrNone;
+          expect_done_value.peer  = 1'b0;
           expect_thread           = cmd.thread;
           expect_error            = code != SyncErrNone;
           expect_code             = code;
@@ -692,6 +697,8 @@ module tb_bfa_barrier;
     lock_accept         = 1'b0;
     lock_accept_thread  = '0;
     lock_accept_kind    = SyncAcquire;
+    lock_accept_forward = 1'b0;
+    peer_busy           = '0;
     lock_queues         = 1'b0;
     lock_hold_cycles    = 0;
     release_write_valid = 1'b0;

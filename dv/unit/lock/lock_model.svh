@@ -658,6 +658,7 @@ class lock_model;
     done_valid = 1'b1;
     done.tag = command.tag;
     done.error = code != SyncErrNone;
+    done.peer = PeerThreads != 0 && command.peer;
     status_valid = thread >= 0;
     status_thread = thread;
     status = '0;

@@ -53,6 +53,15 @@ module tb_lock_engine_core
   logic           [SemCountWidth-1:0]                    count_load_value;
   logic           [     NumLocks-1:0][SemCountWidth-1:0] counts;
   logic                                                  requeue_take;
+  logic                                                  revoke_take;
+  logic           [   OwnThreads-1:0]                    peer_busy;
+  logic                                                  link_up;
+  logic                                                  fwd_send_valid;
+  bfa_sync_cmd_t                                         fwd_send;
+  logic                                                  fwd_drop;
+  logic                                                  peer_down;
+  logic                                                  cleanup_start;
+  logic                                                  cleanup_done;
 
   always_comb begin
     for (int lock = 0; lock < NumLocks; lock++) begin
@@ -90,6 +99,15 @@ module tb_lock_engine_core
       .count_load_value_i  (count_load_value),
       .lock_count_o        (counts),
       .requeue_take_o      (requeue_take),
+      .revoke_take_o       (revoke_take),
+      .peer_busy_i         (peer_busy),
+      .link_up_i           (link_up),
+      .fwd_send_valid_o    (fwd_send_valid),
+      .fwd_send_o          (fwd_send),
+      .fwd_drop_o          (fwd_drop),
+      .peer_down_i         (peer_down),
+      .cleanup_start_o     (cleanup_start),
+      .cleanup_done_o      (cleanup_done),
       .error_valid_o       (error_valid),
       .error_o             (error)
   );
@@ -144,6 +162,9 @@ module tb_lock_engine_core
     count_load_lock = '0;
     count_load_value = '0;
     thread_waiting = '0;
+    peer_busy = '0;
+    link_up = 1'b0;
+    peer_down = 1'b0;
     timebase = TimeStart;
     for (int n = 0; n < MaxNodes; n++) begin
       grant_cycle[n]   = -1;
