@@ -44,6 +44,7 @@ module bfa_lock_checks
     input logic [NumNodes-1:0] thread_waiting_i,
     input logic [Cfg.num_threads-1:0] peer_busy_i,
     input logic link_up_i,
+    input logic peer_down_i,
     input logic [NumNodes-1:0] grant_wake_i,
     input logic [NumNodes-1:0] timeout_wake_i,
     input logic [NumNodes-1:0] linked_i,
@@ -105,6 +106,27 @@ module bfa_lock_checks
   localparam int unsigned PeerThreads = Cfg.peer_threads;
   localparam int unsigned NumLocks = Cfg.num_locks;
 
+  // A bit-15 command is checked here and otherwise left to the peer die, and a revocation is
+  // not checked at all. Neither exists on a single die.
+  logic forward;
+  logic revoke;
+  logic local_valid;  // S1 runs a command on this lock table
+  logic dropped_node;  // a peer node while the peer is down
+
+  if (PeerThreads != 0) begin : g_forward
+    assign forward = s1_cmd_i.forward;
+    assign revoke = s1_revoke_i;
+    assign dropped_node = peer_down_i && 32'(s1_node_i) >= NumThreads;
+  end else begin : g_no_forward
+    logic unused_peer;
+    assign unused_peer = ^{s1_cmd_i.forward, s1_revoke_i, peer_busy_i, link_up_i, peer_down_i};
+    assign forward = 1'b0;
+    assign revoke = 1'b0;
+    assign dropped_node = 1'b0;
+  end
+
+  assign local_valid = s1_valid_i && !forward;
+
   // COMMAND
   logic [LockIdWidth-1:0] lock;
   logic [NodeIdWidth-1:0] node;
@@ -137,23 +159,6 @@ module bfa_lock_checks
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_fields = ^{s1_cmd_i.deadline, s1_cmd_i.sense, s1_cmd_i.stamp};
 
-  // A bit-15 command is checked here and otherwise left to the peer die, and a revocation is
-  // not checked at all. Neither exists on a single die.
-  logic forward;
-  logic revoke;
-  logic local_valid;  // S1 runs a command on this lock table
-
-  if (PeerThreads != 0) begin : g_forward
-    assign forward = s1_cmd_i.forward;
-    assign revoke  = s1_revoke_i;
-  end else begin : g_no_forward
-    logic unused_peer;
-    assign unused_peer = ^{s1_cmd_i.forward, s1_revoke_i, peer_busy_i, link_up_i};
-    assign forward = 1'b0;
-    assign revoke = 1'b0;
-  end
-
-  assign local_valid = s1_valid_i && !forward;
 
   // DESCRIPTOR
   // Writes of S2 and the walkers in this cycle are forwarded, so a walk ending now is seen.
@@ -367,8 +372,10 @@ module bfa_lock_checks
   assign fwd_send_o = s1_cmd_i;
   assign fwd_drop_o = s1_valid_i && forward && rejected;
 
-  // A requeue that is granted writes its status with the wake
-  assign status_write_valid_o = results && !bad_thread || s1_requeue_i && !requeue_grant;
+  // A requeue that is granted writes its status with the wake, and a moved peer node writes
+  // none while the peer is down
+  assign status_write_valid_o = results && !bad_thread ||
+      s1_requeue_i && !requeue_grant && !dropped_node;
   assign status_write_node_o = node;
   assign status_write_o = status;
 

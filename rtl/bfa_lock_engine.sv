@@ -427,6 +427,7 @@ module bfa_lock_engine
       .thread_waiting_i    (thread_waiting_i),
       .peer_busy_i         (peer_busy_i),
       .link_up_i           (link_up_i),
+      .peer_down_i         (peer_down_i),
       .grant_wake_i        (grant_wake_o),
       .timeout_wake_i      (timeout_wake_o),
       .linked_i            (linked),
