@@ -165,36 +165,51 @@ module bfa_lock_formal
   logic                                                error_valid;
   bfa_err_event_t                                      error;
   logic                                                requeue_take;
+  logic                                                revoke_take;
+  logic                                                fwd_send_valid;
+  bfa_sync_cmd_t                                       fwd_send;
+  logic                                                fwd_drop;
+  logic                                                cleanup_start;
+  logic                                                cleanup_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bfa_lock_engine #(
       .Cfg(Cfg)
   ) u_lock_engine (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .timebase_i           (timebase_q),
-      .cmd_valid_i          (cmd_valid_q),
-      .cmd_ready_o          (cmd_ready),
-      .cmd_i                (cmd_q),
-      .done_valid_o         (done_valid),
-      .done_o               (done),
-      .status_write_valid_o (status_valid),
-      .status_write_node_o  (status_thread),
-      .status_write_o       (status),
-      .thread_waiting_i     (waiting_q),
-      .grant_wake_o         (grant_wake),
-      .timeout_wake_o       (timeout_wake),
-      .wake_lock_o          (wake_lock),
-      .wake_shared_o        (wake_shared),
-      .lock_cfg_i           (config_q),
-      .count_load_valid_i   (config_take),
-      .count_load_lock_i    (LockIdWidth'(config_lock_i)),
-      .count_load_value_i   (config_next.initial_count),
-      .lock_count_o         (lock_count),
-      .requeue_take_o       (requeue_take),
-      .lock_busy_o          (lock_busy),
-      .error_valid_o        (error_valid),
-      .error_o              (error)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .timebase_i          (timebase_q),
+      .cmd_valid_i         (cmd_valid_q),
+      .cmd_ready_o         (cmd_ready),
+      .cmd_i               (cmd_q),
+      .done_valid_o        (done_valid),
+      .done_o              (done),
+      .status_write_valid_o(status_valid),
+      .status_write_node_o (status_thread),
+      .status_write_o      (status),
+      .thread_waiting_i    (waiting_q),
+      .grant_wake_o        (grant_wake),
+      .timeout_wake_o      (timeout_wake),
+      .wake_lock_o         (wake_lock),
+      .wake_shared_o       (wake_shared),
+      .lock_cfg_i          (config_q),
+      .count_load_valid_i  (config_take),
+      .count_load_lock_i   (LockIdWidth'(config_lock_i)),
+      .count_load_value_i  (config_next.initial_count),
+      .lock_count_o        (lock_count),
+      .requeue_take_o      (requeue_take),
+      .revoke_take_o       (revoke_take),
+      .peer_busy_i         ('0),
+      .link_up_i           (1'b0),
+      .fwd_send_valid_o    (fwd_send_valid),
+      .fwd_send_o          (fwd_send),
+      .fwd_drop_o          (fwd_drop),
+      .peer_down_i         (1'b0),
+      .cleanup_start_o     (cleanup_start),
+      .cleanup_done_o      (cleanup_done),
+      .lock_busy_o         (lock_busy),
+      .error_valid_o       (error_valid),
+      .error_o             (error)
   );
 
   // S1 COPY
@@ -490,10 +505,10 @@ module bfa_lock_formal
 
   // MUTEX HOLDER
   // The lock table's holder of the mutex, which a moved thread must not become before its grant
-  logic                            mutex_held;
+  logic                          mutex_held;
   logic        [NodeIdWidth-1:0] mutex_holder;
-  thread_set_t                     mutex_waiter;
-  thread_set_t                     requeue_due;
+  thread_set_t                   mutex_waiter;
+  thread_set_t                   requeue_due;
 
   always_comb begin
     mutex_held   = 1'b0;
@@ -516,49 +531,49 @@ module bfa_lock_formal
   // ENGINE STATE
   // The helpers read the engine's own state, and every internal name they use is taken here,
   // so a change inside the engine is mended in this block alone.
-  bfa_lock_pkg::bfa_waiter_node_t [   NumThreads-1:0]                    nodes;
-  thread_set_t                                                           linked;
-  thread_set_t                                                           expired;
-  logic                           [     NumLocks-1:0]                    held;
-  logic                           [     NumLocks-1:0][NodeIdWidth-1:0] holder;
-  logic                           [     NumLocks-1:0]                    readers_any;
-  thread_set_t                    [     NumLocks-1:0]                    reader_row;
-  logic                           [     NumLocks-1:0]                    queued_any;
-  bfa_lock_pkg::bfa_walk_t        [  NumVisitors-1:0]                    walks;
-  logic                                                                  s1_valid;
-  logic                                                                  wait_ready;
-  logic                           [  LockIdWidth-1:0]                    requeue_source;
-  logic                           [  LockIdWidth-1:0]                    s1_source;
-  logic                                                                  s1_alt;
-  bfa_lock_mode_e                                                        s1_alt_mode;
-  logic                                                                  s1_alt_held;
-  logic                                                                  s1_alt_holds;
-  logic                           [  LockIdWidth-1:0]                    presented_index;
-  logic                           [NodeIdWidth-1:0]                    requeue_node;
-  logic                           [  LockIdWidth-1:0]                    requeue_mutex;
-  logic                                                                  s1_second;
-  logic                                                                  s1_step;
-  logic                                                                  s1_requeue;
-  logic                           [  LockIdWidth-1:0]                    s1_lock;
-  bfa_sync_cmd_t                                                         s1_engine_cmd;
-  thread_set_t                                                           s1_thread_hit;
-  bfa_lock_mode_e                                                        s1_mode;
-  logic                                                                  s1_held;
-  logic                                                                  s1_holds;
-  logic                                                                  s1_readers;
-  logic                                                                  s1_reads;
-  logic                                                                  s1_others;
-  logic                           [  NumVisitors-1:0]                    s1_visited;
-  thread_set_t                                                           s1_match;
-  logic                                                                  s1_reached;
-  logic                                                                  s1_close;
-  thread_set_t                                                           node_readers;
-  thread_set_t                                                           node_walked;
-  logic                           [    TimeWidth-1:0]                    time_copy;
-  logic                           [    TimeWidth-1:0]                    ahead;
-  logic                           [   NumThreads-1:0][    TimeWidth-1:0] node_deadline;
-  thread_set_t                                                           node_timed;
-  thread_set_t                                                           newly_expired;
+  bfa_lock_pkg::bfa_waiter_node_t [ NumThreads-1:0]                  nodes;
+  thread_set_t                                                       linked;
+  thread_set_t                                                       expired;
+  logic                           [   NumLocks-1:0]                  held;
+  logic                           [   NumLocks-1:0][NodeIdWidth-1:0] holder;
+  logic                           [   NumLocks-1:0]                  readers_any;
+  thread_set_t                    [   NumLocks-1:0]                  reader_row;
+  logic                           [   NumLocks-1:0]                  queued_any;
+  bfa_lock_pkg::bfa_walk_t        [NumVisitors-1:0]                  walks;
+  logic                                                              s1_valid;
+  logic                                                              wait_ready;
+  logic                           [LockIdWidth-1:0]                  requeue_source;
+  logic                           [LockIdWidth-1:0]                  s1_source;
+  logic                                                              s1_alt;
+  bfa_lock_mode_e                                                    s1_alt_mode;
+  logic                                                              s1_alt_held;
+  logic                                                              s1_alt_holds;
+  logic                           [LockIdWidth-1:0]                  presented_index;
+  logic                           [NodeIdWidth-1:0]                  requeue_node;
+  logic                           [LockIdWidth-1:0]                  requeue_mutex;
+  logic                                                              s1_second;
+  logic                                                              s1_step;
+  logic                                                              s1_requeue;
+  logic                           [LockIdWidth-1:0]                  s1_lock;
+  bfa_sync_cmd_t                                                     s1_engine_cmd;
+  thread_set_t                                                       s1_thread_hit;
+  bfa_lock_mode_e                                                    s1_mode;
+  logic                                                              s1_held;
+  logic                                                              s1_holds;
+  logic                                                              s1_readers;
+  logic                                                              s1_reads;
+  logic                                                              s1_others;
+  logic                           [NumVisitors-1:0]                  s1_visited;
+  thread_set_t                                                       s1_match;
+  logic                                                              s1_reached;
+  logic                                                              s1_close;
+  thread_set_t                                                       node_readers;
+  thread_set_t                                                       node_walked;
+  logic                           [  TimeWidth-1:0]                  time_copy;
+  logic                           [  TimeWidth-1:0]                  ahead;
+  logic                           [ NumThreads-1:0][  TimeWidth-1:0] node_deadline;
+  thread_set_t                                                       node_timed;
+  thread_set_t                                                       newly_expired;
 
   assign nodes           = u_lock_engine.nodes;
   assign expired         = u_lock_engine.expired;

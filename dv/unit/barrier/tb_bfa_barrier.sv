@@ -2,10 +2,13 @@
 
 // Task arguments are plain integers, and only their low bits reach the DUT
 /* verilator lint_off UNUSEDSIGNAL */
-module tb_bfa_barrier;
+module tb_bfa_barrier
   import bfa_pkg::*;
+#(
+    parameter bfa_cfg_t Cfg = BfaDefaultCfg
+);
 
-  localparam bfa_cfg_t Cfg = BfaDefaultCfg;
+  localparam bit DualDie = Cfg.peer_threads != 0;
   localparam int unsigned NumThreads = Cfg.num_threads;
   localparam int unsigned NumBarriers = Cfg.num_barriers;
 
@@ -145,6 +148,13 @@ module tb_bfa_barrier;
   logic lock_queues;
   int unsigned lock_hold_cycles;
 
+  // Bit-15 lock commands: the acquires and WAITs that the peer die queues make their threads
+  // peer-busy from S1 + 1, as the link would show it
+  longint unsigned peer_busy_from[NumThreads];
+  longint unsigned peer_busy_until[NumThreads];
+  logic lock_forward_before;
+  int unsigned forward_held_cycles;
+
   // Expected outputs of the cycle after an acceptance
   logic expect_done;
   bfa_sync_done_t expect_done_value;
@@ -168,6 +178,10 @@ module tb_bfa_barrier;
     return now >= lock_wait_from[thread] && now < lock_wait_until[thread];
   endfunction
 
+  function automatic logic peer_waiting(int unsigned thread, longint unsigned now);
+    return now >= peer_busy_from[thread] && now < peer_busy_until[thread];
+  endfunction
+
   // Driven just after the edge, like every other input
   initial begin
     forever begin
@@ -175,6 +189,7 @@ module tb_bfa_barrier;
       #1;
       for (int thread = 0; thread < NumThreads; thread++) begin
         thread_waiting[thread] = lock_waiting(thread, timebase);
+        peer_busy[thread] = peer_waiting(thread, timebase);
       end
     end
   end
@@ -197,7 +212,10 @@ module tb_bfa_barrier;
     for (int t = 0; t < NumThreads; t++) begin
       lock_wait_from[t]  = 0;
       lock_wait_until[t] = 0;
+      peer_busy_from[t]  = 0;
+      peer_busy_until[t] = 0;
     end
+    lock_forward_before     = 1'b0;
     lock_acquire_before     = 1'b0;
     lock_thread_before      = '0;
     lock_queues_before      = 1'b0;
@@ -288,6 +306,8 @@ module tb_bfa_barrier;
             held_cycles++;
             if (requeue_take) begin
               requeue_held_cycles++;
+            end else if (lock_acquire_before && lock_forward_before) begin
+              forward_held_cycles++;
             end else if (!(lock_acquire_before && lock_thread_before == cmd.thread)) begin
               wait_held_cycles++;
             end
@@ -302,7 +322,11 @@ module tb_bfa_barrier;
           code = SyncErrNone;
           if (b >= NumBarriers) begin
             code = SyncErrBadIndex;
-          end else if (barrier_waiting[t] || lock_waiting(t, now)) begin
+          end else if (barrier_waiting[t] || lock_waiting(
+                  t, now
+              ) || DualDie && peer_waiting(
+                  t, now
+              )) begin
             code = SyncErrThreadWaiting;
           end else if (!barrier_cfg[b].enable) begin
             code = SyncErrBarrierDisabled;
@@ -395,16 +419,28 @@ module tb_bfa_barrier;
           release_shown[release_write_index][1] = release_write_time;
         end
 
-        // A queued acquire or a WAIT that queues makes its thread waiting from S1 + 1
+        // A queued acquire or a WAIT that queues makes its thread waiting from S1 + 1, at the
+        // peer die for a bit-15 command
         if ((lock_acquire_before || lock_wait_before[0]) && lock_queues_before && !lock_waiting(
                 int'(lock_thread_before), now
-            ) && !barrier_waiting[lock_thread_before]) begin
-          lock_wait_from[lock_thread_before]  = now + 1;
-          lock_wait_until[lock_thread_before] = now + 1 + longint'(lock_hold_cycles);
+            ) && !barrier_waiting[lock_thread_before] && !peer_waiting(
+                int'(lock_thread_before), now
+            )) begin
+          if (lock_forward_before) begin
+            peer_busy_from[lock_thread_before]  = now + 1;
+            peer_busy_until[lock_thread_before] = now + 1 + longint'(lock_hold_cycles);
+          end else begin
+            lock_wait_from[lock_thread_before]  = now + 1;
+            lock_wait_until[lock_thread_before] = now + 1 + longint'(lock_hold_cycles);
+          end
         end
+        lock_forward_before = DualDie && lock_accept && lock_accept_forward;
         lock_acquire_before = lock_accept
-          && (lock_accept_kind == SyncAcquire || lock_accept_kind == SyncAcquireShared);
-        lock_wait_before = {lock_wait_before[0], lock_accept && lock_accept_kind == SyncWait};
+          && (lock_accept_kind == SyncAcquire || lock_accept_kind == SyncAcquireShared
+              || lock_forward_before && lock_accept_kind == SyncWait);
+        lock_wait_before = {
+          lock_wait_before[0], lock_accept && lock_accept_kind == SyncWait && !lock_forward_before
+        };
         lock_wait_thread_before = {lock_wait_thread_before[0], lock_accept_thread};
         lock_thread_before = lock_accept_thread;
         lock_queues_before = lock_queues;
@@ -428,18 +464,20 @@ module tb_bfa_barrier;
     #1;
     cmd_valid           = 1'b0;
     lock_accept         = 1'b0;
+    lock_accept_forward = 1'b0;
     lock_queues         = 1'b0;
     release_write_valid = 1'b0;
   endtask
 
   // The lock engine accepts at once in this bench
   task automatic lock_command(int unsigned thread, bfa_sync_kind_e kind, logic queues,
-                              int unsigned hold = 20);
-    lock_accept        = 1'b1;
-    lock_accept_thread = ThreadIdWidth'(thread);
-    lock_accept_kind   = kind;
-    lock_queues        = queues;
-    lock_hold_cycles   = hold;
+                              int unsigned hold = 20, logic forward = 1'b0);
+    lock_accept_forward = forward;
+    lock_accept         = 1'b1;
+    lock_accept_thread  = ThreadIdWidth'(thread);
+    lock_accept_kind    = kind;
+    lock_queues         = queues;
+    lock_hold_cycles    = hold;
     next_cycle();
   endtask
 
@@ -615,6 +653,8 @@ module tb_bfa_barrier;
     expect_result(start, SyncErrNone, "ARRIVE then acquire");
     idle(6);
 
+    if (DualDie) forward_cases();
+
     // BarrierState follows an ARRIVE from the next cycle
     start = timebase;
     arrive(20, 1, 1'b0);
@@ -637,6 +677,52 @@ module tb_bfa_barrier;
     idle(45);
     arrive(23, 2, 1'b1);
     idle(6);
+  endtask
+
+  // BIT-15 LOCK COMMANDS
+  // A bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT holds its thread's ARRIVE for the one S1 cycle that
+  // it has at this die, and a thread that the peer die queued is then peer-busy.
+  task automatic forward_cases();
+    longint unsigned start;
+    bfa_sync_kind_e  kinds [3] = '{SyncAcquire, SyncAcquireShared, SyncWait};
+
+    foreach (kinds[i]) begin
+      start = timebase;
+      lock_command(24, kinds[i], 1'b1, 30, 1'b1);
+      arrive(24, 3, model_sense[3]);
+      expect_result(start + 2, SyncErrThreadWaiting, $sformatf(
+                    "bit-15 %s queued at the peer, then ARRIVE", kinds[i].name()));
+      idle(40);
+      start = timebase;
+      lock_command(25, kinds[i], 1'b0, 30, 1'b1);
+      arrive(25, 3, model_sense[3]);
+      expect_result(start + 2, SyncErrNone, $sformatf(
+                    "bit-15 %s not queued, then ARRIVE", kinds[i].name()));
+      idle(6);
+    end
+
+    // A bit-15 WAIT holds for one cycle only
+    start = timebase;
+    lock_command(26, SyncWait, 1'b0, 30, 1'b1);
+    idle(1);
+    arrive(26, 3, model_sense[3]);
+    expect_result(start + 2, SyncErrNone, "ARRIVE two cycles after a bit-15 WAIT");
+    idle(6);
+
+    // No hold behind a bit-15 RELEASE, SIGNAL or BROADCAST, or another thread's command
+    foreach (kinds[i]) begin
+      bfa_sync_kind_e other = i == 0 ? SyncRelease : i == 1 ? SyncSignal : SyncBroadcast;
+      start = timebase;
+      lock_command(27, other, 1'b0, 30, 1'b1);
+      arrive(27, 3, model_sense[3]);
+      expect_result(start + 1, SyncErrNone, $sformatf("ARRIVE after a bit-15 %s", other.name()));
+      idle(6);
+    end
+    start = timebase;
+    lock_command(28, SyncAcquire, 1'b1, 30, 1'b1);
+    arrive(29, 3, model_sense[3]);
+    expect_result(start + 1, SyncErrNone, "ARRIVE after another thread's bit-15 acquire");
+    idle(40);
   endtask
 
   // RANDOM TRAFFIC
@@ -665,7 +751,8 @@ module tb_bfa_barrier;
         if (kind == SyncArrive) begin
           kind = SyncWait;
         end
-        lock_command(thread, kind, $urandom_range(0, 1) == 1, $urandom_range(1, 40));
+        lock_command(thread, kind, $urandom_range(0, 1) == 1, $urandom_range(1, 40),
+                     DualDie && $urandom_range(0, 3) == 0);
       end else if (choice < 60) begin
         int unsigned barrier;
         logic        sense;
@@ -709,6 +796,7 @@ module tb_bfa_barrier;
     held_cycles         = 0;
     wait_held_cycles    = 0;
     requeue_held_cycles = 0;
+    forward_held_cycles = 0;
     requeue_left        = 0;
     requeue_take        = 1'b0;
     closes_seen         = 0;
@@ -727,7 +815,7 @@ module tb_bfa_barrier;
              code_seen[SyncErrBarrierSense]);
     check(
         held_cycles >= 20 && wait_held_cycles >= 20 && requeue_held_cycles >= 20
-          && closes_seen >= 500,
+          && closes_seen >= 500 && (!DualDie || forward_held_cycles >= 20),
         "random traffic too thin");
     check(
         code_seen[SyncErrThreadWaiting] >= 50 && code_seen[SyncErrBarrierSense] >= 20

@@ -65,6 +65,11 @@ class lock_model;
   int moved_start;
   int moved_visits;
   int moved_source;
+  bit s1_revoke;  // S1 holds a revocation of a home clean-up
+  int s1_revoke_node;
+  bit started;  // the home clean-up has started and not yet ended
+  bit down;  // the peer-down flag of this cycle
+  int revoke_wait;  // cycles of a clean-up with a peer hold and no revocation offered
 
   // EXPECTED OUTPUTS OF THE CURRENT CYCLE
   bit ready;
@@ -86,6 +91,15 @@ class lock_model;
   int count_out[NumLocks];  // counts as the engine shows them, before this cycle's changes
   bit requeue_take;  // S0 takes a moved node in this cycle
   int unlinked;
+  bit fwd_send_valid;
+  bfa_sync_cmd_t fwd_send;
+  bit fwd_drop;
+  bit dropping;  // S0 removes a forwarded command while the peer is down
+  bit revoke_ready;
+  bit revoke_take;
+  bit cleanup_start;
+  bit cleanup_done;
+  string problem;  // a revocation the rules do not allow, reported by the bench
 
   int stat[string];
 
@@ -142,6 +156,11 @@ class lock_model;
     s1_source = 0;
     requeue_start = -1;
     requeue_visits = 0;
+    s1_revoke = 1'b0;
+    s1_revoke_node = 0;
+    started = 1'b0;
+    revoke_wait = 0;
+    down = 1'b0;
   endfunction
 
   // QUEUE HELPERS
@@ -206,17 +225,22 @@ class lock_model;
     return kind == SyncSignal || kind == SyncBroadcast;
   endfunction
 
+  // S1 holds a bit-15 command, which names no lock of this instance
+  function bit s1_forward();
+    return s1_valid && PeerThreads != 0 && s1_cmd.forward;
+  endfunction
+
   // A move runs, or the command in S1 may start one
   function bit moving();
     for (int v = 0; v < NumVisitors; v++) if (visitor[v].valid && visitor[v].move) return 1'b1;
-    return s1_valid && is_signal(s1_cmd.kind);
+    return s1_valid && !s1_forward() && is_signal(s1_cmd.kind);
   endfunction
 
   // The lock whose descriptor S1 works on, -1 when S1 is empty
   function int s1_target(bfa_lock_cfg_t [NumLocks-1:0] cfg);
     if (s1_requeue) return node_lock[s1_node];
     if (s1_second) return int'(s1_cmd.index);
-    if (!s1_valid) return -1;
+    if (!s1_valid || s1_forward()) return -1;
     if (s1_cmd.kind == SyncWait) begin
       return int'(s1_cmd.index) < NumLocks ? int'(cfg[int'(s1_cmd.index)].mutex) : 0;
     end
@@ -241,6 +265,14 @@ class lock_model;
     timeout_wake = '0;
     busy = '0;
     requeue_take = 1'b0;
+    fwd_send_valid = 1'b0;
+    fwd_drop = 1'b0;
+    dropping = 1'b0;
+    revoke_ready = 1'b0;
+    revoke_take = 1'b0;
+    cleanup_start = 1'b0;
+    cleanup_done = 1'b0;
+    problem = "";
     for (int lock = 0; lock < NumLocks; lock++) count_out[lock] = 0;
     unlinked = -1;
     if (cmd_valid && int'(cmd.index) < NumLocks) busy[int'(cmd.index)] = 1'b1;
@@ -248,7 +280,9 @@ class lock_model;
 
   // ONE CYCLE
   function void step(bit cmd_valid, bfa_sync_cmd_t cmd, bit [NumNodes-1:0] waiting,
-                     bfa_lock_cfg_t [NumLocks-1:0] cfg, longint unsigned now, int cycle);
+                     bfa_lock_cfg_t [NumLocks-1:0] cfg, longint unsigned now, int cycle,
+                     bit [OwnThreads-1:0] peer_busy = '0, bit link_up = 1'b0, bit peer_down = 1'b0,
+                     bit revoke_valid = 1'b0, int revoke_lock = 0, int revoke_node = 0);
     bit linked_start[NumNodes];
     bit expired_start[NumNodes];
     visit_e result[NumVisitors];
@@ -268,6 +302,9 @@ class lock_model;
     bit start_move;
     bit step_next;
     int inserted;
+    bit forward_in;
+    bit wait_second;
+    bit lane_accept;
 
     // Registered outputs
     grant_wake   = '0;
@@ -293,7 +330,20 @@ class lock_model;
     status_thread = 0;
     unlinked = -1;
     moved_now = -1;
+    fwd_send_valid = 1'b0;
+    fwd_send = '0;
+    fwd_drop = 1'b0;
+    problem = "";
     for (int lock = 0; lock < NumLocks; lock++) count_out[lock] = unit_count[lock];
+
+    // Peer down: every peer node counts as expired and sends no timeout wake
+    down = peer_down;
+    if (peer_down) begin
+      for (int n = OwnThreads; n < NumNodes; n++) begin
+        expired[n] = 1'b1;
+        timeout_wake[n] = 1'b0;
+      end
+    end
 
     // Expiry: a node is expired from the cycle in which the timebase equals its deadline, also
     // while a move carries it to the mutex
@@ -311,34 +361,51 @@ class lock_model;
       expired_start[n] = expired[n];
     end
 
-    // Busy locks, from the state at the start of the cycle
+    // Busy locks, from the state at the start of the cycle. A bit-15 command names none.
     target = s1_target(cfg);
+    forward_in = PeerThreads != 0 && cmd.forward;
+    dropping = PeerThreads != 0 && cmd_valid && cmd.peer && peer_down;
+    wait_second = s1_valid && !s1_forward() && s1_cmd.kind == SyncWait;
     for (int lock = 0; lock < NumLocks; lock++) begin
       busy[lock] = held[lock] || any_readers(lock) || queue[lock].size() != 0 || visited(lock) ||
-          (cmd_valid && int'(cmd.index) == lock) ||
-          (target == lock && !(s1_valid && s1_cmd.kind == SyncWait)) ||
-          (s1_valid && int'(s1_cmd.index) == lock) || (s1_requeue && s1_source == lock) ||
+          (cmd_valid && !forward_in && !dropping && int'(cmd.index) == lock) ||
+          (target == lock && !wait_second) || (s1_valid && !s1_forward() && int'(s1_cmd.index) ==
+                                               lock) || (s1_requeue && s1_source == lock) ||
           (requeue_valid && (node_lock[requeue_node] == lock || requeue_source == lock));
     end
 
+    // Home clean-up: start, end and the revocation offered by the slot
+    cleanup_outputs(peer_down, revoke_valid, revoke_lock, revoke_node);
+
     // S0
     requeue_take = requeue_valid;
-    committed = walkers_busy() + ((s1_valid && is_walk_start(s1_cmd.kind)) ? 1 : 0);
+    committed = walkers_busy() +
+        ((s1_valid && !s1_forward() && is_walk_start(s1_cmd.kind)) ? 1 : 0);
+    revoke_ready = PeerThreads != 0 && !requeue_valid && !wait_second && committed < NumWalkers - 1;
+    revoke_take = revoke_valid && revoke_ready;
+    if (revoke_take) bump("revocation accepted");
     acquire_in = cmd.kind == SyncAcquire || cmd.kind == SyncAcquireShared;
     wait_in = cmd.kind == SyncWait;
     arriving = node_of(cmd);
     stale = arriving >= 0 && linked[arriving] && expired[arriving];
     post_blocked = cmd.kind == SyncRelease && int'(cmd.index) < NumLocks &&
         cfg[int'(cmd.index)].mode == LockSemaphore && (visited(int'(cmd.index)) ||
-        (s1_valid && s1_cmd.kind == SyncRelease && s1_cmd.index == cmd.index));
-    hold_all = requeue_valid || (s1_valid && s1_cmd.kind == SyncWait);
-    ready = !hold_all &&
-        !(cmd_valid &&
+        (s1_valid && !s1_forward() && s1_cmd.kind == SyncRelease && s1_cmd.index == cmd.index));
+    hold_all = requeue_valid || wait_second || revoke_take;
+    ready = dropping || !hold_all &&
+        !(cmd_valid && !forward_in &&
           (((acquire_in || wait_in) && stale) ||
            (is_walk_start(cmd.kind) && committed >= NumWalkers - 1) || (wait_in && !wait_ready) ||
-           ((wait_in || is_signal(cmd.kind)) && moving()) || post_blocked));
+        ((wait_in || is_signal(cmd.kind)) && moving()) || post_blocked));
+    if (dropping) bump("forwarded command dropped at S0");
+    if (cmd_valid && forward_in && !ready) bump("bit-15 command held");
+    if (cmd_valid && forward_in && ready && (committed >= NumWalkers - 1 || moving() || post_blocked ||
+                                             stale)) begin
+      bump("bit-15 command passing a hold");
+    end
     if (cmd_valid && !ready) begin
-      if (hold_all)
+      if (revoke_take) bump("command held for a revocation");
+      else if (hold_all)
         bump(requeue_valid ? "command held for a requeue" : "command held behind a WAIT");
       else if (acquire_in) bump("acquire held in S0");
       else if (cmd.kind == SyncRelease)
@@ -347,10 +414,24 @@ class lock_model;
       else bump("signal held in S0");
     end
 
-    // Unlinker choice
+    // Unlinker choice, peer nodes first while the peer is down
     unlink = -1;
     if (committed < NumWalkers) begin
-      if (cmd_valid && (acquire_in || wait_in) && stale && unlinkable(arriving, target)) begin
+      for (int n = OwnThreads; n < NumNodes && peer_down && unlink < 0; n++) begin
+        if (unlinkable(n, target)) unlink = n;
+      end
+      if (unlink >= 0) begin
+        bump("peer node unlinked during a clean-up");
+        for (int n = 0; n < OwnThreads; n++) begin
+          if (unlinkable(n, target)) begin
+            bump("peer node unlinked ahead of a local one");
+            break;
+          end
+        end
+      end else if (cmd_valid && !forward_in && !revoke_take && (acquire_in || wait_in) && stale &&
+                   unlinkable(
+              arriving, target
+          )) begin
         unlink = arriving;
         bump("unlink for a held acquire");
       end else begin
@@ -391,9 +472,13 @@ class lock_model;
       requeue(cfg, result, inserted);
     end else if (s1_step) begin
       queue_wait(now, inserted);
+    end else if (s1_valid && s1_revoke) begin
+      revoke(result, walk_lock);
+    end else if (s1_forward()) begin
+      forward(waiting, peer_busy, link_up, linked_start, expired_start);
     end else if (s1_valid) begin
-      execute(waiting, cfg, now, linked_start, expired_start, result, walk_lock, start_move,
-              step_next, inserted);
+      execute(waiting, peer_busy, cfg, now, linked_start, expired_start, result, walk_lock,
+              start_move, step_next, inserted);
     end
 
     // Next visits, with a node linked ahead of the walk visited first
@@ -485,14 +570,144 @@ class lock_model;
     end
 
     // S0 to S1
-    wait_ready = cmd_valid && wait_in && !ready;
-    s1_second = s1_valid && s1_cmd.kind == SyncWait;
+    lane_accept = cmd_valid && ready && !dropping;
+    wait_ready = cmd_valid && wait_in && !forward_in && !lane_accept && !dropping;
+    s1_second = wait_second;
     s1_step = step_next;
-    s1_valid = cmd_valid && ready;
-    if (s1_valid) begin
+    s1_valid = lane_accept || revoke_take;
+    s1_revoke = revoke_take;
+    if (revoke_take) begin
+      s1_cmd = '0;
+      s1_cmd.kind = SyncRelease;
+      s1_cmd.index = LockIdWidth'(revoke_lock);
+      s1_cmd.peer = 1'b1;
+      s1_cmd.thread = ThreadIdWidth'(revoke_node - OwnThreads);
+      s1_revoke_node = revoke_node;
+      s1_accepted = cycle;
+    end else if (lane_accept) begin
       s1_cmd = cmd;
       s1_accepted = cycle;
     end
+  endfunction
+
+  // HOME CLEAN-UP
+  function bit peer_holds(int lock);
+    if (held[lock] && holder[lock] >= OwnThreads) return 1'b1;
+    for (int n = OwnThreads; n < NumNodes; n++) if (readers[lock][n]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The start and end of the clean-up in this cycle, from the state at its start, and the check
+  // of the revocation that the slot offers: the lowest lock with a peer hold, and on it the peer
+  // holder or the lowest peer reader
+  function void cleanup_outputs(bit peer_down, bit revoke_valid, int revoke_lock, int revoke_node);
+    bit s1_peer;
+    bit running;
+    bit peer_left;
+    int want_lock;
+    int want_node;
+    s1_peer = (s1_valid && !s1_revoke || s1_second) && PeerThreads != 0 && s1_cmd.peer;
+    cleanup_start = PeerThreads != 0 && peer_down && !started && !s1_peer;
+    running = cleanup_start || started;
+    peer_left = 1'b0;
+    want_lock = -1;
+    want_node = -1;
+    for (int n = OwnThreads; n < NumNodes; n++) if (linked[n] || transit[n]) peer_left = 1'b1;
+    for (int lock = 0; lock < NumLocks; lock++) begin
+      if (peer_holds(lock)) begin
+        peer_left = 1'b1;
+        if (want_lock < 0) want_lock = lock;
+      end
+    end
+    if (want_lock >= 0) begin
+      if (held[want_lock] && holder[want_lock] >= OwnThreads) begin
+        want_node = holder[want_lock];
+      end else begin
+        for (int n = NumNodes - 1; n >= OwnThreads; n--) if (readers[want_lock][n]) want_node = n;
+      end
+    end
+    cleanup_done = running && !peer_left && !s1_revoke && !revoke_valid;
+    if (cleanup_start) bump("clean-up started");
+    if (cleanup_done) bump("clean-up ended");
+    if (revoke_valid) begin
+      if (!running) problem = "revocation offered outside a clean-up";
+      else if (revoke_lock != want_lock || revoke_node != want_node) begin
+        problem = $sformatf(
+            "revocation of lock %0d by node %0d, expected lock %0d node %0d",
+            revoke_lock,
+            revoke_node,
+            want_lock,
+            want_node
+        );
+      end
+    end
+    revoke_wait = running && want_lock >= 0 && !revoke_valid && !s1_revoke ? revoke_wait + 1 : 0;
+    if (revoke_wait > NumLocks) problem = "no revocation offered within num_locks cycles";
+    started = running && !cleanup_done;
+  endfunction
+
+  // A revocation in S1: a RELEASE of its lock by the peer node, without checks or results
+  function void revoke(visit_e result[NumVisitors], output int walk_lock);
+    int lock = int'(s1_cmd.index);
+    int node = s1_revoke_node;
+    bit walking = walking_on(lock, result);
+    walk_lock = -1;
+    if (held[lock] && holder[lock] == node) begin
+      held[lock] = 1'b0;
+      if (queue[lock].size() != 0 && !walking) walk_lock = lock;
+      bump("holder revoked");
+    end else if (readers[lock][node]) begin
+      readers[lock][node] = 1'b0;
+      if (!any_readers(lock) && queue[lock].size() != 0 && !walking) walk_lock = lock;
+      bump("reader revoked");
+    end else begin
+      problem = $sformatf("revocation of lock %0d by node %0d, which holds nothing", lock, node);
+    end
+    if (walk_lock >= 0) bump("hand-off started by a revocation");
+  endfunction
+
+  // A bit-15 command at S1: the requester's checks, then the link
+  function void forward(bit [NumNodes-1:0] waiting, bit [OwnThreads-1:0] peer_busy, bit link_up,
+                        bit linked_start[NumNodes], bit expired_start[NumNodes]);
+    bfa_sync_cmd_t command = s1_cmd;
+    int thread = node_of(command);
+    bfa_sync_error_e code;
+    if (thread < 0) begin
+      code = SyncErrBadThread;
+    end else if (waiting[thread] || grant_wake[thread] || timeout_wake[thread] ||
+                 (linked_start[thread] && !expired_start[thread]) ||
+                 (thread < OwnThreads && peer_busy[thread])) begin
+      code = SyncErrThreadWaiting;
+    end else if (!link_up) begin
+      code = SyncErrPeerDown;
+    end else begin
+      code = SyncErrNone;
+    end
+    if (code == SyncErrNone) begin
+      fwd_send_valid = 1'b1;
+      fwd_send = command;
+      bump($sformatf("bit-15 %s passed", command.kind.name()));
+      return;
+    end
+    fwd_drop = 1'b1;
+    done_valid = 1'b1;
+    done.tag = command.tag;
+    done.error = 1'b1;
+    done.peer = 1'b0;
+    status_valid = thread >= 0;
+    status_thread = thread;
+    status = '0;
+    status.state = StatusError;
+    status.error = code;
+    status.index = command.index;
+    status.shared = command.kind == SyncAcquireShared;
+    error_valid = 1'b1;
+    error = '0;
+    error.err_class = ErrClassSync;
+    error.code = code;
+    error.source = 8'(source_of(command));
+    error.addr = AddrWidth'(command.index);
+    bump($sformatf("bit-15 rejected %s", code.name()));
   endfunction
 
   function int expired_linked_count();
@@ -599,10 +814,11 @@ class lock_model;
   endfunction
 
   // S1
-  function void execute(
-      bit [NumNodes-1:0] waiting, bfa_lock_cfg_t [NumLocks-1:0] cfg, longint unsigned now,
-      bit linked_start[NumNodes], bit expired_start[NumNodes], visit_e result[NumVisitors],
-      output int walk_lock, output bit start_move, output bit step_next, output int inserted);
+  function void execute(bit [NumNodes-1:0] waiting, bit [OwnThreads-1:0] peer_busy,
+                        bfa_lock_cfg_t [NumLocks-1:0] cfg, longint unsigned now,
+                        bit linked_start[NumNodes], bit expired_start[NumNodes],
+                        visit_e result[NumVisitors], output int walk_lock, output bit start_move,
+                        output bit step_next, output int inserted);
     bfa_sync_cmd_t command = s1_cmd;
     int thread = node_of(command);
     int lock = int'(command.index);
@@ -634,8 +850,10 @@ class lock_model;
     end else if (lock >= NumLocks) begin
       code = SyncErrBadIndex;
     end else if (waiting[thread] || grant_wake[thread] || timeout_wake[thread] ||
-                 (linked_start[thread] && (!expired_start[thread] || acquire || waits))) begin
+                 (linked_start[thread] && (!expired_start[thread] || acquire || waits)) ||
+                 (thread < OwnThreads && peer_busy[thread])) begin
       code = SyncErrThreadWaiting;
+      if (thread < OwnThreads && peer_busy[thread]) bump("local command of a peer-busy thread");
     end else if (((command.kind == SyncAcquire || releasing) && lock_mode == LockCondition) ||
                  ((waits || signals) && lock_mode != LockCondition) ||
                  (waits && mutex_mode != LockFifo && mutex_mode != LockPriority)) begin
@@ -783,7 +1001,8 @@ class lock_model;
       grant_visits_next[node] = s1_visits;
       bump("requeue granted");
     end else begin
-      status_valid = 1'b1;
+      // While the peer is down a moved peer node writes no status word
+      status_valid = !(down && node >= OwnThreads);
       status_thread = node;
       status = '0;
       status.index = LockIdWidth'(mutex);

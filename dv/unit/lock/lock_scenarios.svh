@@ -1058,6 +1058,39 @@ task automatic coverage_check();
   end else begin
     needed = {needed, "rejected SyncErrBadIndex", "rejected SyncErrBadThread"};
   end
+  if (PeerThreads != 0) begin
+    needed = {
+      needed,
+      "bit-15 SyncAcquire passed",
+      "bit-15 SyncRelease passed",
+      "bit-15 SyncWait passed",
+      "bit-15 rejected SyncErrThreadWaiting",
+      "bit-15 rejected SyncErrPeerDown",
+      "local command of a peer-busy thread",
+      "forwarded command dropped at S0",
+      "clean-up started",
+      "clean-up ended",
+      "revocation accepted",
+      "holder revoked",
+      "reader revoked",
+      "hand-off started by a revocation",
+      "peer node unlinked during a clean-up",
+      "command held for a revocation"
+    };
+    if (Directed) begin
+      needed = {
+        needed,
+        "bit-15 SyncAcquireShared passed",
+        "bit-15 SyncSignal passed",
+        "bit-15 SyncBroadcast passed",
+        "bit-15 command passing a hold",
+        "bit-15 command held",
+        "peer node unlinked ahead of a local one"
+      };
+    end else begin
+      needed = {needed, "bit-15 rejected SyncErrBadThread"};
+    end
+  end
   foreach (needed[i]) begin
     checks++;
     if (model.count(needed[i]) == 0) fail($sformatf("never reached: %s", needed[i]));
@@ -1114,5 +1147,223 @@ task automatic peer_handoffs();
   expect_state(late, StatusWaiting, "own waiter behind a timed peer node");
   release_at(6, 3, plan, id);
   expect_handoff(4, id, 1, "hand-off past an expired peer node");
+  release_everything();
+endtask
+
+// BIT-15 COMMANDS AT THE REQUESTER
+// An own thread's command for a lock of the peer die, which S1 passes to the link or rejects
+function automatic int send_forward(bfa_sync_kind_e kind, int lock, int thread,
+                                    longint unsigned deadline = NoDeadline);
+  return send(kind, lock, thread, deadline, 0, 1'b1);
+endfunction
+
+task automatic expect_forwarded(int id, string what);
+  while (!forwarded_of.exists(id) && !result_of.exists(id)) tick();
+  checks++;
+  if (!forwarded_of.exists(id)) begin
+    fail($sformatf("%s: rejected with %s, expected to pass", what, result_of[id].error.name()));
+  end
+endtask
+
+task automatic forward_checks();
+  int busy_thread = 32;
+  int id;
+  int first;
+  int next;
+  int plan;
+  bfa_sync_kind_e kinds[6] = '{
+      SyncAcquire,
+      SyncAcquireShared,
+      SyncRelease,
+      SyncWait,
+      SyncSignal,
+      SyncBroadcast
+  };
+  set_mode(110, LockFifo);
+  set_mode(111, LockFifo);
+  set_mode(112, LockCondition, 111);
+
+  // Every kind passes, whatever the lock number means here
+  foreach (kinds[i]) begin
+    id = send_forward(kinds[i], i == 0 ? 110 : 250, 20 + i, time_of(cycle + 2));
+    expect_forwarded(id, $sformatf("bit-15 %s", kinds[i].name()));
+  end
+  settle();
+
+  // A thread that waits here, locally or at the peer die, is rejected
+  acquire_now(110, 30);
+  id = send(SyncAcquire, 110, 31);
+  expect_state(id, StatusWaiting, "local waiter");
+  id = send_forward(SyncRelease, 110, 31);
+  expect_error(id, SyncErrThreadWaiting, "bit-15 command of a locally waiting thread");
+  peer_busy_next[busy_thread] = 1'b1;
+  tick();
+  id = send_forward(SyncAcquire, 7, 32);
+  expect_error(id, SyncErrThreadWaiting, "bit-15 command of a peer-busy thread");
+  id = send(SyncAcquire, 111, 32);
+  expect_error(id, SyncErrThreadWaiting, "local command of a peer-busy thread");
+  peer_busy_next[busy_thread] = 1'b0;
+  tick();
+  id = send(SyncAcquire, 111, 32);
+  expect_state(id, StatusGranted, "local command once the peer wait ends");
+
+  // The link is down in the S1 cycle
+  link_up_next = 1'b0;
+  tick();
+  id = send_forward(SyncAcquire, 3, 33);
+  expect_error(id, SyncErrPeerDown, "bit-15 command while the link is down");
+  link_up_next = 1'b1;
+  tick();
+  release_everything();
+
+  // One S1 cycle: the command behind a bit-15 WAIT is accepted in the next cycle, and a bit-15
+  // command behind a local WAIT waits for the WAIT's second cycle
+  settle();
+  first = send_forward(SyncWait, 40, 34);
+  next  = send(SyncAcquire, 110, 35);
+  await(next);
+  checks++;
+  if (accepted_at[next] != accepted_at[first] + 1) fail("command held behind a bit-15 WAIT");
+  acquire_now(111, 36);
+  settle();
+  first = send(SyncWait, 112, 36);
+  next  = send_forward(SyncRelease, 41, 37);
+  await(next);
+  checks++;
+  if (accepted_at[next] != accepted_at[first] + 2) fail("bit-15 command inside a local WAIT");
+
+  // No walker hold: bit-15 RELEASEs go in while three walks run
+  plan = cycle + 40;
+  for (int walk = 0; walk < 3; walk++) begin
+    set_mode(113 + walk, LockFifo);
+    acquire_now(113 + walk, 60 + 8 * walk);
+    for (int node = 1; node <= 5; node++) begin
+      void'(send(SyncAcquire, 113 + walk, 60 + 8 * walk + node, time_of(plan + 1)));
+    end
+    void'(send(SyncAcquire, 113 + walk, 60 + 8 * walk + 6));
+  end
+  until_cycle(plan - 1);
+  for (int walk = 0; walk < 3; walk++) void'(send(SyncRelease, 113 + walk, 60 + 8 * walk));
+  first = send_forward(SyncRelease, 42, 38);
+  next  = send_forward(SyncSignal, 43, 39);
+  await(next);
+  checks++;
+  if (accepted_at[first] != plan + 3 || accepted_at[next] != plan + 4) begin
+    fail("bit-15 commands held by the walker guarantee");
+  end
+  release_everything();
+endtask
+
+// HOME CLEAN-UP
+// Peer nodes hold, read and wait on locks when the peer's alive falls, with forwarded commands
+// at S0 and S1. The model checks every revocation and the clean-up's start and end, and the
+// wakes of the local waiters that the revocations let in.
+task automatic await_cleanup();
+  int limit = cycle + 3000;
+  while ((peer_down || peer_down_next || fall_request) && cycle < limit) tick();
+  checks++;
+  if (peer_down) fail("the home clean-up did not end");
+endtask
+
+task automatic peer_fall();
+  fall_request = 1'b1;
+endtask
+
+task automatic home_cleanup();
+  int peer = OwnThreads;
+  int id;
+  int plan;
+  set_mode(120, LockFifo);
+  set_mode(121, LockReaderWriter);
+  set_mode(122, LockPriority);
+  set_mode(123, LockFifo);
+  set_mode(124, LockCondition, 123);
+  set_mode(125, LockReaderWriter);
+
+  // Holders, readers and waiters of both dies
+  acquire_now(120, peer + 1);
+  void'(send(SyncAcquire, 120, peer + 2));
+  void'(send(SyncAcquire, 120, 1));
+  void'(send(SyncAcquire, 120, peer + 3));
+  acquire_now(121, peer + 4, SyncAcquireShared);
+  acquire_now(121, 2, SyncAcquireShared);
+  acquire_now(121, peer + 5, SyncAcquireShared);
+  void'(send(SyncAcquire, 121, 3));
+  void'(send(SyncAcquireShared, 121, peer + 6));
+  acquire_now(122, 4);
+  void'(send(SyncAcquire, 122, peer + 7, NoDeadline, 3));
+  void'(send(SyncAcquire, 122, 5, NoDeadline, 1));
+  acquire_now(125, peer + 8, SyncAcquireShared);
+  acquire_now(125, peer + 9, SyncAcquireShared);
+  void'(send(SyncAcquire, 125, 6));
+  acquire_now(123, peer + 10);
+  void'(send(SyncWait, 124, peer + 10));
+  acquire_now(123, 7);
+  void'(send(SyncWait, 124, 7));
+  settle();
+
+  // The fall, with a forwarded command in S1 and one presented behind it
+  void'(send(SyncAcquire, 126, peer + 11));
+  void'(send(SyncRelease, 120, peer + 12));
+  peer_fall();
+  id = send(SyncAcquire, 127, 8);
+  await_cleanup();
+  expect_state(id, StatusGranted, "local command behind the dropped ones");
+  settle();
+  release_everything();
+
+  // A BROADCAST over peer and local waiters with the walkers busy, and the fall in its move
+  for (int offset = 0; offset < 6; offset += 2) begin
+    plan = cycle + 60;
+    for (int thread = 0; thread < 4; thread++) begin
+      int node = thread % 2 == 0 ? peer + 20 + thread : 20 + thread;
+      acquire_now(123, node);
+      void'(send(SyncWait, 124, node));
+    end
+    acquire_now(123, peer + 30);
+    for (int walk = 0; walk < 2; walk++) begin
+      set_mode(113 + walk, LockFifo);
+      acquire_now(113 + walk, 60 + 8 * walk);
+      for (int node = 1; node <= 5; node++) begin
+        void'(send(SyncAcquire, 113 + walk, 60 + 8 * walk + node, time_of(plan + 1)));
+      end
+      void'(send(SyncAcquire, 113 + walk, 60 + 8 * walk + 6));
+    end
+    until_cycle(plan - 1);
+    for (int walk = 0; walk < 2; walk++) void'(send(SyncRelease, 113 + walk, 60 + 8 * walk));
+    void'(send(SyncBroadcast, 124, 31));
+    until_cycle(plan + offset + 3);
+    peer_fall();
+    for (int thread = 40; thread < 46; thread++) void'(send(SyncAcquire, 120, thread));
+    await_cleanup();
+    release_everything();
+  end
+endtask
+
+// Random traffic from both thread sets with bit-15 commands, peer-busy threads, link changes
+// and peer falls
+task automatic peer_traffic(int cycles, int lock_count, bit falls);
+  int lock_base = lock_base_of(lock_count);
+  random_modes(lock_base, lock_count);
+  for (int count = 0; count < cycles; count++) begin
+    if (pending.size() < 2 && $urandom_range(0, 99) < 60) begin
+      if ($urandom_range(0, 99) < 15) begin
+        int thread = $urandom_range(0, Directed ? OwnThreads - 1 : NumNodes + 3);
+        bfa_sync_kind_e kind = bfa_sync_kind_e'($urandom_range(0, 5));
+        if (kind == SyncArrive) kind = SyncWait;
+        // A thread number past the own threads fails the requester's thread check
+        void'(send(kind, $urandom_range(0, NumLocks - 1), thread, random_deadline(1'b1), 0, 1'b1));
+      end else begin
+        random_command(lock_base, lock_count, NumNodes, 1'b0);
+      end
+    end
+    if ($urandom_range(0, 99) < 3) peer_busy_next[$urandom_range(0, OwnThreads-1)] ^= 1'b1;
+    if ($urandom_range(0, 999) < 3) link_up_next = !link_up_next;
+    if (falls && $urandom_range(0, 999) < 4) peer_fall();
+    tick();
+  end
+  peer_busy_next = '0;
+  link_up_next   = 1'b1;
+  await_cleanup();
   release_everything();
 endtask

@@ -113,25 +113,32 @@ module tb_lock_engine_core
   );
 
   // BENCH STATE
-  lock_model                    model;
-  int                           cycle;
-  bit                           reset_request;
-  bfa_sync_cmd_t                pending       [       $];
-  int                           pending_id    [       $];
-  int                           next_id;
-  int                           accepted_at   [int];
-  bfa_status_t                  result_of     [int];
-  int                           s1_id;
-  bit            [NumNodes-1:0] waiting;
-  int                           grant_cycle   [MaxNodes];
-  int                           timeout_cycle [MaxNodes];
-  int                           checks;
-  int                           errors;
-  int                           latency_count [int];
-  int                           most_timeouts;
-  int                           largest_run;
-  int                           stalled;
-  int                           longest_stall;
+  lock_model model;
+  int cycle;
+  bit reset_request;
+  bfa_sync_cmd_t pending[$];
+  int pending_id[$];
+  int next_id;
+  int accepted_at[int];
+  bfa_status_t result_of[int];
+  int s1_id;
+  bit [NumNodes-1:0] waiting;
+  int grant_cycle[MaxNodes];
+  int timeout_cycle[MaxNodes];
+  int checks;
+  int errors;
+  int latency_count[int];
+  int most_timeouts;
+  int largest_run;
+  int stalled;
+  int longest_stall;
+  bit forwarded_of[int];  // bit-15 commands passed to the link
+  bit dropped_of[int];  // forwarded commands removed at S0
+  bit fall_request;  // the peer's alive falls, as the link sees it
+  // Link inputs of the next cycle, applied with the command
+  bit [OwnThreads-1:0] peer_busy_next;
+  bit link_up_next;
+  bit peer_down_next;
 
   // The run stops after the last report, so a broken design costs little time
   function automatic void fail(string message);
@@ -163,8 +170,12 @@ module tb_lock_engine_core
     count_load_value = '0;
     thread_waiting = '0;
     peer_busy = '0;
-    link_up = 1'b0;
+    link_up = PeerThreads != 0;
     peer_down = 1'b0;
+    peer_busy_next = '0;
+    link_up_next = PeerThreads != 0;
+    peer_down_next = 1'b0;
+    fall_request = 1'b0;
     timebase = TimeStart;
     for (int n = 0; n < MaxNodes; n++) begin
       grant_cycle[n]   = -1;
@@ -180,6 +191,9 @@ module tb_lock_engine_core
       cmd_valid = pending.size() != 0;
       cmd = cmd_valid ? pending[0] : '0;
       thread_waiting = waiting;
+      peer_busy = peer_busy_next;
+      link_up = link_up_next;
+      peer_down = peer_down_next;
       #3;
       check_cycle();
     end
@@ -188,7 +202,10 @@ module tb_lock_engine_core
   task automatic check_cycle();
     bit accepted;
     if (!rst_n) model.reset_cycle(cmd_valid, cmd);
-    else model.step(cmd_valid, cmd, thread_waiting, lock_cfg, timebase, cycle);
+    else
+      model.step(cmd_valid, cmd, thread_waiting, lock_cfg, timebase, cycle, peer_busy, link_up,
+                 peer_down, dut.revoke_valid, int'(dut.revoke.lock), int'(dut.revoke.node));
+    if (model.problem != "") fail(model.problem);
 
     // Handshake and S1 results
     checks++;
@@ -284,6 +301,32 @@ module tb_lock_engine_core
     if (requeue_take !== model.requeue_take) begin
       fail($sformatf("requeue_take %b, expected %b", requeue_take, model.requeue_take));
     end
+
+    // Bit-15 commands and the home clean-up
+    checks++;
+    if (fwd_send_valid !== model.fwd_send_valid) begin
+      fail($sformatf("fwd_send_valid %b, expected %b", fwd_send_valid, model.fwd_send_valid));
+    end else if (model.fwd_send_valid && fwd_send !== model.fwd_send) begin
+      fail($sformatf("fwd_send %p, expected %p", fwd_send, model.fwd_send));
+    end
+    if (fwd_drop !== model.fwd_drop) begin
+      fail($sformatf("fwd_drop %b, expected %b", fwd_drop, model.fwd_drop));
+    end
+    if (revoke_take !== model.revoke_take) begin
+      fail($sformatf("revoke_take %b, expected %b", revoke_take, model.revoke_take));
+    end
+    if (rst_n && dut.revoke_valid && dut.revoke_ready !== model.revoke_ready) begin
+      fail($sformatf("revoke_ready %b, expected %b", dut.revoke_ready, model.revoke_ready));
+    end
+    if (cleanup_start !== model.cleanup_start || cleanup_done !== model.cleanup_done) begin
+      fail($sformatf(
+           "clean-up start %b done %b, expected %b %b",
+           cleanup_start,
+           cleanup_done,
+           model.cleanup_start,
+           model.cleanup_done
+           ));
+    end
     checks++;
     if (lock_busy !== model.busy) begin
       fail($sformatf("lock_busy %h, expected %h", lock_busy, model.busy));
@@ -297,6 +340,7 @@ module tb_lock_engine_core
 
     // Bookkeeping
     if (s1_id >= 0 && model.done_valid) result_of[s1_id] = model.status;
+    if (s1_id >= 0 && model.fwd_send_valid) forwarded_of[s1_id] = 1'b1;
     accepted = rst_n && cmd_valid && cmd_ready;
     s1_id = -1;
 
@@ -308,33 +352,48 @@ module tb_lock_engine_core
     end
     if (accepted) begin
       accepted_at[pending_id[0]] = cycle;
-      s1_id = pending_id[0];
+      if (model.dropping) dropped_of[pending_id[0]] = 1'b1;
+      else s1_id = pending_id[0];
       void'(pending.pop_front());
       void'(pending_id.pop_front());
     end
 
-    // Thread status as the status unit keeps it: a wake beats a status write
+    // Thread status as the status unit keeps it: a wake beats a status write. While the peer is
+    // down its nodes' wakes are dropped, and the clean-up's start ends their waits.
     for (int n = 0; n < NumNodes; n++) begin
+      bit wake_taken = n < OwnThreads || !peer_down;
       if (!rst_n) begin
         waiting[n] = 1'b0;
-      end else if (model.grant_wake[n] || model.timeout_wake[n]) begin
+      end else if ((model.grant_wake[n] || model.timeout_wake[n]) && wake_taken) begin
         waiting[n] = 1'b0;
       end else if (model.status_valid && model.status_thread == n) begin
         waiting[n] = model.status.state == StatusWaiting;
       end
+      if (n >= OwnThreads && model.cleanup_start) waiting[n] = 1'b0;
     end
+
+    // The link's peer-down flag, set in the cycle after the fall and clear after the clean-up
+    if (!rst_n) peer_down_next = 1'b0;
+    else if (fall_request) peer_down_next = 1'b1;
+    else if (model.cleanup_done) peer_down_next = 1'b0;
+    fall_request = 1'b0;
   endtask
 
   // STIMULUS HELPERS
   // Commands are queued at the falling edge and presented from the next cycle, in order.
+  // A bit-15 command (forward) carries the own thread number as it is.
   function automatic int send(bfa_sync_kind_e kind, int lock, int thread,
-                              longint unsigned deadline = NoDeadline, int level = 0);
+                              longint unsigned deadline = NoDeadline, int level = 0,
+                              bit forward = 1'b0);
     bfa_sync_cmd_t command;
     command = '0;
     command.kind = kind;
     command.index = LockIdWidth'(lock);
+    command.forward = forward;
     // Nodes past the own threads are peer threads, and a single-die build has none
-    if (PeerThreads != 0 && thread >= OwnThreads) begin
+    if (forward) begin
+      command.thread = ThreadIdWidth'(thread);
+    end else if (PeerThreads != 0 && thread >= OwnThreads) begin
       command.peer   = 1'b1;
       command.thread = ThreadIdWidth'(thread - OwnThreads);
     end else begin
@@ -376,7 +435,7 @@ module tb_lock_engine_core
 
   function automatic bit blocked(int thread);
     return waiting[thread] || (model.linked[thread] && !model.expired[thread]) ||
-        model.transit[thread];
+        model.transit[thread] || (thread < OwnThreads && peer_busy_next[thread]);
   endfunction
 
   // A mode write also loads the count, as the register block does
@@ -450,6 +509,7 @@ module tb_lock_engine_core
   // Releases everything until no lock is held and no node is queued. Waiters on a condition
   // variable are moved by BROADCAST and waiters on a semaphore served by posts.
   task automatic release_everything();
+    await_cleanup();
     for (int round = 0; round < 2000; round++) begin
       bit busy = 1'b0;
       settle();
@@ -553,11 +613,21 @@ module tb_lock_engine_core
         peer_handoffs();
         note("random traffic from both thread sets");
         for (int phase = 11; phase < 15; phase++) random_phase(phase, 3000, 3, NumNodes, phase[0]);
+        note("bit-15 commands at S1");
+        forward_checks();
+        note("home clean-up");
+        home_cleanup();
+        note("random traffic with bit-15 commands and peer falls");
+        peer_traffic(4000, 4, 1'b0);
+        for (int phase = 0; phase < 3; phase++) peer_traffic(4000, 3, 1'b1);
       end
     end else begin
       for (int phase = 0; phase < 8; phase++) random_phase(phase, 3000, NumLocks, NumNodes);
       for (int phase = 8; phase < 12; phase++) begin
         random_phase(phase, 3000, NumLocks, NumNodes, 1'b1);
+      end
+      if (PeerThreads != 0) begin
+        for (int phase = 0; phase < 4; phase++) peer_traffic(3000, NumLocks, 1'b1);
       end
       reset_while_queued();
     end
