@@ -57,6 +57,8 @@ module bfa_layout_barrier
       .lock_accept_i        (lock_accept_i),
       .lock_accept_thread_i (lock_accept_thread_i),
       .lock_accept_kind_i   (lock_accept_kind_i),
+      .lock_accept_forward_i(1'b0),
+      .peer_busy_i          ('0),
       .requeue_take_i       (requeue_take_i),
       .wake_o               (wake_o),
       .wake_barrier_o       (wake_barrier_o),

@@ -15,9 +15,9 @@ module bfa_layout_lock
     output logic           done_valid_o,
     output bfa_sync_done_t done_o,
 
-    output logic                            status_write_valid_o,
+    output logic                          status_write_valid_o,
     output logic        [NodeIdWidth-1:0] status_write_node_o,
-    output bfa_status_t                     status_write_o,
+    output bfa_status_t                   status_write_o,
 
     input  logic [Cfg.num_threads+Cfg.peer_threads-1:0]                  thread_waiting_i,
     output logic [Cfg.num_threads+Cfg.peer_threads-1:0]                  grant_wake_o,
@@ -75,34 +75,55 @@ module bfa_layout_lock
   end
 
   // LOCK ENGINE
+  // The layout configuration is a single die, so the link ports are tied off
+  logic          revoke_take;
+  logic          fwd_send_valid;
+  bfa_sync_cmd_t fwd_send;
+  logic          fwd_drop;
+  logic          cleanup_start;
+  logic          cleanup_done;
+  logic          unused_link;
+
+  assign unused_link = ^{revoke_take, fwd_send_valid, fwd_send, fwd_drop, cleanup_start,
+                         cleanup_done};
+
   bfa_lock_engine #(
       .Cfg(Cfg)
   ) u_lock_engine (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .timebase_i           (timebase_q),
-      .cmd_valid_i          (cmd_valid_q),
-      .cmd_ready_o          (cmd_ready_o),
-      .cmd_i                (cmd_q),
-      .done_valid_o         (done_valid_o),
-      .done_o               (done_o),
-      .status_write_valid_o (status_write_valid_o),
-      .status_write_node_o  (status_write_node_o),
-      .status_write_o       (status_write_o),
-      .thread_waiting_i     (thread_waiting_q),
-      .grant_wake_o         (grant_wake_o),
-      .timeout_wake_o       (timeout_wake_o),
-      .wake_lock_o          (wake_lock_o),
-      .wake_shared_o        (wake_shared_o),
-      .lock_cfg_i           (lock_cfg_q),
-      .lock_busy_o          (lock_busy_o),
-      .count_load_valid_i   (count_load_valid_q),
-      .count_load_lock_i    (count_load_lock_q),
-      .count_load_value_i   (count_load_value_q),
-      .lock_count_o         (lock_count_o),
-      .requeue_take_o       (requeue_take_o),
-      .error_valid_o        (error_valid_o),
-      .error_o              (error_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .timebase_i          (timebase_q),
+      .cmd_valid_i         (cmd_valid_q),
+      .cmd_ready_o         (cmd_ready_o),
+      .cmd_i               (cmd_q),
+      .done_valid_o        (done_valid_o),
+      .done_o              (done_o),
+      .status_write_valid_o(status_write_valid_o),
+      .status_write_node_o (status_write_node_o),
+      .status_write_o      (status_write_o),
+      .thread_waiting_i    (thread_waiting_q),
+      .grant_wake_o        (grant_wake_o),
+      .timeout_wake_o      (timeout_wake_o),
+      .wake_lock_o         (wake_lock_o),
+      .wake_shared_o       (wake_shared_o),
+      .lock_cfg_i          (lock_cfg_q),
+      .lock_busy_o         (lock_busy_o),
+      .count_load_valid_i  (count_load_valid_q),
+      .count_load_lock_i   (count_load_lock_q),
+      .count_load_value_i  (count_load_value_q),
+      .lock_count_o        (lock_count_o),
+      .requeue_take_o      (requeue_take_o),
+      .revoke_take_o       (revoke_take),
+      .peer_busy_i         ('0),
+      .link_up_i           (1'b0),
+      .fwd_send_valid_o    (fwd_send_valid),
+      .fwd_send_o          (fwd_send),
+      .fwd_drop_o          (fwd_drop),
+      .peer_down_i         (1'b0),
+      .cleanup_start_o     (cleanup_start),
+      .cleanup_done_o      (cleanup_done),
+      .error_valid_o       (error_valid_o),
+      .error_o             (error_o)
   );
 
   // ASSERTIONS
