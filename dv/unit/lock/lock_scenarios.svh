@@ -1312,6 +1312,25 @@ task automatic home_cleanup();
   settle();
   release_everything();
 
+  // A live peer node visited in the first cycle of the flag, by S2 and by a walker whose copy
+  // was taken before the flag rose, is skipped. The expired head of the second variant reaches
+  // its deadline in the release's S1, so the unlinker leaves it for the walk.
+  set_mode(128, LockFifo);
+  for (int variant = 0; variant < 2; variant++) begin
+    plan = cycle + 30;
+    acquire_now(128, 50);
+    if (variant == 1) void'(send(SyncAcquire, 128, 51, time_of(plan)));
+    void'(send(SyncAcquire, 128, peer + 40));
+    void'(send(SyncAcquire, 128, 52));
+    release_at(128, 50, plan - variant, id);
+    if (variant == 1) tick();
+    peer_fall();
+    expect_handoff(52, id, 1 + variant,
+                   "local waiter behind a peer node visited as the flag rises");
+    await_cleanup();
+    release_everything();
+  end
+
   // A BROADCAST over peer and local waiters with the walkers busy, and the fall in its move
   for (int offset = 0; offset < 6; offset += 2) begin
     plan = cycle + 60;
