@@ -490,7 +490,10 @@ class bfa_mem_model extends bfa_axi_observer;
     bit [AddrWidth-1:0] offset = txn.addr - cfg.sync_base;
     if (txn.len != 0 || txn.size != 4 || txn.addr[3:0] != 0 || txn.atop[5:4] != AtopNone) return 0;
     if (txn.wstrb.size() == 0 || txn.wstrb[0] != '1) return 0;
-    return !offset[15] && offset[SyncKindLsb+:SyncKindWidth] != '1;
+    // On a dual die bit 15 forwards every command but ARRIVE
+    if (offset[15] && (cfg.peer_threads == 0 || offset[SyncKindLsb+:SyncKindWidth] == SyncArrive))
+      return 0;
+    return offset[SyncKindLsb+:SyncKindWidth] != '1;
   endfunction
 
   function void decode(bfa_axi_txn txn);

@@ -51,5 +51,6 @@ package bfa_tb_pkg;
   `include "sync_cv_random_tests.svh"
   `include "sync_cv_edge_tests.svh"
   `include "sync_traffic_walk_tests.svh"
+  `include "sync_peer_bit_tests.svh"
 
 endpackage

@@ -10,6 +10,14 @@ typedef struct {
   sync_time_t       cycle;
 } sync_event_t;
 
+// Takes the commands and status reads that offset bit 15 sends to the peer die
+virtual class sync_forwarder;
+  pure virtual function void data_complete(bfa_axi_txn txn, sync_time_t cycle);
+  pure virtual function void write_response(bfa_axi_txn txn, sync_time_t cycle);
+  pure virtual function void read_accepted(bfa_axi_txn txn, sync_time_t cycle);
+  pure virtual function void read_data(bfa_axi_txn txn, sync_time_t cycle);
+endclass
+
 // Watches the sync side of the unit and runs its reference model cycle by cycle
 class sync_env extends bfa_axi_observer;
   localparam int unsigned NumThreads = 128;
@@ -20,6 +28,7 @@ class sync_env extends bfa_axi_observer;
   sync_scoreboard board;
   sync_coverage coverage;
   sync_thread threads[NumThreads];
+  sync_forwarder forwarder;  // set on a dual die
 
   sync_time_t now;
   bit in_reset;
@@ -52,6 +61,16 @@ class sync_env extends bfa_axi_observer;
     ) && txn.len == 0 && txn.size == 4 && txn.addr[3:0] == 0 && txn.atop[5:4] == AtopNone &&
         txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && !offset[15] &&
         offset[SyncKindLsb+:SyncKindWidth] != '1;
+  endfunction
+
+  // A command or status read for the peer die. ARRIVE with bit 15 is refused at its own die.
+  function bit to_peer(bfa_axi_txn txn);
+    bit [AddrWidth-1:0] offset = txn.addr - cfg.sync_base;
+    bit [SyncKindWidth-1:0] kind = offset[SyncKindLsb+:SyncKindWidth];
+    if (cfg.peer_threads == 0 || forwarder == null || !in_sync(txn.addr) || !offset[15]) return 0;
+    if (!txn.write) return is_status_read(txn);
+    return txn.len == 0 && txn.size == 4 && txn.addr[3:0] == 0 && txn.atop[5:4] == AtopNone &&
+        txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && kind != '1 && kind != SyncArrive;
   endfunction
 
   function bit is_status_read(bfa_axi_txn txn);
@@ -97,16 +116,20 @@ class sync_env extends bfa_axi_observer;
 
   virtual function void data_complete(bfa_axi_txn txn, int beat, longint cycle);
     if (beat != txn.beats() - 1) return;
-    if (is_command(txn)) push(EventData, txn);
+    if (to_peer(txn)) forwarder.data_complete(txn, probe.timebase);
+    else if (is_command(txn)) push(EventData, txn);
     else port_error(txn, cycle);
   endfunction
 
   virtual function void write_response(bfa_axi_txn txn, longint cycle);
-    if (is_command(txn)) push(EventResponse, txn);
+    if (to_peer(txn)) forwarder.write_response(txn, probe.timebase);
+    else if (is_command(txn)) push(EventResponse, txn);
   endfunction
 
   virtual function void read_accepted(bfa_axi_txn txn, longint cycle);
-    if (is_status_read(txn)) begin
+    if (to_peer(txn)) begin
+      forwarder.read_accepted(txn, probe.timebase);
+    end else if (is_status_read(txn)) begin
       reads.push_back(txn);
       read_times.push_back(probe.timebase);
     end else begin
@@ -115,7 +138,8 @@ class sync_env extends bfa_axi_observer;
   endfunction
 
   virtual function void read_beat(bfa_axi_txn txn, int beat, longint cycle);
-    if (is_status_read(txn)) push(EventReadData, txn);
+    if (to_peer(txn)) forwarder.read_data(txn, probe.timebase);
+    else if (is_status_read(txn)) push(EventReadData, txn);
   endfunction
 
   function void handle(sync_event_t event_item);

@@ -56,6 +56,11 @@ class sync_command;
   bit to_queue;  // a WAIT that queues its node in its second S1 cycle
   sync_time_t take_time;  // cycle in which S0 takes it
 
+  // Forwarded in from the peer die, with its thread as node num_threads + thread
+  bit peer;
+  bfa_status_t result;  // status that S1 wrote, which the home answers with
+  bit revoke;  // a hold of a peer thread given up in the home's clean-up
+
   static function bit on_condition(bfa_sync_kind_e command_kind);
     return command_kind inside {SyncWait, SyncSignal, SyncBroadcast};
   endfunction
@@ -71,6 +76,10 @@ class sync_command;
           from_lock,
           index,
           take_time - 1
+      );
+    if (peer)
+      return $sformatf(
+          "node %0d %s %s %0d (from the peer die at %0d)", thread, kind.name(), target, index, data_time
       );
     return $sformatf(
         "thread %0d %s %s %0d (port %0d, data at %0d)",
@@ -95,6 +104,8 @@ class sync_wake;
   bit              by_unlinker;
   bit              by_move;  // granted at the requeue S1 of a move
   int              skips;  // nodes visited before the granting or moving visit
+  bit              remote;  // a peer wake: the line only, the status word is at the home
+  int              link_delay;  // cycles added on the way from the home
 
   function string describe();
     return $sformatf(
@@ -179,9 +190,11 @@ typedef enum int {
 class sync_model;
   bfa_cfg_t cfg = BfaDefaultCfg;
   localparam int unsigned NumThreads = 128;
+  localparam int unsigned NumNodes = 256;  // own and peer threads
   localparam int unsigned NumLocks = 256;
   localparam int unsigned NumBarriers = 64;
   localparam int unsigned NumPorts = 4;
+  localparam int unsigned LinkSource = NumPorts;  // forwarded commands, after the ports
   localparam int unsigned NumPageRegs = 8;
   localparam int unsigned HistoryDepth = 48;
 
@@ -197,11 +210,11 @@ class sync_model;
   int lock_initial[NumLocks];
   int sem_count[NumLocks];
   int holder[NumLocks];  // holder or writer, -1 when none
-  bit [NumThreads-1:0] readers[NumLocks];
+  bit [NumNodes-1:0] readers[NumLocks];
   int queue[NumLocks][$];
   bit walking[NumLocks];
   bit walk_at_start[NumLocks];
-  bit [NumThreads-1:0] visited[NumLocks];
+  bit [NumNodes-1:0] visited[NumLocks];
   sync_time_t walk_start[NumLocks];
   sync_time_t walk_origin[NumLocks];
   bit walk_by_unlinker[NumLocks];
@@ -221,35 +234,40 @@ class sync_model;
   // MOVES
   sync_command requeue[$];  // moved nodes on their way to S0
   sync_command requeue_now;  // taken by S0 in this cycle
+  sync_command revokes[$];  // holds of peer threads that a clean-up gives up, in S0 order
+  sync_command revoke_now;  // taken by S0 in this cycle
   sync_command wait_second;  // WAIT whose second S1 cycle comes next
 
   // NODES
-  bit linked[NumThreads];
-  bit [NumThreads-1:0] linked_at_start;
-  sync_time_t linked_from[NumThreads];
-  int node_lock[NumThreads];
-  bit node_reader[NumThreads];
-  bit [1:0] node_level[NumThreads];
-  sync_time_t node_deadline[NumThreads];
-  int node_run[NumThreads];
-  bit node_moved[NumThreads];
-  bit timeout_armed[NumThreads];
+  bit linked[NumNodes];
+  bit [NumNodes-1:0] linked_at_start;
+  sync_time_t linked_from[NumNodes];
+  int node_lock[NumNodes];
+  bit node_reader[NumNodes];
+  bit [1:0] node_level[NumNodes];
+  sync_time_t node_deadline[NumNodes];
+  int node_run[NumNodes];
+  bit node_moved[NumNodes];
+  bit timeout_armed[NumNodes];
   int next_run;
 
   // STATUS
-  bfa_status_t status[NumThreads];
-  sync_status_entry_t history[NumThreads][$];
-  bit write_due[NumThreads];
-  bfa_status_t write_value[NumThreads];
-  bit write_ambiguous[NumThreads];
-  bit arrive_due[NumThreads];  // ARRIVE status, visible two cycles after acceptance
-  bfa_status_t arrive_value[NumThreads];
-  bit waiting[NumThreads];  // from the visible WAITING to the cycle before the wake
+  bfa_status_t status[NumNodes];
+  sync_status_entry_t history[NumNodes][$];
+  bit write_due[NumNodes];
+  bfa_status_t write_value[NumNodes];
+  bit write_ambiguous[NumNodes];
+  bit arrive_due[NumNodes];  // ARRIVE status, visible two cycles after acceptance
+  bfa_status_t arrive_value[NumNodes];
+  bit waiting[NumNodes];  // from the visible WAITING to the cycle before the wake
+  bit peer_busy[NumThreads];  // own threads waiting at the peer die, kept by the package model
+  bit dropped[NumNodes];  // peer nodes dropped by the clean-up, expired from then on
 
   // WAKES
   sync_wake plan[$];
   sync_wake woken[$];  // wakes of the current cycle
-  bit [NumThreads-1:0] expected_wake;
+  bit [NumNodes-1:0] expected_wake;
+  bit [NumThreads-1:0] tolerated_wake;  // may pulse in this cycle, counted by the package model
 
   // BARRIERS
   bit bar_enable[NumBarriers];
@@ -272,8 +290,8 @@ class sync_model;
   bit [31:0] page_reg[NumPageRegs];
 
   // SYNC LANE
-  sync_command port_cmds[NumPorts][$];
-  sync_time_t port_ready[NumPorts];
+  sync_command port_cmds[NumPorts+1][$];
+  sync_time_t port_ready[NumPorts+1];
   sync_command lane_out;
   sync_command s1_cmd;
   int held_arrive = -1;  // barrier of an ARRIVE held at the barrier unit in this cycle
@@ -363,8 +381,13 @@ class sync_model;
     return races.exists(name) ? races[name] : 0;
   endfunction
 
+  // Nodes of both dies at a home, own threads first
+  function int num_nodes();
+    return int'(cfg.num_threads + cfg.peer_threads);
+  endfunction
+
   function bit expired(int thread);
-    return node_deadline[thread] != NoDeadline && now >= node_deadline[thread];
+    return dropped[thread] || (node_deadline[thread] != NoDeadline && now >= node_deadline[thread]);
   endfunction
 
   function bit lock_held(int lock);
@@ -424,6 +447,8 @@ class sync_model;
     active_locks.delete();
     requeue.delete();
     requeue_now = null;
+    revokes.delete();
+    revoke_now = null;
     wait_second = null;
     foreach (linked[thread]) begin
       linked[thread] = 0;
@@ -435,6 +460,7 @@ class sync_model;
       write_ambiguous[thread] = 0;
       arrive_due[thread] = 0;
       waiting[thread] = 0;
+      dropped[thread] = 0;
     end
     linked_at_start = '0;
     plan.delete();
@@ -532,7 +558,7 @@ class sync_model;
 
   // Statuses and wake lines of the cycle. Wakes take precedence over immediate writes.
   function void settle_statuses();
-    bit [NumThreads-1:0] from_wake = '0;
+    bit [NumNodes-1:0] from_wake = '0;
     int timeouts = 0;
     woken.delete();
     expected_wake = '0;
@@ -563,6 +589,7 @@ class sync_model;
       if (expected_wake[thread])
         bfa_report::fail($sformatf("model: two wakes for thread %0d at %0d", thread, now));
       expected_wake[thread] = 1;
+      if (woken[index].remote) continue;
       from_wake[thread] = 1;
       waiting[thread] = 0;
       set_status(thread, woken[index].status);
@@ -782,7 +809,7 @@ class sync_model;
     command.outcome = {"rejected ", error.name()};
     if (command.thread < cfg.num_threads && barrier)
       write_arrive(command.thread, make_status(StatusError, command.index, 0, 1, error));
-    else if (command.thread < cfg.num_threads)
+    else if (command.thread < num_nodes())
       write_next(command.thread, make_status(
                  StatusError, command.index, command.kind == SyncAcquireShared, 0, error));
     log_error(ErrClassSync, 4'(error), 8'(command.thread), 44'(command.index), command.accept_time,
@@ -831,9 +858,9 @@ class sync_model;
     int thread = command.thread;
     bfa_lock_mode_e mode = command.mode;
     bit holds;
-    if (thread >= int'(cfg.num_threads)) return SyncErrBadThread;
+    if (thread >= num_nodes()) return SyncErrBadThread;
     if (lock >= int'(cfg.num_locks)) return SyncErrBadIndex;
-    if (waiting[thread]) return SyncErrThreadWaiting;
+    if (waiting[thread] || (!command.peer && peer_busy[thread])) return SyncErrThreadWaiting;
     if (command.kind inside {SyncAcquire, SyncRelease} && mode == LockCondition)
       return SyncErrWrongMode;
     if (sync_command::on_condition(command.kind) && mode != LockCondition) return SyncErrWrongMode;
@@ -861,6 +888,10 @@ class sync_model;
       run_requeue(command);
       return;
     end
+    if (command.revoke) begin
+      run_revoke(command);
+      return;
+    end
     command.done = 1;
     command.done_time = now;
     command.expected_resp = RespOkay;
@@ -877,6 +908,7 @@ class sync_model;
     error = lock_error(command);
     if (error != SyncErrNone) begin
       reject(command, error);
+      keep_result(command);
       count_outcome("rejected");
       trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
       if (coverage != null && lock < int'(cfg.num_locks))
@@ -985,8 +1017,94 @@ class sync_model;
       end
       default: bfa_report::fail($sformatf("model: %s at the lock engine", command.kind.name()));
     endcase
+    keep_result(command);
     count_outcome(command.outcome);
     trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
+  endfunction
+
+  function void keep_result(sync_command command);
+    if (command.thread < num_nodes() && write_due[command.thread])
+      command.result = write_value[command.thread];
+  endfunction
+
+  // REVOCATIONS
+  // A revocation ranks below the requeue slot and ahead of the sync lane, and waits at S0 for
+  // the holds that a RELEASE obeys and for a move in progress
+
+  function void take_revoke();
+    revoke_now = null;
+    if (revokes.size() == 0 || requeue_now != null || s1_wait_first || s1_move_start) return;
+    if (walker_count >= int'(cfg.num_walkers) - 1 || move_visits_now != 0) begin
+      race("revoke_held_at_s0");
+      return;
+    end
+    revoke_now = revokes.pop_front();
+    revoke_now.accepted = 1;
+    revoke_now.accept_time = now;
+  endfunction
+
+  // Gives up a peer thread's hold as its RELEASE would, leaving the status word to the clean-up
+  function void run_revoke(sync_command command);
+    int lock = command.index;
+    int thread = command.thread;
+    note_active(lock);
+    if (readers[lock][thread]) begin
+      readers[lock][thread] = 0;
+      if (readers[lock] == 0 && !walking[lock] && queue[lock].size() != 0)
+        start_walk(lock, command.accept_time, 0);
+    end else if (holder[lock] == thread) begin
+      holder[lock] = -1;
+      if (queue[lock].size() != 0) start_walk(lock, command.accept_time, 0);
+    end else begin
+      bfa_report::fail($sformatf("model: revocation of lock %0d, which node %0d does not hold", lock,
+                                 thread));
+    end
+    command.outcome = choose(walking[lock] && walk_start[lock] == now, "revoked, hand-off started",
+                             "revoked");
+    count_outcome(command.outcome);
+    race("peer_hold_revoked");
+    trace($sformatf("S1 revocation of lock %0d from node %0d: %s", lock, thread, command.outcome));
+  endfunction
+
+  // Every node of the peer die counts as expired from now on and sends no wake, and every hold
+  // of a peer thread is queued for revocation in lock order
+  function void drop_peer_nodes();
+    for (int node = int'(cfg.num_threads); node < num_nodes(); node++) begin
+      dropped[node] = 1;
+      timeout_armed[node] = 0;
+      waiting[node] = 0;
+      for (int index = 0; index < plan.size(); index++) begin
+        if (plan[index].thread != node || plan[index].remote) continue;
+        plan.delete(index);
+        index--;
+      end
+    end
+    for (int lock = 0; lock < int'(cfg.num_locks); lock++) begin
+      for (int node = int'(cfg.num_threads); node < num_nodes(); node++) begin
+        if (holder[lock] != node && !readers[lock][node]) continue;
+        begin
+          sync_command revocation = new();
+          revocation.revoke = 1;
+          revocation.peer = 1;
+          revocation.port = -1;
+          revocation.thread = node;
+          revocation.kind = SyncRelease;
+          revocation.index = lock;
+          revokes.push_back(revocation);
+        end
+      end
+    end
+  endfunction
+
+  // Clean-up finished: no peer node linked and no hold of a peer thread left
+  function bit peer_clean();
+    if (revokes.size() != 0 || revoke_now != null || (s1_cmd != null && s1_cmd.revoke)) return 0;
+    for (int node = int'(cfg.num_threads); node < num_nodes(); node++) if (linked[node]) return 0;
+    for (int lock = 0; lock < int'(cfg.num_locks); lock++) begin
+      if (holder[lock] >= int'(cfg.num_threads)) return 0;
+      if ((readers[lock] >> cfg.num_threads) != 0) return 0;
+    end
+    return 1;
   endfunction
 
   // Second S1 cycle of a WAIT, which queues its node even when D has been reached since
@@ -1071,7 +1189,7 @@ class sync_model;
     int order[$];
     // A removal can start a hand-off, so none is made while every walker may be busy
     if (walker_count >= int'(cfg.num_walkers)) begin
-      for (int thread = 0; thread < int'(cfg.num_threads); thread++)
+      for (int thread = 0; thread < num_nodes(); thread++)
       if (candidate(thread)) begin
         race("unlinker_stopped_by_walkers");
         break;
@@ -1079,7 +1197,7 @@ class sync_model;
       return;
     end
     if (preferred >= 0 && candidate(preferred)) order.push_back(preferred);
-    for (int thread = 0; thread < int'(cfg.num_threads); thread++)
+    for (int thread = 0; thread < num_nodes(); thread++)
     if (thread != preferred && candidate(thread)) order.push_back(thread);
     if (order.size() == 0) return;
 
@@ -1107,6 +1225,7 @@ class sync_model;
     reason = "";
     if (s1_wait_first) reason = "second WAIT cycle";
     else if (requeue_now != null) reason = "requeue";
+    else if (revoke_now != null) reason = "revoke";
     else if (kind == SyncWait && command.presented_at == now) reason = "mutex read";
     else if (kind != SyncAcquire && kind != SyncAcquireShared && walker_count >= int'(cfg.num_walkers) - 1)
       reason = "walkers";
@@ -1123,7 +1242,7 @@ class sync_model;
   function int own_node_hold(sync_command command);
     int thread = command.thread;
     if (!(command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})) return 0;
-    if (thread >= int'(cfg.num_threads) || linked_from[thread] > now || !expired(thread)) return 0;
+    if (thread >= num_nodes() || linked_from[thread] > now || !expired(thread)) return 0;
     if (linked[thread]) return 1;
     // Removed by a run grant in this very cycle
     if (linked_at_start[thread]) return 2;
@@ -1135,6 +1254,7 @@ class sync_model;
   function int arrive_hold(sync_command command, output string reason);
     reason = "";
     if (requeue_now != null) reason = "requeue";
+    else if (revoke_now != null) reason = "revoke";
     else if (command.thread == s1_acquirer) reason = "own acquire in S1";
     else if (command.thread == s1_waiter) reason = "own WAIT";
     return int'(reason != "");
@@ -1144,7 +1264,7 @@ class sync_model;
     int barrier = command.index;
     if (command.thread >= int'(cfg.num_threads)) return SyncErrBadThread;
     if (barrier >= int'(cfg.num_barriers)) return SyncErrBadIndex;
-    if (waiting[command.thread]) return SyncErrThreadWaiting;
+    if (waiting[command.thread] || peer_busy[command.thread]) return SyncErrThreadWaiting;
     if (!bar_enable[barrier]) return SyncErrBarrierDisabled;
     if (command.sense != bar_sense[barrier] || bar_pending[barrier][command.sense])
       return SyncErrBarrierSense;
@@ -1213,8 +1333,15 @@ class sync_model;
     port_cmds[command.port].push_back(command);
   endfunction
 
+  // A single die has no link, whatever the peer field holds
+  function bit from_link(bfa_sync_cmd_t seen);
+    return cfg.peer_threads != 0 && seen.peer === 1'b1;
+  endfunction
+
   function bit same_command(sync_command command, bfa_sync_cmd_t seen);
-    bit same = int'(seen.thread) == command.thread && seen.kind == command.kind && int'(seen.index) == command.index &&
+    bit peer = from_link(seen);
+    int node = int'(seen.thread) + (peer ? int'(cfg.num_threads) : 0);
+    bit same = node == command.thread && peer == command.peer && seen.kind == command.kind && int'(seen.index) == command.index &&
         seen.stamp == StampWidth'(command.data_time + 1 - reset_end);
     if (command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})
       same &= seen.deadline == command.deadline;
@@ -1224,7 +1351,7 @@ class sync_model;
   endfunction
 
   function sync_command find_presented(bfa_sync_cmd_t seen);
-    int port = int'(seen.tag.port);
+    int port = from_link(seen) ? int'(LinkSource) : int'(seen.tag.port);
     if (port_cmds[port].size() == 0) begin
       bfa_report::fail($sformatf(
                        "sync lane presented thread %0d %s %0d from port %0d, which has no command waiting",
@@ -1376,6 +1503,7 @@ class sync_model;
       lane_out = null;
     end
     if (requeue_now != null) s1_cmd = requeue_now;
+    else if (revoke_now != null) s1_cmd = revoke_now;
     if (lane_out == null) arbitrate();
   endfunction
 
@@ -1663,7 +1791,7 @@ class sync_model;
       index = (int'(addr) - int'(RegLockModeBase)) / 4;
       return 4;
     end
-    if (addr >= RegStatusBase && (int'(addr) - int'(RegStatusBase)) < 4 * int'(cfg.num_threads)) begin
+    if (addr >= RegStatusBase && (int'(addr) - int'(RegStatusBase)) < 4 * num_nodes()) begin
       index = (int'(addr) - int'(RegStatusBase)) / 4;
       return 5;
     end
@@ -2017,6 +2145,7 @@ class sync_model;
     if (walker_count >= 3 && (s1_move_start || s1_wait_first)) race("walkers_counted_with_move");
     requeue_now = null;
     if (requeue.size() != 0 && requeue[0].take_time == now) requeue_now = requeue.pop_front();
+    take_revoke();
     if ((setup || first_access) && sample.apb_req.pwrite) begin
       if (predict_lane)
         apb_lock_snapshot(sample.apb_req, lane_out != null && lane_out.kind != SyncArrive,
@@ -2061,7 +2190,8 @@ class sync_model;
 
   // Nothing in flight, though locks may still be held
   function bit settled();
-    if (plan.size() != 0 || s1_cmd != null || lane_out != null || wait_second != null || requeue.size() != 0)
+    if (plan.size() != 0 || s1_cmd != null || lane_out != null || wait_second != null || requeue.size() != 0 ||
+        revokes.size() != 0)
       return 0;
     foreach (port_cmds[port]) if (port_cmds[port].size() != 0) return 0;
     foreach (timeout_armed[thread]) if (timeout_armed[thread] || linked[thread]) return 0;

@@ -29,7 +29,8 @@ class sync_scoreboard;
 
   virtual function void record_handoff(sync_wake wake, sync_time_t seen);
     longint delay = longint'(seen - wake.origin);
-    longint expected = longint'(wake.skips) + (wake.by_unlinker ? 3 : wake.by_move ? 6 : 4);
+    longint expected = longint'(wake.skips) + (wake.by_unlinker ? 3 : wake.by_move ? 6 : 4) +
+        longint'(wake.link_delay);
     string  origin = choose(wake.by_unlinker, "unlinker", choose(wake.by_move, "move", "release"));
     string  key = $sformatf("%s k=%0d delay=%0d", origin, wake.skips, delay);
     bfa_report::note($sformatf(
@@ -77,7 +78,7 @@ class sync_scoreboard;
     if ($countones(seen) > most_woken) most_woken = $countones(seen);
 
     // Late wakes show up first, so their delay is measured
-    extra = seen & ~model.expected_wake;
+    extra = seen & ~model.expected_wake[127:0] & ~model.tolerated_wake;
     for (int index = 0; index < late.size(); index++) begin
       sync_wake wake = late[index];
       if (extra[wake.thread]) begin
@@ -96,6 +97,8 @@ class sync_scoreboard;
 
     foreach (model.woken[index]) begin
       sync_wake wake = model.woken[index];
+      // Peer nodes wake on the link, which the package model checks
+      if (wake.thread >= int'(model.cfg.num_threads)) continue;
       if (seen[wake.thread]) begin
         wakes_checked++;
         bfa_report::pass();

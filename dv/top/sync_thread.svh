@@ -34,10 +34,10 @@ class sync_thread;
 
   function bfa_axi_txn command_txn(bfa_sync_kind_e kind, int index,
                                    sync_time_t deadline = NoDeadline, bit [1:0] level = 0,
-                                   bit sense_value = 0);
+                                   bit sense_value = 0, bit peer = 0);
     bfa_axi_txn txn = new();
     beat_data_t data = {$urandom, $urandom, $urandom, $urandom};
-    bit [15:0] offset = {1'b0, kind, 8'(index), 4'b0};
+    bit [15:0] offset = {peer, kind, 8'(index), 4'b0};
     txn.write = 1;
     txn.addr = env.cfg.sync_base + AddrWidth'(offset);
     txn.size = 3'd4;
@@ -60,15 +60,18 @@ class sync_thread;
   endtask
 
   task automatic command(bfa_sync_kind_e kind, int index, sync_time_t deadline, bit [1:0] level,
-                         bit sense_value, output bit [1:0] resp, output bit lost);
-    bfa_axi_txn txn = command_txn(kind, index, deadline, level, sense_value);
+                         bit sense_value, output bit [1:0] resp, output bit lost, input bit peer = 0);
+    bfa_axi_txn txn = command_txn(kind, index, deadline, level, sense_value, peer);
     send(txn, lost);
     resp = txn.bresp;
   endtask
 
-  task automatic read_status(output bfa_status_t value, output bit lost);
+  // Any address in the aperture. On a dual die offset bit 15 picks the word at the peer.
+  task automatic read_status(output bfa_status_t value, output bit lost, input bit peer = 0);
     bfa_axi_txn txn = new();
-    txn.addr = env.cfg.sync_base + AddrWidth'($urandom_range(16'hFFFF));
+    bit [15:0] offset = 16'($urandom_range(16'hFFFF));
+    if (env.cfg.peer_threads != 0) offset[15] = peer;
+    txn.addr = env.cfg.sync_base + AddrWidth'(offset);
     txn.size = 3'($urandom_range(4, 2));
     txn.user = UserWidth'(number);
     txn.addr_delay = $urandom_range(gap_max);

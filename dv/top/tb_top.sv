@@ -240,6 +240,7 @@ module tb_top;
     if (test == null) test = sync_cv_random_tests::create(name);
     if (test == null) test = sync_cv_edge_tests::create(name);
     if (test == null) test = sync_traffic_walk_tests::create(name);
+    if (test == null) test = sync_peer_bit_tests::create(name);
     if (test == null) begin
       $error("no test named %s", name);
       $finish;
