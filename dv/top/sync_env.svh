@@ -10,10 +10,8 @@ typedef struct {
   sync_time_t       cycle;
 } sync_event_t;
 
-// Takes the commands and status reads that offset bit 15 sends to the peer die
+// Takes the status reads that offset bit 15 sends to the peer die
 virtual class sync_forwarder;
-  pure virtual function void data_complete(bfa_axi_txn txn, sync_time_t cycle);
-  pure virtual function void write_response(bfa_axi_txn txn, sync_time_t cycle);
   pure virtual function void read_accepted(bfa_axi_txn txn, sync_time_t cycle);
   pure virtual function void read_data(bfa_axi_txn txn, sync_time_t cycle);
 endclass
@@ -54,23 +52,23 @@ class sync_env extends bfa_axi_observer;
     return addr >= cfg.sync_base && addr < cfg.sync_base + cfg.sync_size;
   endfunction
 
+  // On a dual die a command with offset bit 15 goes down the lane too, except ARRIVE
   function bit is_command(bfa_axi_txn txn);
     bit [AddrWidth-1:0] offset = txn.addr - cfg.sync_base;
+    bit peer_bit_ok = !offset[15] ||
+        (cfg.peer_threads != 0 && offset[SyncKindLsb+:SyncKindWidth] != SyncArrive);
     return txn.write && in_sync(
         txn.addr
     ) && txn.len == 0 && txn.size == 4 && txn.addr[3:0] == 0 && txn.atop[5:4] == AtopNone &&
-        txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && !offset[15] &&
+        txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && peer_bit_ok &&
         offset[SyncKindLsb+:SyncKindWidth] != '1;
   endfunction
 
-  // A command or status read for the peer die. ARRIVE with bit 15 is refused at its own die.
+  // A status read of the thread's word at the peer die
   function bit to_peer(bfa_axi_txn txn);
     bit [AddrWidth-1:0] offset = txn.addr - cfg.sync_base;
-    bit [SyncKindWidth-1:0] kind = offset[SyncKindLsb+:SyncKindWidth];
-    if (cfg.peer_threads == 0 || forwarder == null || !in_sync(txn.addr) || !offset[15]) return 0;
-    if (!txn.write) return is_status_read(txn);
-    return txn.len == 0 && txn.size == 4 && txn.addr[3:0] == 0 && txn.atop[5:4] == AtopNone &&
-        txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && kind != '1 && kind != SyncArrive;
+    if (cfg.peer_threads == 0 || forwarder == null || txn.write || !in_sync(txn.addr)) return 0;
+    return offset[15] && is_status_read(txn);
   endfunction
 
   function bit is_status_read(bfa_axi_txn txn);
@@ -92,6 +90,7 @@ class sync_env extends bfa_axi_observer;
     command.deadline = txn.wdata[0][63:0];
     command.level = txn.wdata[0][SyncPriorityLsb+:2];
     command.sense = txn.wdata[0][SyncSenseBit];
+    command.forward = cfg.peer_threads != 0 && offset[15];
     command.data_time = data_time;
     return command;
   endfunction
@@ -116,14 +115,12 @@ class sync_env extends bfa_axi_observer;
 
   virtual function void data_complete(bfa_axi_txn txn, int beat, longint cycle);
     if (beat != txn.beats() - 1) return;
-    if (to_peer(txn)) forwarder.data_complete(txn, probe.timebase);
-    else if (is_command(txn)) push(EventData, txn);
+    if (is_command(txn)) push(EventData, txn);
     else port_error(txn, cycle);
   endfunction
 
   virtual function void write_response(bfa_axi_txn txn, longint cycle);
-    if (to_peer(txn)) forwarder.write_response(txn, probe.timebase);
-    else if (is_command(txn)) push(EventResponse, txn);
+    if (is_command(txn)) push(EventResponse, txn);
   endfunction
 
   virtual function void read_accepted(bfa_axi_txn txn, longint cycle);
@@ -176,6 +173,10 @@ class sync_env extends bfa_axi_observer;
     sample.barrier_valid = probe.barrier_valid;
     sample.barrier_ready = probe.barrier_ready;
     sample.barrier_cmd = probe.barrier_cmd;
+    sample.revoke_valid = probe.revoke_valid === 1'b1;
+    sample.revoke_ready = probe.revoke_ready === 1'b1;
+    sample.revoke_lock = int'(probe.revoke_lock);
+    sample.revoke_node = int'(probe.revoke_node);
     return sample;
   endfunction
 

@@ -15,6 +15,10 @@ typedef struct {
   bit            barrier_valid;
   bit            barrier_ready;
   bfa_sync_cmd_t barrier_cmd;
+  bit            revoke_valid;   // revoke slot of a home clean-up, dual die only
+  bit            revoke_ready;
+  int            revoke_lock;
+  int            revoke_node;
 } sync_sample_t;
 
 typedef enum int {
@@ -56,6 +60,12 @@ class sync_command;
   bit to_queue;  // a WAIT that queues its node in its second S1 cycle
   sync_time_t take_time;  // cycle in which S0 takes it
 
+  // A bit-15 command at its requester, which S1 passes to the link
+  bit forward;
+  int tag = -1;
+  sync_time_t s1_time;
+  sync_time_t entry_free = '1;  // its forward-table entry is free from here
+
   // Forwarded in from the peer die, with its thread as node num_threads + thread
   bit peer;
   bfa_status_t result;  // status that S1 wrote, which the home answers with
@@ -77,9 +87,24 @@ class sync_command;
           index,
           take_time - 1
       );
+    if (forward)
+      return $sformatf(
+          "thread %0d bit-15 %s %s %0d (port %0d, data at %0d)",
+          thread,
+          kind.name(),
+          target,
+          index,
+          port,
+          data_time
+      );
     if (peer)
       return $sformatf(
-          "node %0d %s %s %0d (from the peer die at %0d)", thread, kind.name(), target, index, data_time
+          "node %0d %s %s %0d (from the peer die at %0d)",
+          thread,
+          kind.name(),
+          target,
+          index,
+          data_time
       );
     return $sformatf(
         "thread %0d %s %s %0d (port %0d, data at %0d)",
@@ -261,13 +286,20 @@ class sync_model;
   bfa_status_t arrive_value[NumNodes];
   bit waiting[NumNodes];  // from the visible WAITING to the cycle before the wake
   bit peer_busy[NumThreads];  // own threads waiting at the peer die, kept by the package model
+  sync_time_t peer_set_from[NumThreads];  // a set bit reads set from here
+  sync_time_t peer_clear_from[NumThreads];  // and clear again from here
+  bit link_up;  // in this cycle, set by the package model
+  bit link_flush;  // peer-down flag of a home clean-up: the intake is dropped
+  sync_command forwarded_out[$];  // passed to the link by S1, not yet on fwd req
+  sync_command entry_holders[$];  // bit-15 commands holding a forward-table entry
+  int open_reads;  // bit-15 status reads that may hold an entry
+  bit s1_peer;  // a forwarded command in S1 in this cycle, in either WAIT cycle
   bit dropped[NumNodes];  // peer nodes dropped by the clean-up, expired from then on
 
   // WAKES
   sync_wake plan[$];
   sync_wake woken[$];  // wakes of the current cycle
   bit [NumNodes-1:0] expected_wake;
-  bit [NumThreads-1:0] tolerated_wake;  // may pulse in this cycle, counted by the package model
 
   // BARRIERS
   bit bar_enable[NumBarriers];
@@ -307,9 +339,9 @@ class sync_model;
   sync_error_t error_log[$];  // not yet visible for certain
   int unsigned error_serial = 0;
   int unsigned errors_applied = 0;
-  bit [4:0] err_sticky;
-  bit [4:0] sticky_unsure;
-  bit [4:0] err_enable;
+  bit [5:0] err_sticky;
+  bit [5:0] sticky_unsure;
+  bit [5:0] err_enable;
   longint unsigned count_low;
   longint unsigned count_high;
   sync_record_option record_options[$];
@@ -386,6 +418,11 @@ class sync_model;
     return int'(cfg.num_threads + cfg.peer_threads);
   endfunction
 
+  function bit is_peer_busy(int thread);
+    return thread < int'(NumThreads) && peer_busy[thread] && now >= peer_set_from[thread] &&
+        now < peer_clear_from[thread];
+  endfunction
+
   function bit expired(int thread);
     return dropped[thread] || (node_deadline[thread] != NoDeadline && now >= node_deadline[thread]);
   endfunction
@@ -449,6 +486,16 @@ class sync_model;
     requeue_now = null;
     revokes.delete();
     revoke_now = null;
+    link_up = 0;
+    link_flush = 0;
+    forwarded_out.delete();
+    entry_holders.delete();
+    open_reads = 0;
+    foreach (peer_busy[thread]) begin
+      peer_busy[thread] = 0;
+      peer_set_from[thread] = '0;
+      peer_clear_from[thread] = '1;
+    end
     wait_second = null;
     foreach (linked[thread]) begin
       linked[thread] = 0;
@@ -591,7 +638,7 @@ class sync_model;
       expected_wake[thread] = 1;
       if (woken[index].remote) continue;
       from_wake[thread] = 1;
-      waiting[thread] = 0;
+      waiting[thread]   = 0;
       set_status(thread, woken[index].status);
     end
 
@@ -839,7 +886,7 @@ class sync_model;
     node_moved[thread] = command.moved;
     linked[thread] = 1;
     linked_from[thread] = now + 1;
-    timeout_armed[thread] = 1;
+    timeout_armed[thread] = !dropped[thread];
     if (reader && position > 0 && node_reader[queue[lock][position-1]]) begin
       node_run[thread] = node_run[queue[lock][position-1]];
     end else begin
@@ -860,7 +907,7 @@ class sync_model;
     bit holds;
     if (thread >= num_nodes()) return SyncErrBadThread;
     if (lock >= int'(cfg.num_locks)) return SyncErrBadIndex;
-    if (waiting[thread] || (!command.peer && peer_busy[thread])) return SyncErrThreadWaiting;
+    if (waiting[thread] || (!command.peer && is_peer_busy(thread))) return SyncErrThreadWaiting;
     if (command.kind inside {SyncAcquire, SyncRelease} && mode == LockCondition)
       return SyncErrWrongMode;
     if (sync_command::on_condition(command.kind) && mode != LockCondition) return SyncErrWrongMode;
@@ -890,6 +937,10 @@ class sync_model;
     end
     if (command.revoke) begin
       run_revoke(command);
+      return;
+    end
+    if (command.forward) begin
+      run_forward(command);
       return;
     end
     command.done = 1;
@@ -1027,20 +1078,110 @@ class sync_model;
       command.result = write_value[command.thread];
   endfunction
 
+  // BIT-15 COMMANDS AT THE REQUESTER
+
+  function int entries_in_use();
+    int used = 0;
+    for (int index = 0; index < entry_holders.size(); index++) begin
+      if (entry_holders[index].entry_free <= now) begin
+        entry_holders.delete(index);
+        index--;
+      end else begin
+        used++;
+      end
+    end
+    return used;
+  endfunction
+
+  // Only the second WAIT cycle, the requeue, the revocation and the forward table hold a bit-15
+  // command. An open bit-15 status read may hold an entry that the ports do not show.
+  function int forward_hold(sync_command command, output string reason);
+    int used = entries_in_use();
+    reason = "";
+    if (s1_wait_first) reason = "second WAIT cycle";
+    else if (requeue_now != null) reason = "requeue";
+    else if (revoke_now != null || revoke_shown) reason = "revoke";
+    else if (used >= int'(cfg.fwd_depth)) reason = "forward table";
+    if (reason != "") return 1;
+    reason = "forward table and an open read";
+    if (open_reads != 0 && used + open_reads >= int'(cfg.fwd_depth)) return 2;
+    return 0;
+  endfunction
+
+  function void run_forward(sync_command command);
+    int thread = command.thread;
+    bfa_sync_error_e error = SyncErrNone;
+    command.s1_time = now;
+    commands++;
+    if (thread >= int'(cfg.num_threads)) error = SyncErrBadThread;
+    else if (waiting[thread] || is_peer_busy(thread)) error = SyncErrThreadWaiting;
+    else if (!link_up) error = SyncErrPeerDown;
+    if (error != SyncErrNone) begin
+      command.done = 1;
+      command.done_time = now;
+      command.entry_free = now + 1;
+      reject(command, error);
+      count_outcome("bit-15 command rejected at the requester");
+      trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
+      return;
+    end
+    command.expected_resp = RespOkay;
+    command.outcome = "forwarded";
+    forwarded_out.push_back(command);
+    if (command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait}) begin
+      peer_busy[thread] = 1;
+      peer_set_from[thread] = now + 1;
+      peer_clear_from[thread] = '1;
+    end
+    count_outcome("forwarded");
+    trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
+  endfunction
+
   // REVOCATIONS
   // A revocation ranks below the requeue slot and ahead of the sync lane, and waits at S0 for
   // the holds that a RELEASE obeys and for a move in progress
 
-  function void take_revoke();
-    revoke_now = null;
-    if (revokes.size() == 0 || requeue_now != null || s1_wait_first || s1_move_start) return;
-    if (walker_count >= int'(cfg.num_walkers) - 1 || move_visits_now != 0) begin
-      race("revoke_held_at_s0");
+  // The slot's cycles are not predicted: each acceptance comes from the observation point and
+  // is checked for its order and its holds
+  bit revoke_shown;  // the slot presents a revocation in this cycle
+
+  function void take_revoke(const ref sync_sample_t sample);
+    string reason = "";
+    revoke_now   = null;
+    revoke_shown = sample.revoke_valid;
+    if (!(sample.revoke_valid && sample.revoke_ready)) return;
+    if (revokes.size() == 0) begin
+      bfa_report::fail($sformatf(
+                       "revocation of lock %0d by node %0d at %0d, none due",
+                       sample.revoke_lock,
+                       sample.revoke_node,
+                       now
+                       ));
       return;
     end
+    if (revokes[0].index != sample.revoke_lock || revokes[0].thread != sample.revoke_node)
+      bfa_report::fail($sformatf(
+                       "revocation of lock %0d by node %0d at %0d, expected lock %0d by node %0d",
+                       sample.revoke_lock,
+                       sample.revoke_node,
+                       now,
+                       revokes[0].index,
+                       revokes[0].thread
+                       ));
+    if (requeue_now != null) reason = "requeue";
+    else if (s1_wait_first) reason = "second WAIT cycle";
+    else if (walker_count >= int'(cfg.num_walkers) - 1) reason = "walkers";
+    if (reason != "")
+      bfa_report::fail($sformatf(
+                       "revocation of lock %0d accepted at %0d, but it must be held (%s)",
+                       sample.revoke_lock,
+                       now,
+                       reason
+                       ));
     revoke_now = revokes.pop_front();
     revoke_now.accepted = 1;
     revoke_now.accept_time = now;
+    race("peer_hold_revoked");
   endfunction
 
   // Gives up a peer thread's hold as its RELEASE would, leaving the status word to the clean-up
@@ -1056,40 +1197,43 @@ class sync_model;
       holder[lock] = -1;
       if (queue[lock].size() != 0) start_walk(lock, command.accept_time, 0);
     end else begin
-      bfa_report::fail($sformatf("model: revocation of lock %0d, which node %0d does not hold", lock,
-                                 thread));
+      bfa_report::fail(
+          $sformatf("model: revocation of lock %0d, which node %0d does not hold", lock, thread));
     end
-    command.outcome = choose(walking[lock] && walk_start[lock] == now, "revoked, hand-off started",
-                             "revoked");
+    command.outcome =
+        choose(walking[lock] && walk_start[lock] == now, "revoked, hand-off started", "revoked");
     count_outcome(command.outcome);
-    race("peer_hold_revoked");
     trace($sformatf("S1 revocation of lock %0d from node %0d: %s", lock, thread, command.outcome));
   endfunction
 
-  // Every node of the peer die counts as expired from now on and sends no wake, and every hold
-  // of a peer thread is queued for revocation in lock order
+  // Every node of the peer die counts as expired from the next cycle on, and no wake or timeout
+  // writes its status word
   function void drop_peer_nodes();
     for (int node = int'(cfg.num_threads); node < num_nodes(); node++) begin
       dropped[node] = 1;
       timeout_armed[node] = 0;
-      waiting[node] = 0;
       for (int index = 0; index < plan.size(); index++) begin
         if (plan[index].thread != node || plan[index].remote) continue;
         plan.delete(index);
         index--;
       end
     end
+  endfunction
+
+  // Holds of peer nodes in increasing lock order, and the readers of one lock in node order
+  function void queue_revocations();
+    revokes.delete();
     for (int lock = 0; lock < int'(cfg.num_locks); lock++) begin
       for (int node = int'(cfg.num_threads); node < num_nodes(); node++) begin
         if (holder[lock] != node && !readers[lock][node]) continue;
         begin
           sync_command revocation = new();
           revocation.revoke = 1;
-          revocation.peer = 1;
-          revocation.port = -1;
+          revocation.peer   = 1;
+          revocation.port   = -1;
           revocation.thread = node;
-          revocation.kind = SyncRelease;
-          revocation.index = lock;
+          revocation.kind   = SyncRelease;
+          revocation.index  = lock;
           revokes.push_back(revocation);
         end
       end
@@ -1099,6 +1243,9 @@ class sync_model;
   // Clean-up finished: no peer node linked and no hold of a peer thread left
   function bit peer_clean();
     if (revokes.size() != 0 || revoke_now != null || (s1_cmd != null && s1_cmd.revoke)) return 0;
+    foreach (requeue[index]) if (requeue[index].thread >= int'(cfg.num_threads)) return 0;
+    if (requeue_now != null && requeue_now.thread >= int'(cfg.num_threads)) return 0;
+    if (s1_cmd != null && s1_cmd.moved && s1_cmd.thread >= int'(cfg.num_threads)) return 0;
     for (int node = int'(cfg.num_threads); node < num_nodes(); node++) if (linked[node]) return 0;
     for (int lock = 0; lock < int'(cfg.num_locks); lock++) begin
       if (holder[lock] >= int'(cfg.num_threads)) return 0;
@@ -1222,10 +1369,11 @@ class sync_model;
 
   function int lock_hold(sync_command command, output string reason);
     bfa_sync_kind_e kind = command.kind;
+    if (command.forward) return forward_hold(command, reason);
     reason = "";
     if (s1_wait_first) reason = "second WAIT cycle";
     else if (requeue_now != null) reason = "requeue";
-    else if (revoke_now != null) reason = "revoke";
+    else if (revoke_now != null || revoke_shown) reason = "revoke";
     else if (kind == SyncWait && command.presented_at == now) reason = "mutex read";
     else if (kind != SyncAcquire && kind != SyncAcquireShared && walker_count >= int'(cfg.num_walkers) - 1)
       reason = "walkers";
@@ -1254,7 +1402,7 @@ class sync_model;
   function int arrive_hold(sync_command command, output string reason);
     reason = "";
     if (requeue_now != null) reason = "requeue";
-    else if (revoke_now != null) reason = "revoke";
+    else if (revoke_now != null || revoke_shown) reason = "revoke";
     else if (command.thread == s1_acquirer) reason = "own acquire in S1";
     else if (command.thread == s1_waiter) reason = "own WAIT";
     return int'(reason != "");
@@ -1264,7 +1412,7 @@ class sync_model;
     int barrier = command.index;
     if (command.thread >= int'(cfg.num_threads)) return SyncErrBadThread;
     if (barrier >= int'(cfg.num_barriers)) return SyncErrBadIndex;
-    if (waiting[command.thread] || peer_busy[command.thread]) return SyncErrThreadWaiting;
+    if (waiting[command.thread] || is_peer_busy(command.thread)) return SyncErrThreadWaiting;
     if (!bar_enable[barrier]) return SyncErrBarrierDisabled;
     if (command.sense != bar_sense[barrier] || bar_pending[barrier][command.sense])
       return SyncErrBarrierSense;
@@ -1341,7 +1489,8 @@ class sync_model;
   function bit same_command(sync_command command, bfa_sync_cmd_t seen);
     bit peer = from_link(seen);
     int node = int'(seen.thread) + (peer ? int'(cfg.num_threads) : 0);
-    bit same = node == command.thread && peer == command.peer && seen.kind == command.kind && int'(seen.index) == command.index &&
+    bit forward = cfg.peer_threads != 0 && seen.forward === 1'b1;
+    bit same = node == command.thread && peer == command.peer && forward == command.forward && seen.kind == command.kind && int'(seen.index) == command.index &&
         seen.stamp == StampWidth'(command.data_time + 1 - reset_end);
     if (command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})
       same &= seen.deadline == command.deadline;
@@ -1352,6 +1501,7 @@ class sync_model;
 
   function sync_command find_presented(bfa_sync_cmd_t seen);
     int port = from_link(seen) ? int'(LinkSource) : int'(seen.tag.port);
+    if (from_link(seen) && link_flush) return lane_out != null && lane_out.peer ? lane_out : null;
     if (port_cmds[port].size() == 0) begin
       bfa_report::fail($sformatf(
                        "sync lane presented thread %0d %s %0d from port %0d, which has no command waiting",
@@ -1389,6 +1539,7 @@ class sync_model;
         end
       end
       if (head == null) continue;
+      if (port == int'(LinkSource) && link_flush) continue;
       present = head.data_time + 1;
       if (port_ready[port] > present) present = port_ready[port];
       if (present > now) continue;
@@ -1411,6 +1562,10 @@ class sync_model;
     end
     finished.push_back(command);
     if (keep_log) accepted_log.push_back(command);
+    if (command.forward) begin
+      entry_holders.push_back(command);
+      return;
+    end
     if (command.index < int'(cfg.num_locks)) command.mode = lock_mode[command.index];
     if (command.kind == SyncWait && command.mutex >= 0)
       command.mutex_mode = lock_mode[command.mutex];
@@ -1435,6 +1590,21 @@ class sync_model;
     end else if (sample.barrier_valid) begin
       presented = find_presented(sample.barrier_cmd);
       ready = sample.barrier_ready;
+    end
+
+    // A forwarded command at S0 in the first cycle of a home clean-up is removed without acceptance
+    if (link_flush && sample.lock_valid && sample.lock_ready && from_link(sample.lock_cmd))
+      bfa_report::fail($sformatf(
+                       "forwarded command of node %0d accepted at %0d with the peer-down flag set",
+                       int'(sample.lock_cmd.thread) + int'(cfg.num_threads),
+                       now
+                       ));
+    if (link_flush && lane_out != null && lane_out.peer) begin
+      lane_out.outcome = "dropped by the peer's loss";
+      lane_out.in_lane = 0;
+      lane_out = null;
+      if (presented != null && presented.peer) presented = null;
+      race("forwarded command dropped at S0");
     end
 
     // Lane order
@@ -1480,7 +1650,8 @@ class sync_model;
     end
     held_arrive = (presented != null && !to_lock && !ready) ? presented.index : -1;
     if (presented != null) begin
-      if (to_lock && own_node_hold(presented) != 0) preferred = presented.thread;
+      if (to_lock && !presented.forward && own_node_hold(presented) != 0)
+        preferred = presented.thread;
       if (hold == 1 && ready) begin
         bfa_report::fail(
             $sformatf(
@@ -1619,8 +1790,8 @@ class sync_model;
 
   // Clearing writes that take effect at the end of this cycle. Errors still on their way may
   // have arrived before or after them.
-  function void clear_sticky(bit [4:0] mask);
-    trace($sformatf("ErrStatus %05b cleared", mask));
+  function void clear_sticky(bit [5:0] mask);
+    trace($sformatf("ErrStatus %06b cleared", mask));
     err_sticky &= ~mask;
     sticky_unsure &= ~mask;
     foreach (error_log[index])
@@ -1680,6 +1851,11 @@ class sync_model;
     merge_options();
   endfunction
 
+  // The PEER class exists only on a dual die
+  function bit [5:0] class_mask();
+    return cfg.peer_threads != 0 ? 6'h3F : 6'h1F;
+  endfunction
+
   function bit irq_known();
     return (sticky_unsure & err_enable) == 0;
   endfunction
@@ -1691,16 +1867,16 @@ class sync_model;
     string expected = "";
     case (addr)
       RegErrStatus: begin
-        matched  = (seen[4:0] & ~sticky_unsure) == (err_sticky & ~sticky_unsure) && seen[31:5] == 0;
-        expected = $sformatf("%05b with %05b either way", err_sticky, sticky_unsure);
+        matched  = (seen[5:0] & ~sticky_unsure) == (err_sticky & ~sticky_unsure) && seen[31:6] == 0;
+        expected = $sformatf("%06b with %06b either way", err_sticky, sticky_unsure);
         if (matched && narrow) begin
-          err_sticky = seen[4:0];
+          err_sticky = seen[5:0];
           sticky_unsure = '0;
         end
       end
       RegErrEnable: begin
-        matched  = seen == {27'b0, err_enable};
-        expected = $sformatf("%08h", {27'b0, err_enable});
+        matched  = seen == {26'b0, err_enable};
+        expected = $sformatf("%08h", {26'b0, err_enable});
       end
       RegErrCount: begin
         matched = longint'(seen) >= count_low && longint'(seen) <= count_high;
@@ -1743,9 +1919,9 @@ class sync_model;
   bit apb_error_read;
 
   // Error registers as the read sampled them
-  bit [4:0] snap_sticky;
-  bit [4:0] snap_unsure;
-  bit [4:0] snap_enable;
+  bit [5:0] snap_sticky;
+  bit [5:0] snap_unsure;
+  bit [5:0] snap_enable;
   longint unsigned snap_count_low;
   longint unsigned snap_count_high;
   sync_record_option snap_options[$];
@@ -1816,9 +1992,9 @@ class sync_model;
   // Checks a read of an error register against the state it sampled. The model narrows down
   // to the value seen unless an error has come since.
   function void error_read_done(bit [15:0] addr, bit [31:0] seen, string what);
-    bit [4:0] live_sticky = err_sticky;
-    bit [4:0] live_unsure = sticky_unsure;
-    bit [4:0] live_enable = err_enable;
+    bit [5:0] live_sticky = err_sticky;
+    bit [5:0] live_unsure = sticky_unsure;
+    bit [5:0] live_enable = err_enable;
     longint unsigned live_low = count_low;
     longint unsigned live_high = count_high;
     sync_record_option live_options[$] = record_options;
@@ -1970,9 +2146,9 @@ class sync_model;
     case (kind)
       2: begin
         case (req.paddr)
-          RegErrStatus: clear_sticky(data[4:0]);
+          RegErrStatus: clear_sticky(data[5:0]);
           RegErrInfo: if (data[31]) clear_record();
-          RegErrEnable: err_enable = data[4:0];
+          RegErrEnable: err_enable = data[5:0] & class_mask();
           RegErrCount: clear_count();
           default: ;
         endcase
@@ -2098,6 +2274,7 @@ class sync_model;
     s1_moved = 0;
     s1_acquirer = -1;
     s1_waiter = -1;
+    s1_peer = 0;
     foreach (linked[thread]) linked_at_start[thread] = linked[thread];
 
     settle_statuses();
@@ -2119,13 +2296,21 @@ class sync_model;
     if (wait_second != null) begin
       sync_command command = wait_second;
       wait_second = null;
+      s1_peer = command.peer;
       s1_lock = command.index;
       s1_work_lock = command.index;
       s1_waiter = command.thread;
       run_wait_queue(command);
+    end else if (s1_cmd != null && s1_cmd.forward) begin
+      sync_command command = s1_cmd;
+      s1_cmd = null;
+      if (command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})
+        s1_acquirer = command.thread;
+      run_s1(command);
     end else if (s1_cmd != null) begin
       sync_command command = s1_cmd;
       s1_cmd = null;
+      s1_peer = command.peer && !command.revoke;
       s1_lock = command.index;
       // The first S1 cycle of a WAIT works on the mutex
       s1_work_lock = command.kind == SyncWait && !command.moved ? command.mutex : command.index;
@@ -2145,12 +2330,16 @@ class sync_model;
     if (walker_count >= 3 && (s1_move_start || s1_wait_first)) race("walkers_counted_with_move");
     requeue_now = null;
     if (requeue.size() != 0 && requeue[0].take_time == now) requeue_now = requeue.pop_front();
-    take_revoke();
+    take_revoke(sample);
     if ((setup || first_access) && sample.apb_req.pwrite) begin
       if (predict_lane)
         apb_lock_snapshot(sample.apb_req, lane_out != null && lane_out.kind != SyncArrive,
                           lane_out != null ? lane_out.index : 0);
-      else apb_lock_snapshot(sample.apb_req, sample.lock_valid, int'(sample.lock_cmd.index));
+      else
+        apb_lock_snapshot(
+            sample.apb_req,
+            sample.lock_valid && !(cfg.peer_threads != 0 && sample.lock_cmd.forward === 1'b1),
+            int'(sample.lock_cmd.index));
     end
 
     lane_cycle(sample);

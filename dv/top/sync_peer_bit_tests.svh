@@ -68,8 +68,9 @@ class sync_peer_bit_refused extends sync_test;
 
     // From threads with no command yet, whose words read RESET
     foreach (kinds[index]) begin
-      int target = kinds[index] == SyncArrive ? Barrier :
-          sync_command::on_condition(kinds[index]) ? Condition : Lock;
+      int target = kinds[index] == SyncArrive ? Barrier : sync_command::on_condition(
+          kinds[index]
+      ) ? Condition : Lock;
       refused_command(10 + index, kinds[index], target);
       peer_bit_read(10 + index, value);
       bfa_report::check(value.state == StatusReset, $sformatf(
@@ -106,8 +107,9 @@ class sync_peer_bit_refused extends sync_test;
     // Refused commands from a waiting thread change nothing either
     waiter(33, Lock, 0, NoDeadline, 0, 4);
     foreach (kinds[index]) begin
-      int target = kinds[index] == SyncArrive ? Barrier :
-          sync_command::on_condition(kinds[index]) ? Condition : Lock;
+      int target = kinds[index] == SyncArrive ? Barrier : sync_command::on_condition(
+          kinds[index]
+      ) ? Condition : Lock;
       refused_command(33, kinds[index], target);
     end
     release_thread(30);

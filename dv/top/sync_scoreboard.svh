@@ -31,8 +31,8 @@ class sync_scoreboard;
     longint delay = longint'(seen - wake.origin);
     longint expected = longint'(wake.skips) + (wake.by_unlinker ? 3 : wake.by_move ? 6 : 4) +
         longint'(wake.link_delay);
-    string  origin = choose(wake.by_unlinker, "unlinker", choose(wake.by_move, "move", "release"));
-    string  key = $sformatf("%s k=%0d delay=%0d", origin, wake.skips, delay);
+    string origin = choose(wake.by_unlinker, "unlinker", choose(wake.by_move, "move", "release"));
+    string key = $sformatf("%s k=%0d delay=%0d", origin, wake.skips, delay);
     bfa_report::note($sformatf(
                      "hand-off on lock %0d to thread %0d: %s at %0d, wake at %0d, k=%0d, delay %0d",
                      wake.lock,
@@ -78,7 +78,7 @@ class sync_scoreboard;
     if ($countones(seen) > most_woken) most_woken = $countones(seen);
 
     // Late wakes show up first, so their delay is measured
-    extra = seen & ~model.expected_wake[127:0] & ~model.tolerated_wake;
+    extra = seen & ~model.expected_wake[127:0];
     for (int index = 0; index < late.size(); index++) begin
       sync_wake wake = late[index];
       if (extra[wake.thread]) begin

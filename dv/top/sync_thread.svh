@@ -60,7 +60,8 @@ class sync_thread;
   endtask
 
   task automatic command(bfa_sync_kind_e kind, int index, sync_time_t deadline, bit [1:0] level,
-                         bit sense_value, output bit [1:0] resp, output bit lost, input bit peer = 0);
+                         bit sense_value, output bit [1:0] resp, output bit lost,
+                         input bit peer = 0);
     bfa_axi_txn txn = command_txn(kind, index, deadline, level, sense_value, peer);
     send(txn, lost);
     resp = txn.bresp;

@@ -176,6 +176,10 @@ module tb_top;
   assign sync_bus.barrier_ready = dut.u_barrier.cmd_ready_o;
   assign sync_bus.barrier_cmd = dut.u_barrier.cmd_i;
 `endif
+  assign sync_bus.revoke_valid = 1'b0;
+  assign sync_bus.revoke_ready = 1'b0;
+  assign sync_bus.revoke_lock  = '0;
+  assign sync_bus.revoke_node  = '0;
 
   bfa_tb_checker protocol_checker (
       .clk_i          (clk),
