@@ -168,6 +168,34 @@ Mutants
   mutants`` runs. The proofs start registers without a reset at zero in both designs, rather
   than at arbitrary equal values, and run at the formal sizes.
 
+Lock forwarding between two dies
+--------------------------------
+
+The dual-die tests run two tops at ``BfaDualDieCfg``. Until the link unit is built, every one of
+them stops at the link checks, and the Verilator build stops at the undriven link ports.
+
+- The lock engine has no revoke-slot observation point yet (``u_lock_engine.revoke_valid``,
+  ``revoke_ready`` and ``revoke``), so ``tb_dual`` ties the probe's revocation inputs low. A home
+  clean-up with a peer hold to revoke then fails the check that its next revocation is accepted
+  within ``num_locks`` cycles, until the probe is connected.
+
+- ``dual_smoke`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_smoke_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_handoff_chain`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_handoff_chain_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_timeout_peer`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_timeout_peer_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_one_wait`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_one_wait_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_arrive_refused`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_lf01`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_lf02`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_lf03`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_lf04`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_lf05`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_random`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_random_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+
 Testbench
 ---------
 

@@ -667,6 +667,133 @@ We checked that the test fails on planted faults, each in a copy of the reposito
 
 No fault was planted in the RTL, because the test was written without reading it.
 
+Lock forwarding between two dies
+================================
+
+The dual-die bench (``dv/dual``, top ``tb_dual``) runs two ``bfa_top`` instances at
+``BfaDualDieCfg``. Each die has its own clock, in phase with the other, its own reset, its own
+four AXI managers and home model, and its own APB driver, and both see one timebase. Each die
+keeps the whole single-die environment, so its memory model, sync model and scoreboard run as in
+``tb_top``. The dual-die tests fail today because the link unit is not built (see the known
+issues).
+
+The die-to-die adapter is a bench module. Each direction is in order with the latency L given
+by ``+link_latency`` (3 unless set), fwd req and fwd rsp carry seeded random backpressure toward
+the sender, and fwd wake and the two levels cross after L cycles without backpressure. While
+either side's alive is low the adapter drops every message and wake in flight. Tests can also
+hold one side's fwd req or fwd rsp ready low.
+
+Link checks
+-----------
+
+``dual_link_checker`` is bound to each die's link ports.
+
+.. list-table:: Link checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Fails when
+   * - ``link_known_a``
+     - a link output is unknown out of reset
+   * - ``link_quiet_in_reset_a``
+     - a valid, ready or level output is not low in reset
+   * - ``link_ready_alive_a``
+     - ready is high without alive
+   * - ``req_held_a``, ``rsp_held_a``
+     - an offered message is dropped or changes before its handshake while both readies are
+       high, which is when the specification lets the sender withdraw it
+   * - ``link_takes_all_a``
+     - fwd req or fwd rsp ready is low after the first cycle out of reset
+   * - ``req_tag_a``
+     - a tag is at or above F
+   * - ``requester_credit_a``
+     - more than F messages are open at the requester
+   * - ``answer_fifo_a``, ``answer_without_command_a``
+     - the home owes more than F answers, or sends one that nothing asked for
+
+Package model
+-------------
+
+The package model (``dv/dual/dual_model.svh``) sits on top of the two sync models. Each die's
+sync model holds both node sets, with node ``num_threads + t`` for peer thread t, and runs the
+fifth source of the sync lane, the bit-15 commands at the requester's S0 and S1, the forward
+table, the peer-busy bits, the peer-node drop and the revocations. The package model takes the
+link handshakes and levels from the ports and does the rest:
+
+- it matches each fwd req to the command that the requester's S1 passed on, in S1 order, and
+  each message taken at the home to the one in flight, and enters forwarded commands into the
+  home's lane with stamp h + 1,
+- it checks each answer against the status word and error that the home's S1 gave, and makes
+  the requester's done and B follow the answer,
+- it checks ``fwd_wake_o`` of each home in every cycle, one cycle after the local wake of each
+  peer node, and expects the requester's ``wake_o`` one cycle after ``fwd_wake_i``, which
+  together give L + 2 after the local cycle,
+- it checks ``link_alive_o`` and ``link_ready_o`` in every cycle, keeps the link-up state of each
+  die, and runs both clean-ups from the fall of the peer's alive: the SLVERR answers and the
+  wakes of peer-busy threads in f + 2 at the requester, and the flag, the intake and answer flush,
+  the node drop, the RESET words at g, the revocations and the end e at the home.
+
+The revocations are taken from the revoke-slot observation point, whose cycles the
+specification does not predict. The model checks their order and holds, and fails a clean-up
+whose next revocation is not accepted within ``num_locks`` cycles.
+
+Tests
+-----
+
+.. list-table:: Dual-die tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus
+   * - ``dual_smoke``
+     - A bit-15 ACQUIRE granted at once, the word read through bit 15 and over the home's APB,
+       and its RELEASE, in both directions
+   * - ``dual_handoff_chain``
+     - FIFO and priority hand-off chains and a reader run with members of both dies, every wake
+       at its exact cycle
+   * - ``dual_timeout_peer``
+     - One peer waiter timing out at D + 2 + L + 2, then all 128 threads of die A timing out
+       together at die B
+   * - ``dual_one_wait``
+     - A peer-busy thread refused locally, at the barrier unit and for a second bit-15 command,
+       and a locally waiting thread refused for bit-15 commands, in both directions
+   * - ``dual_arrive_refused``
+     - ARRIVE with bit 15 refused as a malformed write, with both barriers left as they were
+   * - ``dual_lf01``
+     - Review case LF-01: bit-15 ACQUIREs granted at once, queued and refused at once, each
+       followed by a local and a bit-15 command, and a WAITING answer held on fwd rsp until after
+       its peer wake
+   * - ``dual_lf02``
+     - Review case LF-02: requester resets at eight offsets while its forwarded commands meet a
+       release and a walk at the home, with a revoked hold
+   * - ``dual_lf03``
+     - Review case LF-03: resets shorter than L and back-to-back resets of each side under
+       memory traffic, then forwarding both ways
+   * - ``dual_lf04``
+     - Review case LF-04: fwd rsp held low for 400 cycles with twelve bit-15 commands waiting
+       for eight entries, while local hand-offs at the same home run
+   * - ``dual_lf05``
+     - Review case LF-05: a requester reset during a BROADCAST over waiters of both dies, with
+       peer holds to revoke
+   * - ``dual_random``
+     - 48 threads of both dies working on the locks of both homes (FIFO, priority and
+       reader-writer) with memory traffic on all eight ports and random link backpressure
+
+``dual_smoke``, ``dual_handoff_chain``, ``dual_timeout_peer``, ``dual_one_wait`` and
+``dual_random`` run at L = 3 and again at L = 9 (the ``_l9`` entries). ``dual_lf02`` and
+``dual_lf03`` run at L = 9, so that resets shorter than L are reached, and the others at L = 3.
+
+What is weak
+------------
+
+- The bench has not yet run against a link unit, so faults of its own may remain. With the link
+  outputs forced low it ran local hand-offs, a timeout, memory traffic on all eight ports and a
+  reset of one die at ``BfaDualDieCfg`` to a pass, and no bit-15 work.
+- ``dual_lf05`` does not arrange for every walker to be busy when the revocations meet the
+  requeues.
+
 Mutants
 =======
 

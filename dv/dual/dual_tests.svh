@@ -1,0 +1,811 @@
+virtual class dual_test;
+  localparam int DieA = 0;
+  localparam int DieB = 1;
+
+  int unsigned min_checks = 1;
+  dual_env env;
+  sync_env sync[2];
+  int running;
+  int order[$];  // threads in grant order, as die * 1000 + thread
+
+  virtual task run(dual_env harness);
+    env = harness;
+    sync[0] = env.sync[0];
+    sync[1] = env.sync[1];
+    env.start();
+    env.wait_link_up();
+    body();
+    while (running != 0) @(posedge env.link.clk);
+    env.finish();
+  endtask
+
+  pure virtual task body();
+
+  // TIMING
+
+  function sync_time_t now();
+    return sync[0].timebase();
+  endfunction
+
+  task automatic wait_cycles(int cycles);
+    repeat (cycles) @(posedge env.link.clk);
+  endtask
+
+  // Node of a thread at a home: own threads first, then the peer's
+  function int node(int home, int die, int thread);
+    return home == die ? thread : int'(BfaDualDieCfg.num_threads) + thread;
+  endfunction
+
+  task automatic wait_queued(int home, int die, int thread);
+    int waited = 0;
+    int number = node(home, die, thread);
+    while (!sync[home].model.linked[number] && waited < 2000) begin
+      @(posedge env.link.clk);
+      waited++;
+    end
+    bfa_report::check(sync[home].model.linked[number], $sformatf(
+                      "die %0d thread %0d never queued at die %0d", die, thread, home));
+  endtask
+
+  // COMMANDS
+  // A command for a lock of `home`, sent with bit 15 when the home is the other die
+
+  task automatic command(int die, int thread, int home, bfa_sync_kind_e kind, int index,
+                         output bit [1:0] resp, input sync_time_t deadline = NoDeadline,
+                         input bit [1:0] level = 0);
+    bit lost;
+    sync[die].threads[thread].command(kind, index, deadline, level, 0, resp, lost, home != die);
+    if (lost) resp = 2'bxx;
+  endtask
+
+  task automatic expect_command(int die, int thread, int home, bfa_sync_kind_e kind, int index,
+                                bit [1:0] expected, input sync_time_t deadline = NoDeadline,
+                                input bit [1:0] level = 0);
+    bit [1:0] resp;
+    command(die, thread, home, kind, index, resp, deadline, level);
+    bfa_report::check(resp === expected, $sformatf(
+                      "die %0d thread %0d %s %0d at die %0d: BRESP %0d, expected %0d",
+                      die,
+                      thread,
+                      kind.name(),
+                      index,
+                      home,
+                      resp,
+                      expected
+                      ));
+  endtask
+
+  task automatic read_status(int die, int thread, int home, output bfa_status_t value);
+    bit lost;
+    sync[die].threads[thread].read_status(value, lost, home != die);
+  endtask
+
+  // Acquires and sleeps through WAITING, as a thread does, and returns the outcome
+  task automatic acquire(int die, int thread, int home, int lock, output bfa_status_t value,
+                         input bit shared = 0, input sync_time_t deadline = NoDeadline,
+                         input bit [1:0] level = 0);
+    bit [1:0] resp;
+    sync_thread worker = sync[die].threads[thread];
+    worker.busy = 1;
+    worker.clear_wake_pending();
+    command(die, thread, home, shared ? SyncAcquireShared : SyncAcquire, lock, resp, deadline,
+            level);
+    read_status(die, thread, home, value);
+    if (value.state == StatusWaiting) begin
+      worker.sleep();
+      read_status(die, thread, home, value);
+    end
+    worker.busy = 0;
+  endtask
+
+  task automatic expect_acquire(int die, int thread, int home, int lock, bfa_status_state_e state,
+                                input bit shared = 0, input sync_time_t deadline = NoDeadline,
+                                input bit [1:0] level = 0);
+    bfa_status_t value;
+    acquire(die, thread, home, lock, value, shared, deadline, level);
+    bfa_report::check(value.state == state && int'(value.index) == lock, $sformatf(
+                      "die %0d thread %0d acquire of lock %0d at die %0d: %s, expected %s",
+                      die,
+                      thread,
+                      lock,
+                      home,
+                      sync_model::status_text(
+                          value
+                      ),
+                      state.name()
+                      ));
+  endtask
+
+  task automatic unlock(int die, int thread, int home, int lock);
+    expect_command(die, thread, home, SyncRelease, lock, RespOkay);
+  endtask
+
+  // Waits in the background for a lock, holds it for `hold` cycles and releases it
+  task automatic contender(int die, int thread, int home, int lock, bit shared = 0,
+                           bit [1:0] level = 0, int hold = 3, sync_time_t deadline = NoDeadline);
+    running++;
+    fork
+      begin
+        bfa_status_t value;
+        acquire(die, thread, home, lock, value, shared, deadline, level);
+        if (value.state == StatusGranted) begin
+          order.push_back(die * 1000 + thread);
+          wait_cycles(hold);
+          unlock(die, thread, home, lock);
+        end
+        running--;
+      end
+    join_none
+  endtask
+
+  task automatic expect_order(string what, int expected[$]);
+    string seen = "";
+    string wanted = "";
+    while (running != 0) @(posedge env.link.clk);
+    foreach (order[index]) seen = {seen, $sformatf(" %0d", order[index])};
+    foreach (expected[index]) wanted = {wanted, $sformatf(" %0d", expected[index])};
+    bfa_report::check(seen == wanted, $sformatf("%s: grant order%s, expected%s", what, seen, wanted
+                      ));
+    order.delete();
+  endtask
+
+  task automatic set_lock_mode(int home, int lock, bfa_lock_mode_e mode, int mutex = 0,
+                               int initial_count = 0);
+    sync[home].set_lock_mode(lock, mode, mutex, initial_count);
+  endtask
+
+  // Reads a status word of the home over its own APB, which the home's model checks
+  task automatic read_peer_status_reg(int home, int thread);
+    bit [31:0] data;
+    bit error;
+    sync[home].apb_read(16'(RegPeerStatusBase + 4 * thread), data, error);
+    bfa_report::check(!error, $sformatf("die %0d: PeerStatus %0d read refused", home, thread));
+  endtask
+
+  // MEMORY TRAFFIC ON ALL EIGHT PORTS
+
+  bit traffic_stop;
+  int traffic_running;
+
+  task automatic start_traffic(int gap_max = 4, int depth = 4);
+    traffic_stop = 0;
+    for (int die = 0; die < 2; die++) begin
+      for (int port = 0; port < 4; port++) begin
+        bfa_traffic traffic = new(env.die[die].model, 12, 120);
+        bfa_axi_manager manager = env.die[die].axi[port];
+        traffic.gap_max = gap_max;
+        traffic.refused_weight = 0;
+        traffic_running++;
+        fork
+          begin
+            while (!traffic_stop) begin
+              bfa_axi_txn txn = traffic.next();
+              while (manager.outstanding() >= depth) @(posedge manager.vif.clk);
+              manager.send(txn);
+            end
+            traffic_running--;
+          end
+        join_none
+      end
+    end
+  endtask
+
+  task automatic stop_traffic();
+    traffic_stop = 1;
+    while (traffic_running != 0) @(posedge env.link.clk);
+  endtask
+
+  // RESETS
+
+  task automatic reset_die(int die, int cycles);
+    env.die[die].assert_reset();
+    env.die[die].release_reset(cycles);
+  endtask
+endclass
+
+// A peer ACQUIRE granted at once, its status read through bit 15 and over the home's APB, and
+// its RELEASE, in both directions
+class dual_smoke extends dual_test;
+  function new();
+    min_checks = 40;
+  endfunction
+
+  virtual task body();
+    for (int die = 0; die < 2; die++) begin
+      int home = 1 - die;
+      int thread = 5 + die;
+      int lock = 7;
+      bfa_status_t value;
+      expect_command(die, thread, home, SyncAcquire, lock, RespOkay);
+      read_status(die, thread, home, value);
+      bfa_report::check(value.state == StatusGranted && int'(value.index) == lock, $sformatf(
+                        "die %0d thread %0d reads %s at the peer, expected GRANTED lock %0d",
+                        die,
+                        thread,
+                        sync_model::status_text(
+                            value
+                        ),
+                        lock
+                        ));
+      read_peer_status_reg(home, thread);
+      read_status(die, thread, die, value);
+      bfa_report::check(value.state == StatusReset, $sformatf(
+                        "die %0d thread %0d own word %s after a peer command, expected RESET",
+                        die,
+                        thread,
+                        sync_model::status_text(
+                            value
+                        )
+                        ));
+      unlock(die, thread, home, lock);
+      read_status(die, thread, home, value);
+      bfa_report::check(value.state == StatusIdle && int'(value.index) == lock, $sformatf(
+                        "die %0d thread %0d reads %s at the peer after RELEASE, expected IDLE",
+                        die,
+                        thread,
+                        sync_model::status_text(
+                            value
+                        )
+                        ));
+      read_peer_status_reg(home, thread);
+    end
+  endtask
+endclass
+
+// A FIFO hand-off chain across the dies, then a priority chain and a reader run with members of
+// both dies, every wake at its exact cycle
+class dual_handoff_chain extends dual_test;
+  function new();
+    min_checks = 80;
+  endfunction
+
+  virtual task body();
+    int fifo = 9;
+    int priority_lock = 10;
+    int reader_lock = 11;
+    for (int home = 0; home < 2; home++) begin
+      int peer = 1 - home;
+      set_lock_mode(home, priority_lock, LockPriority);
+      set_lock_mode(home, reader_lock, LockReaderWriter);
+
+      // FIFO: local holder, then peer, peer, local, peer
+      expect_acquire(home, 1, home, fifo, StatusGranted);
+      contender(peer, 2, home, fifo);
+      wait_queued(home, peer, 2);
+      contender(peer, 3, home, fifo);
+      wait_queued(home, peer, 3);
+      contender(home, 4, home, fifo);
+      wait_queued(home, home, 4);
+      contender(peer, 5, home, fifo, 0, 0, 0);
+      wait_queued(home, peer, 5);
+      unlock(home, 1, home, fifo);
+      expect_order("FIFO chain",
+                   '{peer * 1000 + 2, peer * 1000 + 3, home * 1000 + 4, peer * 1000 + 5});
+
+      // Priority: the peer's level 3 goes ahead of a local level 1
+      expect_acquire(peer, 6, home, priority_lock, StatusGranted);
+      contender(home, 7, home, priority_lock, 0, 1);
+      wait_queued(home, home, 7);
+      contender(peer, 8, home, priority_lock, 0, 3);
+      wait_queued(home, peer, 8);
+      contender(home, 9, home, priority_lock, 0, 3);
+      wait_queued(home, home, 9);
+      unlock(peer, 6, home, priority_lock);
+      expect_order("priority chain", '{peer * 1000 + 8, home * 1000 + 9, home * 1000 + 7});
+
+      // Reader run of both dies behind a peer writer, granted together
+      expect_acquire(peer, 10, home, reader_lock, StatusGranted);
+      contender(home, 11, home, reader_lock, 1, 0, 6);
+      wait_queued(home, home, 11);
+      contender(peer, 12, home, reader_lock, 1, 0, 6);
+      wait_queued(home, peer, 12);
+      contender(peer, 13, home, reader_lock, 0, 0, 2);
+      wait_queued(home, peer, 13);
+      unlock(peer, 10, home, reader_lock);
+      while (running != 0) @(posedge env.link.clk);
+      order.delete();
+    end
+  endtask
+endclass
+
+// A single peer waiter times out at D + 2 at its home and wakes at D + 2 + L + 2, and then all
+// 128 threads of one die time out together at the other
+class dual_timeout_peer extends dual_test;
+  function new();
+    min_checks = 300;
+  endfunction
+
+  virtual task body();
+    int lock = 12;
+    bfa_status_t value;
+    for (int home = 0; home < 2; home++) begin
+      int peer = 1 - home;
+      expect_acquire(home, 0, home, lock, StatusGranted);
+      expect_acquire(peer, 20, home, lock, StatusTimeout, 0, now() + 80);
+      unlock(home, 0, home, lock);
+    end
+
+    // Every thread of die A queues at die B with one deadline
+    expect_acquire(DieB, 0, DieB, lock, StatusGranted);
+    begin
+      sync_time_t deadline = now() + 3000;
+      for (int thread = 0; thread < 128; thread++) begin
+        automatic int worker = thread;
+        running++;
+        fork
+          begin
+            expect_acquire(DieA, worker, DieB, lock, StatusTimeout, 0, deadline);
+            running--;
+          end
+        join_none
+      end
+      while (running != 0) @(posedge env.link.clk);
+    end
+    unlock(DieB, 0, DieB, lock);
+  endtask
+endclass
+
+// One wait per thread across the package, in both directions: a thread waiting at the peer is
+// refused locally and for a second peer command, and one waiting locally is refused for a peer
+// command
+class dual_one_wait extends dual_test;
+  function new();
+    min_checks = 80;
+  endfunction
+
+  virtual task body();
+    int remote = 11;
+    int other_remote = 13;
+    int local_lock = 12;
+    int barrier = 3;
+    for (int die = 0; die < 2; die++) begin
+      int home = 1 - die;
+      bfa_status_t value;
+      sync[die].set_barrier(barrier, 1, 0, 1);
+
+      // Peer-busy blocks local commands and a second forward
+      expect_acquire(home, 1, home, remote, StatusGranted);
+      contender(die, 7, home, remote, 0, 0, 2);
+      wait_queued(home, die, 7);
+      wait_cycles(2 * int'(env.link.latency) + 10);
+      expect_command(die, 7, die, SyncAcquire, local_lock, RespSlverr);
+      read_status(die, 7, die, value);
+      bfa_report::check(value.state == StatusError && value.error == SyncErrThreadWaiting,
+                        $sformatf(
+                        "die %0d thread 7 own word %s after a local ACQUIRE while peer-busy",
+                        die,
+                        sync_model::status_text(
+                            value
+                        )
+                        ));
+      expect_command(die, 7, die, SyncArrive, barrier, RespSlverr);
+      expect_command(die, 7, home, SyncAcquire, other_remote, RespSlverr);
+      unlock(home, 1, home, remote);
+      while (running != 0) @(posedge env.link.clk);
+      expect_acquire(die, 7, die, local_lock, StatusGranted);
+      unlock(die, 7, die, local_lock);
+
+      // A local wait blocks a forward
+      expect_acquire(die, 2, die, local_lock, StatusGranted);
+      contender(die, 8, die, local_lock, 0, 0, 2);
+      wait_queued(die, die, 8);
+      expect_command(die, 8, home, SyncAcquire, remote, RespSlverr);
+      expect_command(die, 8, home, SyncRelease, remote, RespSlverr);
+      unlock(die, 2, die, local_lock);
+      while (running != 0) @(posedge env.link.clk);
+      expect_acquire(die, 8, home, remote, StatusGranted);
+      unlock(die, 8, home, remote);
+    end
+  endtask
+endclass
+
+// ARRIVE with bit 15 is refused at its own die, which leaves the barrier and the status word alone
+class dual_arrive_refused extends dual_test;
+  function new();
+    min_checks = 30;
+  endfunction
+
+  virtual task body();
+    int barrier = 4;
+    for (int die = 0; die < 2; die++) begin
+      bfa_status_t value;
+      sync[0].set_barrier(barrier, 1, 0, 2);
+      sync[1].set_barrier(barrier, 1, 0, 2);
+      expect_command(die, 3, 1 - die, SyncArrive, barrier, RespSlverr);
+      read_status(die, 3, die, value);
+      bfa_report::check(
+          value.state == StatusReset, $sformatf(
+          "die %0d thread 3 reads %s after ARRIVE with bit 15", die, sync_model::status_text(value)
+          ));
+      read_status(die, 3, 1 - die, value);
+      bfa_report::check(value.state == StatusReset, $sformatf(
+                        "die %0d thread 3 reads %s at the peer after ARRIVE with bit 15",
+                        die,
+                        sync_model::status_text(
+                            value
+                        )
+                        ));
+    end
+
+    // Both barriers still count from zero: two plain arrivals release each
+    for (int die = 0; die < 2; die++) begin
+      for (int thread = 3; thread < 5; thread++) begin
+        automatic int member = thread;
+        automatic int where = die;
+        running++;
+        fork
+          begin
+            bfa_status_t value;
+            bit lost;
+            sync[where].threads[member].arrive(barrier, value, lost);
+            bfa_report::check(
+                !lost && value.state == StatusReleased, $sformatf(
+                "die %0d thread %0d plain ARRIVE: %s", where, member, sync_model::status_text(value)
+                ));
+            running--;
+          end
+        join_none
+      end
+      while (running != 0) @(posedge env.link.clk);
+    end
+  endtask
+endclass
+
+// Review case LF-01: forwarded ACQUIREs granted at once, queued and refused at once, each followed
+// by a local and a forwarded command of the same thread, and a WAITING answer that comes after
+// its peer wake
+class dual_lf01 extends dual_test;
+  function new();
+    min_checks = 80;
+  endfunction
+
+  virtual task body();
+    for (int die = 0; die < 2; die++) begin
+      int home = 1 - die;
+      int remote = 30;
+      int other_remote = 31;
+      int local_lock = 32;
+      bfa_status_t value;
+
+      // Granted at once: nothing is left peer-busy
+      expect_acquire(die, 20, home, remote, StatusGranted);
+      expect_acquire(die, 20, die, local_lock, StatusGranted);
+      expect_acquire(die, 20, home, other_remote, StatusGranted);
+      unlock(die, 20, home, remote);
+      unlock(die, 20, home, other_remote);
+      unlock(die, 20, die, local_lock);
+
+      // Queued: peer-busy until the peer wake
+      expect_acquire(home, 3, home, remote, StatusGranted);
+      contender(die, 21, home, remote, 0, 0, 2);
+      wait_queued(home, die, 21);
+      wait_cycles(2 * int'(env.link.latency) + 10);
+      expect_command(die, 21, die, SyncAcquire, local_lock, RespSlverr);
+      expect_command(die, 21, home, SyncAcquire, other_remote, RespSlverr);
+      unlock(home, 3, home, remote);
+      while (running != 0) @(posedge env.link.clk);
+      expect_acquire(die, 21, die, local_lock, StatusGranted);
+      unlock(die, 21, die, local_lock);
+
+      // Refused at once: nothing is left peer-busy
+      expect_acquire(home, 3, home, remote, StatusGranted);
+      expect_acquire(die, 22, home, remote, StatusTimeout, 0, now());
+      expect_acquire(die, 22, die, local_lock, StatusGranted);
+      expect_acquire(die, 22, home, other_remote, StatusGranted);
+      unlock(die, 22, home, other_remote);
+      unlock(die, 22, die, local_lock);
+
+      // The answer WAITING is held on fwd rsp until after the hand-off's peer wake
+      env.link.rsp_stall[home] = 1;
+      contender(die, 23, home, remote, 0, 0, 2);
+      wait_queued(home, die, 23);
+      unlock(home, 3, home, remote);
+      wait_cycles(int'(env.link.latency) + 20);
+      env.link.rsp_stall[home] = 0;
+      while (running != 0) @(posedge env.link.clk);
+      expect_acquire(die, 23, die, local_lock, StatusGranted);
+      unlock(die, 23, die, local_lock);
+    end
+    bfa_report::check(sync[0].model.race_count("peer wake before its WAITING answer"
+                      ) + sync[1].model.race_count("peer wake before its WAITING answer") != 0,
+                      "case not reached: peer wake before its WAITING answer");
+  endtask
+endclass
+
+// Review case LF-04: fwd rsp held low far longer than F cycles with a full forward table, while
+// local hand-offs at the stalled home keep their exact timing
+class dual_lf04 extends dual_test;
+  function new();
+    min_checks = 150;
+  endfunction
+
+  virtual task body();
+    int fifo = 40;
+    for (int home = 0; home < 2; home++)
+      for (int lock = 50; lock < 56; lock++) set_lock_mode(home, lock, LockReaderWriter);
+    start_traffic();
+    for (int home = 0; home < 2; home++) begin
+      int die = 1 - home;
+      env.link.rsp_stall[home] = 1;
+      for (int thread = 0; thread < 12; thread++) begin
+        automatic int worker = 40 + thread;
+        automatic int where = die;
+        automatic int at = home;
+        running++;
+        fork
+          begin
+            expect_acquire(where, worker, at, 50 + worker % 6, StatusGranted, 1);
+            unlock(where, worker, at, 50 + worker % 6);
+            running--;
+          end
+        join_none
+      end
+
+      // Local hand-offs at the home meanwhile
+      expect_acquire(home, 1, home, fifo, StatusGranted);
+      for (int thread = 2; thread < 6; thread++) begin
+        contender(home, thread, home, fifo);
+        wait_queued(home, home, thread);
+      end
+      wait_cycles(300);
+      unlock(home, 1, home, fifo);
+      wait_cycles(100);
+      env.link.rsp_stall[home] = 0;
+      while (running != 0) @(posedge env.link.clk);
+      order.delete();
+    end
+    stop_traffic();
+  endtask
+endclass
+
+// Review case LF-02: the requester resets while its forwarded commands wait in the home's
+// intake, at S0, at S1 and in a walk, and no peer node is granted after the loss
+class dual_lf02 extends dual_test;
+  function new();
+    min_checks = 100;
+  endfunction
+
+  task automatic round(int requester, int offset);
+    int home = 1 - requester;
+    int lock = 60 + offset % 4;
+    int held = 70 + offset % 4;
+
+    // The requester's thread holds one lock at the home, which the clean-up revokes, and local
+    // threads of the home queue behind it and behind a walk
+    expect_acquire(requester, 30, home, held, StatusGranted);
+    contender(home, 40, home, held, 0, 0, 2);
+    wait_queued(home, home, 40);
+    expect_acquire(home, 41, home, lock, StatusGranted);
+    contender(home, 42, home, lock, 0, 0, 2, now() + 40);
+    wait_queued(home, home, 42);
+    contender(home, 43, home, lock, 0, 0, 2);
+    wait_queued(home, home, 43);
+
+    // A burst of forwards meets the local release and the reset
+    for (int thread = 0; thread < 6; thread++) begin
+      automatic int worker = thread;
+      fork
+        begin
+          bit [1:0] resp;
+          command(requester, worker, home, SyncAcquire, lock, resp);
+        end
+      join_none
+    end
+    wait_cycles(int'(env.link.latency) + offset);
+    fork
+      unlock(home, 41, home, lock);
+    join_none
+    wait_cycles(offset % 3);
+    reset_die(requester, 3 + offset % 5);
+    while (running != 0) @(posedge env.link.clk);
+    env.wait_settled();
+    env.wait_link_up();
+  endtask
+
+  virtual task body();
+    for (int offset = 0; offset < 8; offset++) round(offset % 2, offset);
+    expect_acquire(DieA, 9, DieB, 60, StatusGranted);
+    unlock(DieA, 9, DieB, 60);
+    expect_acquire(DieB, 9, DieA, 60, StatusGranted);
+    unlock(DieB, 9, DieA, 60);
+  endtask
+endclass
+
+// Review case LF-03: resets shorter than L and back-to-back resets of each side under traffic,
+// after which the link settles and forwards again both ways
+class dual_lf03 extends dual_test;
+  function new();
+    min_checks = 100;
+  endfunction
+
+  virtual task body();
+    start_traffic();
+    for (int round = 0; round < 6; round++) begin
+      int die = round % 2;
+      for (int thread = 0; thread < 4; thread++) contender(1 - die, 60 + thread, die, 80 + thread);
+      wait_cycles(round * 3);
+      reset_die(die, 1 + round % 3);
+      if (round % 3 == 2) reset_die(1 - die, 2);
+      while (running != 0) @(posedge env.link.clk);
+    end
+    stop_traffic();
+    env.wait_settled();
+    env.wait_link_up();
+    for (int die = 0; die < 2; die++) begin
+      expect_acquire(die, 70, 1 - die, 90, StatusGranted);
+      unlock(die, 70, 1 - die, 90);
+    end
+  endtask
+endclass
+
+// Review case LF-05: the requester resets during a BROADCAST over peer and local waiters at the
+// home, with the walkers busy, so revocations meet the requeues at S0
+class dual_lf05 extends dual_test;
+  function new();
+    min_checks = 100;
+  endfunction
+
+  virtual task body();
+    int condition = 100;
+    int mutex = 101;
+    int held = 102;
+    int home = DieB;
+    int requester = DieA;
+    set_lock_mode(home, condition, LockCondition, mutex);
+
+    // Waiters of both dies on the condition variable, each having held the mutex
+    for (int thread = 0; thread < 8; thread++) begin
+      automatic int worker = thread;
+      automatic int where = thread % 2 == 0 ? requester : home;
+      running++;
+      fork
+        begin
+          bfa_status_t value;
+          bit [1:0] resp;
+          sync_thread waiter = sync[where].threads[80+worker];
+          acquire(where, 80 + worker, home, mutex, value);
+          waiter.busy = 1;
+          waiter.clear_wake_pending();
+          command(where, 80 + worker, home, SyncWait, condition, resp);
+          read_status(where, 80 + worker, home, value);
+          if (value.state == StatusWaiting) begin
+            waiter.sleep();
+            read_status(where, 80 + worker, home, value);
+          end
+          // A waiter of the die that resets may find its hold revoked, so its RELEASE is not checked
+          if (value.state == StatusGranted)
+            command(where, 80 + worker, home, SyncRelease, mutex, resp);
+          waiter.busy = 0;
+          running--;
+        end
+      join_none
+      wait_cycles(40 + 2 * int'(env.link.latency));
+    end
+
+    // Peer holds to revoke, with local waiters behind them
+    for (int lock = 0; lock < 3; lock++) begin
+      expect_acquire(requester, 90 + lock, home, held + lock, StatusGranted);
+      contender(home, 95 + lock, home, held + lock, 0, 0, 2);
+      wait_queued(home, home, 95 + lock);
+    end
+    expect_acquire(home, 99, home, mutex, StatusGranted);
+    fork
+      begin
+        bit [1:0] resp;
+        command(home, 98, home, SyncBroadcast, condition, resp);
+      end
+    join_none
+    wait_cycles(4);
+    reset_die(requester, 4);
+    wait_cycles(50);
+    unlock(home, 99, home, mutex);
+    env.wait_settled();
+    env.wait_link_up();
+  endtask
+endclass
+
+// Random lock work of both dies on both homes' locks, with memory traffic on all eight ports and
+// random backpressure on the link
+class dual_random extends dual_test;
+  function new();
+    min_checks = 500;
+  endfunction
+
+  task automatic worker(int die, int thread, int iterations);
+    running++;
+    fork
+      begin
+        for (int round = 0; round < iterations; round++) begin
+          int home = $urandom_range(1);
+          int lock = 110 + $urandom_range(5);
+          bit shared = (lock == 114 || lock == 115) && $urandom_range(1) == 1;
+          sync_time_t deadline = $urandom_range(
+              3
+          ) == 0 ? NoDeadline : now() + sync_time_t'($urandom_range(
+              300, 5
+          ));
+          bfa_status_t value;
+          acquire(die, thread, home, lock, value, shared, deadline, 2'($urandom_range(3)));
+          if (value.state == StatusGranted) begin
+            wait_cycles($urandom_range(20));
+            unlock(die, thread, home, lock);
+          end
+          wait_cycles($urandom_range(30));
+        end
+        running--;
+      end
+    join_none
+  endtask
+
+  virtual task body();
+    int iterations = 12;
+    void'($value$plusargs("iterations=%d", iterations));
+    env.link.req_ready_percent = 70;
+    env.link.rsp_ready_percent = 60;
+    for (int home = 0; home < 2; home++) begin
+      set_lock_mode(home, 112, LockPriority);
+      set_lock_mode(home, 113, LockPriority);
+      set_lock_mode(home, 114, LockReaderWriter);
+      set_lock_mode(home, 115, LockReaderWriter);
+    end
+    start_traffic(6, 3);
+    for (int thread = 0; thread < 24; thread++) begin
+      worker(DieA, thread, iterations);
+      worker(DieB, thread + 50, iterations);
+    end
+    while (running != 0) @(posedge env.link.clk);
+    stop_traffic();
+  endtask
+endclass
+
+class dual_tests;
+  static function dual_test create(string name);
+    case (name)
+      "dual_smoke": begin
+        dual_smoke test = new();
+        return test;
+      end
+      "dual_handoff_chain": begin
+        dual_handoff_chain test = new();
+        return test;
+      end
+      "dual_timeout_peer": begin
+        dual_timeout_peer test = new();
+        return test;
+      end
+      "dual_one_wait": begin
+        dual_one_wait test = new();
+        return test;
+      end
+      "dual_arrive_refused": begin
+        dual_arrive_refused test = new();
+        return test;
+      end
+      "dual_lf01": begin
+        dual_lf01 test = new();
+        return test;
+      end
+      "dual_lf02": begin
+        dual_lf02 test = new();
+        return test;
+      end
+      "dual_lf03": begin
+        dual_lf03 test = new();
+        return test;
+      end
+      "dual_lf04": begin
+        dual_lf04 test = new();
+        return test;
+      end
+      "dual_lf05": begin
+        dual_lf05 test = new();
+        return test;
+      end
+      "dual_random": begin
+        dual_random test = new();
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass
