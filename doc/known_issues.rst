@@ -183,6 +183,8 @@ them stops at the link checks, and the Verilator build stops at the undriven lin
 - ``dual_smoke_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 - ``dual_handoff_chain`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 - ``dual_handoff_chain_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_peer_modes`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_peer_modes_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 - ``dual_timeout_peer`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 - ``dual_timeout_peer_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 - ``dual_one_wait`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.

@@ -753,6 +753,9 @@ Tests
    * - ``dual_handoff_chain``
      - FIFO and priority hand-off chains and a reader run with members of both dies, every wake
        at its exact cycle
+   * - ``dual_peer_modes``
+     - Semaphore units handed from a peer holder to a peer and a local waiter, and WAITs of both
+       dies moved by SIGNAL and BROADCAST and granted through their mutex
    * - ``dual_timeout_peer``
      - One peer waiter timing out at D + 2 + L + 2, then all 128 threads of die A timing out
        together at die B
@@ -781,8 +784,8 @@ Tests
      - 48 threads of both dies working on the locks of both homes (FIFO, priority and
        reader-writer) with memory traffic on all eight ports and random link backpressure
 
-``dual_smoke``, ``dual_handoff_chain``, ``dual_timeout_peer``, ``dual_one_wait`` and
-``dual_random`` run at L = 3 and again at L = 9 (the ``_l9`` entries). ``dual_lf02`` and
+``dual_smoke``, ``dual_handoff_chain``, ``dual_peer_modes``, ``dual_timeout_peer``,
+``dual_one_wait`` and ``dual_random`` run at L = 3 and again at L = 9 (the ``_l9`` entries). ``dual_lf02`` and
 ``dual_lf03`` run at L = 9, so that resets shorter than L are reached, and the others at L = 3.
 
 What is weak

@@ -308,6 +308,81 @@ class dual_handoff_chain extends dual_test;
   endtask
 endclass
 
+// Semaphores and condition variables used from the other die: posts that hand units across
+// the dies, and WAITs of both dies woken by SIGNAL and BROADCAST through their mutex
+class dual_peer_modes extends dual_test;
+  function new();
+    min_checks = 80;
+  endfunction
+
+  // Takes the mutex, waits on the condition variable and gives the mutex back once woken with it
+  task automatic condition_waiter(int die, int thread, int home, int condition, int mutex);
+    running++;
+    fork
+      begin
+        bfa_status_t value;
+        bit [1:0] resp;
+        sync_thread waiter = sync[die].threads[thread];
+        expect_acquire(die, thread, home, mutex, StatusGranted);
+        waiter.busy = 1;
+        waiter.clear_wake_pending();
+        command(die, thread, home, SyncWait, condition, resp);
+        read_status(die, thread, home, value);
+        if (value.state == StatusWaiting) begin
+          waiter.sleep();
+          read_status(die, thread, home, value);
+        end
+        bfa_report::check(value.state == StatusGranted && int'(value.index) == mutex, $sformatf(
+                          "die %0d thread %0d woken from condition variable %0d with %s",
+                          die,
+                          thread,
+                          condition,
+                          sync_model::status_text(
+                              value
+                          )
+                          ));
+        order.push_back(die * 1000 + thread);
+        if (value.state == StatusGranted) unlock(die, thread, home, mutex);
+        waiter.busy = 0;
+        running--;
+      end
+    join_none
+  endtask
+
+  virtual task body();
+    int semaphore = 20;
+    int condition = 21;
+    int mutex = 22;
+    for (int home = 0; home < 2; home++) begin
+      int peer = 1 - home;
+      bit [1:0] resp;
+      set_lock_mode(home, semaphore, LockSemaphore, 0, 1);
+      set_lock_mode(home, condition, LockCondition, mutex);
+
+      // Units handed from a peer holder to a peer waiter and on to a local one
+      expect_acquire(peer, 30, home, semaphore, StatusGranted);
+      contender(peer, 31, home, semaphore, 0, 0, 2);
+      wait_queued(home, peer, 31);
+      contender(home, 32, home, semaphore, 0, 0, 2);
+      wait_queued(home, home, 32);
+      unlock(peer, 30, home, semaphore);
+      expect_order("semaphore", '{peer * 1000 + 31, home * 1000 + 32});
+
+      // SIGNAL moves the peer waiter first, then BROADCAST moves the rest
+      condition_waiter(peer, 33, home, condition, mutex);
+      wait_queued(home, peer, 33);
+      condition_waiter(home, 34, home, condition, mutex);
+      wait_queued(home, home, 34);
+      condition_waiter(peer, 35, home, condition, mutex);
+      wait_queued(home, peer, 35);
+      command(home, 36, home, SyncSignal, condition, resp);
+      wait_cycles(3 * int'(env.link.latency) + 40);
+      command(peer, 37, home, SyncBroadcast, condition, resp);
+      expect_order("condition variable", '{peer * 1000 + 33, home * 1000 + 34, peer * 1000 + 35});
+    end
+  endtask
+endclass
+
 // A single peer waiter times out at D + 2 at its home and wakes at D + 2 + L + 2, and then all
 // 128 threads of one die time out together at the other
 class dual_timeout_peer extends dual_test;
@@ -767,6 +842,10 @@ class dual_tests;
       end
       "dual_handoff_chain": begin
         dual_handoff_chain test = new();
+        return test;
+      end
+      "dual_peer_modes": begin
+        dual_peer_modes test = new();
         return test;
       end
       "dual_timeout_peer": begin
