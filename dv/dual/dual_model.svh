@@ -525,7 +525,8 @@ class dual_model;
   // LOSS OF THE PEER
 
   // In f + 1 every open entry is answered, and threads still peer-busy in f + 2 wake then
-  function void requester_cleanup(int die, sync_time_t fall);
+  function int requester_cleanup(int die, sync_time_t fall);
+    int answered = 0;
     sync_model model = home[die];
     requester_cleanups++;
     while (model.forwarded_out.size() != 0) begin
@@ -534,10 +535,14 @@ class dual_model;
       item.command = model.forwarded_out.pop_front();
       item.thread = item.command.thread;
       cut(item, fall);
+      answered++;
     end
     begin
       dual_forward entries[int] = open_tag[die];
-      foreach (entries[tag]) cut(entries[tag], fall);
+      foreach (entries[tag]) begin
+        cut(entries[tag], fall);
+        if (!entries[tag].read) answered++;
+      end
     end
     open_tag[die].delete();
     for (int index = 0; index < reads[die].size(); index++)
@@ -558,6 +563,7 @@ class dual_model;
       busy_command[die][thread] = null;
       early_wake[die][thread]   = 0;
     end
+    return answered;
   endfunction
 
   function void cut(dual_forward item, sync_time_t fall);
@@ -572,7 +578,7 @@ class dual_model;
 
   // From f + 1 the intake, the answer FIFO and fwd_wake_o are stopped and every peer node is
   // expired. A fall while a clean-up runs joins it.
-  function void home_cleanup(int die, sync_time_t fall);
+  function void home_cleanup(int die, sync_time_t fall, int answered);
     sync_model model = home[die];
     if (flag_next[die]) begin
       model.race("second fall of alive joins the clean-up");
@@ -595,7 +601,8 @@ class dual_model;
     fwd_wake_due[die] = '0;
     for (int thread = 0; thread < NumThreads; thread++) wake_info[die][thread].delete();
     model.drop_peer_nodes();
-    model.log_window(ErrClassPeer, 4'(SyncErrPeerReset), 8'd0, 44'd0, fall + 1, fall + 5);
+    // Its address counts the bit-15 commands that the requester's clean-up answered with SLVERR
+    model.log_window(ErrClassPeer, 4'(SyncErrPeerReset), 8'd0, 44'(answered), fall + 1, fall + 5);
     model.trace("peer-down flag set");
   endfunction
 
@@ -738,8 +745,7 @@ class dual_model;
       // Clean-ups: the end of one comes before a fall in the same cycle
       cleanup_progress(die);
       if (have_last && last.rst_n[die] && last.alive_in[die] && !sample.alive_in[die] && now > first) begin
-        requester_cleanup(die, now);
-        home_cleanup(die, now);
+        home_cleanup(die, now, requester_cleanup(die, now));
       end
 
       // The link is up in the next cycle when both readies are high now and the peer's has
