@@ -138,6 +138,18 @@ virtual class dual_test;
     join_none
   endtask
 
+  // Waits until the thread has read WAITING and sleeps, so later commands of its own cannot
+  // change the word it reads
+  task automatic wait_asleep(int die, int thread);
+    int waited = 0;
+    while (!sync[die].threads[thread].sleeping && waited < 2000) begin
+      @(posedge env.link.clk);
+      waited++;
+    end
+    bfa_report::check(sync[die].threads[thread].sleeping, $sformatf(
+                      "die %0d thread %0d never went to sleep", die, thread));
+  endtask
+
   task automatic expect_order(string what, int expected[$]);
     string seen = "";
     string wanted = "";
@@ -442,7 +454,7 @@ class dual_one_wait extends dual_test;
       expect_acquire(home, 1, home, remote, StatusGranted);
       contender(die, 7, home, remote, 0, 0, 2);
       wait_queued(home, die, 7);
-      wait_cycles(2 * int'(env.link.latency) + 10);
+      wait_asleep(die, 7);
       expect_command(die, 7, die, SyncAcquire, local_lock, RespSlverr);
       read_status(die, 7, die, value);
       bfa_report::check(value.state == StatusError && value.error == SyncErrThreadWaiting,
@@ -464,6 +476,7 @@ class dual_one_wait extends dual_test;
       expect_acquire(die, 2, die, local_lock, StatusGranted);
       contender(die, 8, die, local_lock, 0, 0, 2);
       wait_queued(die, die, 8);
+      wait_asleep(die, 8);
       expect_command(die, 8, home, SyncAcquire, remote, RespSlverr);
       expect_command(die, 8, home, SyncRelease, remote, RespSlverr);
       unlock(die, 2, die, local_lock);
@@ -554,7 +567,7 @@ class dual_lf01 extends dual_test;
       expect_acquire(home, 3, home, remote, StatusGranted);
       contender(die, 21, home, remote, 0, 0, 2);
       wait_queued(home, die, 21);
-      wait_cycles(2 * int'(env.link.latency) + 10);
+      wait_asleep(die, 21);
       expect_command(die, 21, die, SyncAcquire, local_lock, RespSlverr);
       expect_command(die, 21, home, SyncAcquire, other_remote, RespSlverr);
       unlock(home, 3, home, remote);
