@@ -294,6 +294,8 @@ class sync_model;
   sync_command entry_holders[$];  // bit-15 commands holding a forward-table entry
   int open_reads;  // bit-15 status reads that may hold an entry
   bit s1_peer;  // a forwarded command in S1 in this cycle, in either WAIT cycle
+  bit s1_revoke;  // a revocation in S1 in this cycle
+  int s1_moved_node;  // node of a moved node in S1 in this cycle, or -1
   bit dropped[NumNodes];  // peer nodes dropped by the clean-up, expired from then on
 
   // WAKES
@@ -1242,7 +1244,9 @@ class sync_model;
 
   // Clean-up finished: no peer node linked and no hold of a peer thread left
   function bit peer_clean();
-    if (revokes.size() != 0 || revoke_now != null || (s1_cmd != null && s1_cmd.revoke)) return 0;
+    if (revokes.size() != 0 || revoke_now != null || s1_revoke || (s1_cmd != null && s1_cmd.revoke))
+      return 0;
+    if (s1_moved_node >= int'(cfg.num_threads)) return 0;
     foreach (requeue[index]) if (requeue[index].thread >= int'(cfg.num_threads)) return 0;
     if (requeue_now != null && requeue_now.thread >= int'(cfg.num_threads)) return 0;
     if (s1_cmd != null && s1_cmd.moved && s1_cmd.thread >= int'(cfg.num_threads)) return 0;
@@ -1270,7 +1274,12 @@ class sync_model;
     requeue_s1_at[mutex] = now;
     if (command_s1_at[mutex] != '1 && command_s1_at[mutex] + 1 == now)
       race("mutex_command_beside_requeue");
-    if (!deadline_passed(command.deadline) && !lock_held(mutex) && !walking[mutex]) begin
+    // A dropped peer node is queued already expired, and its word is left to the clean-up
+    if (!deadline_passed(
+            command.deadline
+        ) && !dropped[thread] && !lock_held(
+            mutex
+        ) && !walking[mutex]) begin
       sync_wake wake = new();
       holder[mutex] = thread;
       wake.thread = thread;
@@ -1289,7 +1298,7 @@ class sync_model;
       if (deadline_passed(command.deadline)) race("moved_expired_in_requeue");
       else race("moved_queued_on_mutex");
       queue_node(command, 0);
-      write_next(thread, make_status(StatusWaiting, mutex, 0, 0));
+      if (!dropped[thread]) write_next(thread, make_status(StatusWaiting, mutex, 0, 0));
       command.outcome = "moved and queued";
     end
     count_outcome(command.outcome);
@@ -2275,6 +2284,8 @@ class sync_model;
     s1_acquirer = -1;
     s1_waiter = -1;
     s1_peer = 0;
+    s1_revoke = 0;
+    s1_moved_node = -1;
     foreach (linked[thread]) linked_at_start[thread] = linked[thread];
 
     settle_statuses();
@@ -2311,6 +2322,8 @@ class sync_model;
       sync_command command = s1_cmd;
       s1_cmd = null;
       s1_peer = command.peer && !command.revoke;
+      s1_revoke = command.revoke;
+      if (command.moved) s1_moved_node = command.thread;
       s1_lock = command.index;
       // The first S1 cycle of a WAIT works on the mutex
       s1_work_lock = command.kind == SyncWait && !command.moved ? command.mutex : command.index;
