@@ -781,8 +781,9 @@ Tests
      - Review case LF-05: a requester reset during a BROADCAST over waiters of both dies, with
        peer holds to revoke
    * - ``dual_random``
-     - 48 threads of both dies working on the locks of both homes (FIFO, priority and
-       reader-writer) with memory traffic on all eight ports and random link backpressure
+     - 48 threads of both dies working on the locks of both homes (FIFO, priority,
+       reader-writer and a semaphore of two units) with memory traffic on all eight ports and
+       random link backpressure
 
 ``dual_smoke``, ``dual_handoff_chain``, ``dual_peer_modes``, ``dual_timeout_peer``,
 ``dual_one_wait`` and ``dual_random`` run at L = 3 and again at L = 9 (the ``_l9`` entries). ``dual_lf02`` and

@@ -792,8 +792,9 @@ class dual_lf05 extends dual_test;
   endtask
 endclass
 
-// Random lock work of both dies on both homes' locks, with memory traffic on all eight ports and
-// random backpressure on the link
+// Random lock work of both dies on both homes' locks (FIFO, priority, reader-writer and a
+// semaphore of two units), with memory traffic on all eight ports and random backpressure on the
+// link
 class dual_random extends dual_test;
   function new();
     min_checks = 500;
@@ -805,7 +806,7 @@ class dual_random extends dual_test;
       begin
         for (int round = 0; round < iterations; round++) begin
           int home = $urandom_range(1);
-          int lock = 110 + $urandom_range(5);
+          int lock = 110 + $urandom_range(6);
           bit shared = (lock == 114 || lock == 115) && $urandom_range(1) == 1;
           sync_time_t deadline = $urandom_range(
               3
@@ -835,6 +836,7 @@ class dual_random extends dual_test;
       set_lock_mode(home, 113, LockPriority);
       set_lock_mode(home, 114, LockReaderWriter);
       set_lock_mode(home, 115, LockReaderWriter);
+      set_lock_mode(home, 116, LockSemaphore, 0, 2);
     end
     start_traffic(6, 3);
     for (int thread = 0; thread < 24; thread++) begin
