@@ -178,6 +178,8 @@ them stops at the link checks, and the Verilator build stops at the undriven lin
   ``revoke_ready`` and ``revoke``), so ``tb_dual`` ties the probe's revocation inputs low. A home
   clean-up with a peer hold to revoke then fails the check that its next revocation is accepted
   within ``num_locks`` cycles, until the probe is connected.
+- The package has no ``link_latency`` field yet, so the package model takes 16, the value of the
+  dual-die configuration in the specification, for the hold of alive after a reset.
 
 - ``dual_smoke`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 - ``dual_smoke_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.

@@ -729,6 +729,8 @@ link handshakes and levels from the ports and does the rest:
 - it checks ``fwd_wake_o`` of each home in every cycle, one cycle after the local wake of each
   peer node, and expects the requester's ``wake_o`` one cycle after ``fwd_wake_i``, which
   together give L + 2 after the local cycle,
+- it gives each bit-15 status read its forward-table entry after the lane's in the same cycle,
+  and predicts its R word, RESET or the SLVERR of a clean-up,
 - it checks ``link_alive_o`` and ``link_ready_o`` in every cycle, keeps the link-up state of each
   die, and runs both clean-ups from the fall of the peer's alive: the SLVERR answers and the
   wakes of peer-busy threads in f + 2 at the requester, and the flag, the intake and answer flush,

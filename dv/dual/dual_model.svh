@@ -7,8 +7,8 @@ class dual_forward;
   bfa_axi_txn txn;  // of a read
   int thread;
   sync_time_t ar_time;  // of a read
-  bit up_at_ar;
-  bit link_changed;  // the link went up or down while the read was open
+  sync_entry entry;  // of a read, taken after the lane's in some cycle from AR + 1
+  bit no_entry;  // a read that found the link down, and returns the RESET word
 
   bit sent;
   sync_time_t sent_time;
@@ -74,6 +74,10 @@ endclass
 class dual_model;
   localparam int unsigned NumDies = 2;
   localparam int unsigned NumThreads = 128;
+  // Alive stays low for twice the largest adapter latency and two more cycles after a reset. The
+  // largest latency is 16 at the dual-die configuration, which the package does not carry yet.
+  localparam int unsigned LinkLatencyMax = 16;
+  localparam int unsigned AliveHold = 2 * LinkLatencyMax + 2;
 
   sync_env side[NumDies];
   sync_model home[NumDies];
@@ -85,7 +89,7 @@ class dual_model;
 
   // LINK LEVELS
   bit link_up_now[NumDies];  // the link is up at that die in this cycle
-  bit ready_low_seen[NumDies];  // the peer's ready has been low since the die's own reset
+  bit ready_low_seen[NumDies];  // the peer's ready has been low since the die's alive rose
   bit flag_prev[NumDies];  // peer-down flag in the cycle before
   bit flag_now[NumDies];  // in this cycle
   bit flag_next[NumDies];
@@ -143,7 +147,6 @@ class dual_model;
     item.txn = txn;
     item.thread = int'(txn.user);
     item.ar_time = cycle;
-    item.up_at_ar = home[die].link_up;
     reads[die].push_back(item);
   endfunction
 
@@ -171,20 +174,18 @@ class dual_model;
                       "%s: status not in all four lanes", item.describe()));
     if (item.cut) begin
       matched  = word == 0 && resp == RespSlverr;
-      expected = "zero with SLVERR, open at the clean-up";
+      expected = "zero with SLVERR, its entry answered by the clean-up";
     end else if (item.answered) begin
       matched = word == item.answer.status && resp == RespOkay;
       expected =
           $sformatf("%s with OKAY, as answered", sync_model::status_text(item.answer.status));
-    end else if (item.sent) begin
-      matched  = 0;
-      expected = "its answer first";
-    end else begin
+    end else if (item.no_entry) begin
       matched  = word == 0 && resp == RespOkay;
       expected = "RESET with OKAY, the link being down";
+    end else begin
+      matched  = 0;
+      expected = item.entry == null ? "an entry first" : "its answer first";
     end
-    // Either answer is allowed when the link changed while the read was open
-    if (!matched && item.link_changed && !item.sent && resp == RespOkay) matched = 1;
     bfa_report::check(matched, $sformatf(
                       "%s: R at %0d reads %s with RRESP %0d, expected %s",
                       item.describe(),
@@ -197,11 +198,19 @@ class dual_model;
                       ));
   endfunction
 
-  function int open_reads(int die);
-    int count = 0;
-    for (int index = 0; index < reads[die].size(); index++)
-    if (!reads[die][index].answered && !reads[die][index].cut) count++;
-    return count;
+  // After the lane, the waiting reads take free entries in the order of their AR handshakes, and a
+  // read that finds the link down takes none
+  function void serve_reads(int die);
+    for (int index = 0; index < reads[die].size(); index++) begin
+      dual_forward item = reads[die][index];
+      if (item.entry != null || item.no_entry || item.ar_time >= now) continue;
+      if (!link_up_now[die]) begin
+        item.no_entry = 1;
+        continue;
+      end
+      if (home[die].entries_free() <= 0) continue;
+      item.entry = home[die].take_entry();
+    end
   endfunction
 
   // REQUESTER
@@ -224,7 +233,9 @@ class dual_model;
       bfa_report::fail($sformatf("die %0d: fwd req at %0d while its link is down", die, now));
     if (seen.read) begin
       for (int index = 0; index < reads[die].size(); index++) begin
-        if (reads[die][index].sent || int'(seen.thread) != reads[die][index].thread) continue;
+        if (reads[die][index].sent || reads[die][index].entry == null ||
+            int'(seen.thread) != reads[die][index].thread)
+          continue;
         item = reads[die][index];
         break;
       end
@@ -308,7 +319,10 @@ class dual_model;
                           item.home_answer.status
                       )
                       ));
-    if (item.read) return;
+    if (item.read) begin
+      item.entry.free_from = now + 2;
+      return;
+    end
     begin
       sync_command command = item.command;
       int thread = command.thread;
@@ -317,7 +331,7 @@ class dual_model;
       command.expected_resp = seen.error ? RespSlverr : RespOkay;
       command.outcome = $sformatf("answered %s%s", seen.error ? "error, " : "",
                                   sync_model::status_text(seen.status));
-      command.entry_free = now + 2;
+      command.entry.free_from = now + 2;
 
       // One wait per thread: WAITING keeps the bit until the thread's fwd_wake_i pulse
       if (may_queue(command) && busy_command[die][thread] == command) begin
@@ -540,17 +554,31 @@ class dual_model;
     begin
       dual_forward entries[int] = open_tag[die];
       foreach (entries[tag]) begin
+        if (entries[tag].read) continue;
         cut(entries[tag], fall);
-        if (!entries[tag].read) answered++;
+        answered++;
       end
     end
     open_tag[die].delete();
+
+    // Every read holding an entry is answered, and the others will find the link down
+    for (int index = 0; index < reads[die].size(); index++) begin
+      dual_forward item = reads[die][index];
+      if (item.answered || item.no_entry) continue;
+      if (item.entry == null) begin
+        item.no_entry = 1;
+      end else begin
+        cut(item, fall);
+        answered++;
+      end
+    end
     for (int index = 0; index < reads[die].size(); index++)
     if (reads[die][index].sent && !reads[die][index].answered) reads[die][index].cut = 1;
     for (int thread = 0; thread < NumThreads; thread++) begin
       bit busy = model.peer_busy[thread] && fall + 2 >= model.peer_set_from[thread] &&
           fall + 2 < model.peer_clear_from[thread];
-      if (busy) begin
+      // A remembered pulse has already reached wake_o
+      if (busy && !early_wake[die][thread]) begin
         sync_wake wake = new();
         wake.thread = thread;
         wake.due = fall + 2;
@@ -568,12 +596,15 @@ class dual_model;
 
   function void cut(dual_forward item, sync_time_t fall);
     item.cut = 1;
-    if (item.read) return;
+    if (item.read) begin
+      item.entry.free_from = fall + 2;
+      return;
+    end
     item.command.done = 1;
     item.command.done_time = fall + 1;
     item.command.expected_resp = RespSlverr;
     item.command.outcome = "answered SLVERR by the requester's clean-up";
-    item.command.entry_free = fall + 2;
+    item.command.entry.free_from = fall + 2;
   endfunction
 
   // From f + 1 the intake, the answer FIFO and fwd_wake_o are stopped and every peer node is
@@ -713,7 +744,8 @@ class dual_model;
       end
 
       // Levels
-      bfa_report::check(sample.alive_out[die] == (now > first), $sformatf(
+      bfa_report::check(sample.alive_out[die] == (now >= first + sync_time_t'(AliveHold)),
+                        $sformatf(
                         "die %0d: link_alive_o %0d at %0d, the first cycle after reset being %0d",
                         die,
                         sample.alive_out[die],
@@ -721,7 +753,7 @@ class dual_model;
                         first
                         ));
       if (have_last) begin
-        bit ready = now > first && last.alive_in[die] && !flag_prev[die];
+        bit ready = last.alive_out[die] && last.alive_in[die] && !flag_prev[die];
         bfa_report::check(sample.ready_out[die] == ready, $sformatf(
                           "die %0d: link_ready_o %0d at %0d, expected %0d (peer alive %0d, peer-down flag %0d before)",
                           die,
@@ -741,6 +773,7 @@ class dual_model;
       if (sample.rsp_out_fire[die]) answer_sent(die, sample.rsp_out[die]);
       if (sample.rsp_in_fire[die]) answer_taken(die, sample.rsp_in[die]);
       note_busy(die);
+      serve_reads(die);
 
       // Clean-ups: the end of one comes before a fall in the same cycle
       cleanup_progress(die);
@@ -749,13 +782,10 @@ class dual_model;
       end
 
       // The link is up in the next cycle when both readies are high now and the peer's has
-      // been low since this die's reset
+      // been low since this die's alive rose
       link_up_now[die] = sample.ready_out[die] && sample.ready_in[die] && ready_low_seen[die];
-      if (!sample.ready_in[die]) ready_low_seen[die] = 1;
-      if (home[die].link_up != link_up_now[die])
-        for (int index = 0; index < reads[die].size(); index++) reads[die][index].link_changed = 1;
+      if (sample.alive_out[die] && !sample.ready_in[die]) ready_low_seen[die] = 1;
       home[die].link_up = link_up_now[die];
-      home[die].open_reads = open_reads(die);
     end
     last = sample;
     have_last = 1;

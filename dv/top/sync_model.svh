@@ -27,6 +27,12 @@ typedef enum int {
   WakeBarrier
 } sync_wake_kind_e;
 
+// A forward-table entry of a requester, in use from the cycle after it is taken
+class sync_entry;
+  sync_time_t taken;
+  sync_time_t free_from = '1;
+endclass
+
 // One sync command, from its data handshake to its B
 class sync_command;
   bfa_axi_txn txn;
@@ -64,7 +70,7 @@ class sync_command;
   bit forward;
   int tag = -1;
   sync_time_t s1_time;
-  sync_time_t entry_free = '1;  // its forward-table entry is free from here
+  sync_entry entry;  // taken when the lane takes it from its port
 
   // Forwarded in from the peer die, with its thread as node num_threads + thread
   bit peer;
@@ -291,8 +297,7 @@ class sync_model;
   bit link_up;  // in this cycle, set by the package model
   bit link_flush;  // peer-down flag of a home clean-up: the intake is dropped
   sync_command forwarded_out[$];  // passed to the link by S1, not yet on fwd req
-  sync_command entry_holders[$];  // bit-15 commands holding a forward-table entry
-  int open_reads;  // bit-15 status reads that may hold an entry
+  sync_entry entries[$];  // forward-table entries taken and not yet known free
   bit s1_peer;  // a forwarded command in S1 in this cycle, in either WAIT cycle
   bit s1_revoke;  // a revocation in S1 in this cycle
   int s1_moved_node;  // node of a moved node in S1 in this cycle, or -1
@@ -491,8 +496,7 @@ class sync_model;
     link_up = 0;
     link_flush = 0;
     forwarded_out.delete();
-    entry_holders.delete();
-    open_reads = 0;
+    entries.delete();
     foreach (peer_busy[thread]) begin
       peer_busy[thread] = 0;
       peer_set_from[thread] = '0;
@@ -1082,32 +1086,40 @@ class sync_model;
 
   // BIT-15 COMMANDS AT THE REQUESTER
 
+  // Entries in use in this cycle, before the lane and the reads take any
   function int entries_in_use();
     int used = 0;
-    for (int index = 0; index < entry_holders.size(); index++) begin
-      if (entry_holders[index].entry_free <= now) begin
-        entry_holders.delete(index);
+    for (int index = 0; index < entries.size(); index++) begin
+      if (entries[index].free_from <= now) begin
+        entries.delete(index);
         index--;
-      end else begin
+      end else if (entries[index].taken < now) begin
         used++;
       end
     end
     return used;
   endfunction
 
-  // Only the second WAIT cycle, the requeue, the revocation and the forward table hold a bit-15
-  // command. An open bit-15 status read may hold an entry that the ports do not show.
+  function int entries_free();
+    int taken_now = 0;
+    foreach (entries[index]) if (entries[index].taken == now) taken_now++;
+    return int'(cfg.fwd_depth) - entries_in_use() - taken_now;
+  endfunction
+
+  function sync_entry take_entry();
+    sync_entry entry = new();
+    entry.taken = now;
+    entries.push_back(entry);
+    return entry;
+  endfunction
+
+  // Only the second WAIT cycle, the requeue and a revocation's acceptance hold a bit-15 command
   function int forward_hold(sync_command command, output string reason);
-    int used = entries_in_use();
     reason = "";
     if (s1_wait_first) reason = "second WAIT cycle";
     else if (requeue_now != null) reason = "requeue";
-    else if (revoke_now != null || revoke_shown) reason = "revoke";
-    else if (used >= int'(cfg.fwd_depth)) reason = "forward table";
-    if (reason != "") return 1;
-    reason = "forward table and an open read";
-    if (open_reads != 0 && used + open_reads >= int'(cfg.fwd_depth)) return 2;
-    return 0;
+    else if (revoke_now != null) reason = "revoke";
+    return int'(reason != "");
   endfunction
 
   function void run_forward(sync_command command);
@@ -1121,7 +1133,7 @@ class sync_model;
     if (error != SyncErrNone) begin
       command.done = 1;
       command.done_time = now;
-      command.entry_free = now + 1;
+      command.entry.free_from = now + 1;
       reject(command, error);
       count_outcome("bit-15 command rejected at the requester");
       trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
@@ -1145,12 +1157,9 @@ class sync_model;
 
   // The slot's cycles are not predicted: each acceptance comes from the observation point and
   // is checked for its order and its holds
-  bit revoke_shown;  // the slot presents a revocation in this cycle
-
   function void take_revoke(const ref sync_sample_t sample);
     string reason = "";
-    revoke_now   = null;
-    revoke_shown = sample.revoke_valid;
+    revoke_now = null;
     if (!(sample.revoke_valid && sample.revoke_ready)) return;
     if (revokes.size() == 0) begin
       bfa_report::fail($sformatf(
@@ -1352,9 +1361,19 @@ class sync_model;
       end
       return;
     end
-    if (preferred >= 0 && candidate(preferred)) order.push_back(preferred);
-    for (int thread = 0; thread < num_nodes(); thread++)
-    if (thread != preferred && candidate(thread)) order.push_back(thread);
+    // During a home clean-up peer nodes go ahead of every local one
+    if (link_flush)
+      for (int thread = int'(cfg.num_threads); thread < num_nodes(); thread++)
+      if (candidate(thread)) order.push_back(thread);
+    if (preferred >= 0 && candidate(
+            preferred
+        ) && !(link_flush && preferred >= int'(cfg.num_threads)))
+      order.push_back(preferred);
+    for (int thread = 0; thread < num_nodes(); thread++) begin
+      if (thread == preferred || !candidate(thread)) continue;
+      if (link_flush && thread >= int'(cfg.num_threads)) continue;
+      order.push_back(thread);
+    end
     if (order.size() == 0) return;
 
     begin
@@ -1382,7 +1401,7 @@ class sync_model;
     reason = "";
     if (s1_wait_first) reason = "second WAIT cycle";
     else if (requeue_now != null) reason = "requeue";
-    else if (revoke_now != null || revoke_shown) reason = "revoke";
+    else if (revoke_now != null) reason = "revoke";
     else if (kind == SyncWait && command.presented_at == now) reason = "mutex read";
     else if (kind != SyncAcquire && kind != SyncAcquireShared && walker_count >= int'(cfg.num_walkers) - 1)
       reason = "walkers";
@@ -1411,7 +1430,7 @@ class sync_model;
   function int arrive_hold(sync_command command, output string reason);
     reason = "";
     if (requeue_now != null) reason = "requeue";
-    else if (revoke_now != null || revoke_shown) reason = "revoke";
+    else if (revoke_now != null) reason = "revoke";
     else if (command.thread == s1_acquirer) reason = "own acquire in S1";
     else if (command.thread == s1_waiter) reason = "own WAIT";
     return int'(reason != "");
@@ -1549,6 +1568,10 @@ class sync_model;
       end
       if (head == null) continue;
       if (port == int'(LinkSource) && link_flush) continue;
+      if (head.forward && entries_free() <= 0) begin
+        race("bit-15 command waiting for a forward-table entry");
+        continue;
+      end
       present = head.data_time + 1;
       if (port_ready[port] > present) present = port_ready[port];
       if (present > now) continue;
@@ -1558,6 +1581,7 @@ class sync_model;
     best.in_lane = 1;
     port_ready[best.port] = now + 1;
     lane_out = best;
+    if (best.forward) best.entry = take_entry();
   endfunction
 
   function void accept(sync_command command);
@@ -1571,10 +1595,7 @@ class sync_model;
     end
     finished.push_back(command);
     if (keep_log) accepted_log.push_back(command);
-    if (command.forward) begin
-      entry_holders.push_back(command);
-      return;
-    end
+    if (command.forward) return;
     if (command.index < int'(cfg.num_locks)) command.mode = lock_mode[command.index];
     if (command.kind == SyncWait && command.mutex >= 0)
       command.mutex_mode = lock_mode[command.mutex];
@@ -2070,7 +2091,10 @@ class sync_model;
   // Busy state of a lock in a cycle of a LockMode write, taken before the unlinker
   // A condition variable and its mutex stay busy while a node moved from it is at S0 or S1
   function bit lock_busy_now(int lock, bit presented, int presented_lock);
-    return lock_busy(lock) || walk_at_start[lock] || (presented && presented_lock == lock) ||
+    foreach (revokes[index]) if (revokes[index].index == lock) return 1;
+    return lock_busy(
+        lock
+    ) || walk_at_start[lock] || (presented && presented_lock == lock) ||
         (requeue_now != null && (requeue_now.index == lock || requeue_now.from_lock == lock)) ||
         (s1_moved && s1_moved_from == lock);
   endfunction
