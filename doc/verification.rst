@@ -731,8 +731,8 @@ link handshakes and levels from the ports and does the rest:
   together give L + 2 after the local cycle,
 - it gives each bit-15 status read its forward-table entry after the lane's in the same cycle,
   and predicts its R word, RESET or the SLVERR of a clean-up,
-- it checks ``link_alive_o`` and ``link_ready_o`` in every cycle, keeps the link-up state of each
-  die, and runs both clean-ups from the fall of the peer's alive: the SLVERR answers and the
+- it checks ``link_alive_o`` and ``link_ready_o`` in every cycle and LinkStatus at every read,
+  keeps the link-up state of each die, and runs both clean-ups from the fall of the peer's alive: the SLVERR answers and the
   wakes of peer-busy threads in f + 2 at the requester, and the flag, the intake and answer flush,
   the node drop, the RESET words at g, the revocations and the end e at the home.
 
@@ -750,8 +750,8 @@ Tests
    * - Test
      - Stimulus
    * - ``dual_smoke``
-     - A bit-15 ACQUIRE granted at once, the word read through bit 15 and over the home's APB,
-       and its RELEASE, in both directions
+     - LinkStatus of both dies, a bit-15 ACQUIRE granted at once, the word read through bit 15 and
+       over the home's APB, and its RELEASE, in both directions
    * - ``dual_handoff_chain``
      - FIFO and priority hand-off chains and a reader run with members of both dies, every wake
        at its exact cycle
@@ -775,7 +775,8 @@ Tests
        release and a walk at the home, with a revoked hold
    * - ``dual_lf03``
      - Review case LF-03: resets shorter than L and back-to-back resets of each side under
-       memory traffic, then forwarding both ways
+       memory traffic, with LinkStatus of the other side read throughout, then forwarding both
+       ways
    * - ``dual_lf04``
      - Review case LF-04: fwd rsp held low for 400 cycles with twelve bit-15 commands waiting
        for eight entries, while local hand-offs at the same home run

@@ -674,6 +674,21 @@ class dual_model;
     end
   endfunction
 
+  // LinkStatus of the next cycle: the inputs as they are now, the rest as it will be
+  function bit [31:0] link_status_next(int die, const ref dual_sample_t sample);
+    sync_model model = home[die];
+    bit next_s1_peer = (model.s1_cmd != null && model.s1_cmd.peer && !model.s1_cmd.revoke) ||
+        (model.wait_second != null && model.wait_second.peer);
+    bit [31:0] value = '0;
+    value[0] = sample.alive_in[die];
+    value[1] = sample.ready_in[die];
+    value[2] = sample.alive_out[die] && sample.alive_in[die] && !flag_now[die];
+    value[3] = link_up_now[die];
+    value[4] = flag_next[die];
+    value[5] = flag_next[die] && (cleanup_started[die] || !next_s1_peer);
+    return value;
+  endfunction
+
   // CYCLE
 
   function void sample_link(ref dual_sample_t sample);
@@ -786,6 +801,7 @@ class dual_model;
       link_up_now[die] = sample.ready_out[die] && sample.ready_in[die] && ready_low_seen[die];
       if (sample.alive_out[die] && !sample.ready_in[die]) ready_low_seen[die] = 1;
       home[die].link_up = link_up_now[die];
+      home[die].link_status = link_status_next(die, sample);
     end
     last = sample;
     have_last = 1;

@@ -174,6 +174,14 @@ virtual class dual_test;
     bfa_report::check(!error, $sformatf("die %0d: PeerStatus %0d read refused", home, thread));
   endtask
 
+  // Reads LinkStatus of a die over its APB, which its model checks
+  task automatic read_link_status(int die);
+    bit [31:0] data;
+    bit error;
+    sync[die].apb_read(RegLinkStatus, data, error);
+    bfa_report::check(!error, $sformatf("die %0d: LinkStatus read refused", die));
+  endtask
+
   // MEMORY TRAFFIC ON ALL EIGHT PORTS
 
   bit traffic_stop;
@@ -223,6 +231,8 @@ class dual_smoke extends dual_test;
   endfunction
 
   virtual task body();
+    read_link_status(DieA);
+    read_link_status(DieB);
     for (int die = 0; die < 2; die++) begin
       int home = 1 - die;
       int thread = 5 + die;
@@ -714,6 +724,10 @@ class dual_lf03 extends dual_test;
       wait_cycles(round * 3);
       reset_die(die, 1 + round % 3);
       if (round % 3 == 2) reset_die(1 - die, 2);
+      for (int poll = 0; poll < 12; poll++) begin
+        read_link_status(1 - die);
+        wait_cycles(int'(env.link.latency));
+      end
       while (running != 0) @(posedge env.link.clk);
     end
     stop_traffic();

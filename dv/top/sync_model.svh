@@ -295,6 +295,7 @@ class sync_model;
   sync_time_t peer_set_from[NumThreads];  // a set bit reads set from here
   sync_time_t peer_clear_from[NumThreads];  // and clear again from here
   bit link_up;  // in this cycle, set by the package model
+  bit [31:0] link_status;  // LinkStatus in this cycle, set by the package model
   bit link_flush;  // peer-down flag of a home clean-up: the intake is dropped
   sync_command forwarded_out[$];  // passed to the link by S1, not yet on fwd req
   sync_entry entries[$];  // forward-table entries taken and not yet known free
@@ -494,6 +495,7 @@ class sync_model;
     revokes.delete();
     revoke_now = null;
     link_up = 0;
+    link_status = '0;
     link_flush = 0;
     forwarded_out.delete();
     entries.delete();
@@ -1981,12 +1983,13 @@ class sync_model;
   endfunction
 
   // Decodes an APB offset. kind: 0 unmapped, 1 ID, 2 error, 3 page, 4 lock mode, 5 status, 6 barrier,
-  // 7 lock count
+  // 7 lock count, 8 link status (dual die only)
   function int decode(bit [15:0] addr, output int index, output int offset);
     index  = 0;
     offset = 0;
     if (addr[1:0] != 0) return 0;
     if (addr == RegId) return 1;
+    if (cfg.peer_threads != 0 && addr == RegLinkStatus) return 8;
     if (addr inside {RegErrStatus, RegErrEnable, RegErrCount, RegErrInfo, RegErrAddrLow, RegErrAddrHigh})
       return 2;
     if (addr >= RegPageBase && addr < RegPageBase + 16'(4 * NumPageRegs)) begin
@@ -2015,7 +2018,7 @@ class sync_model;
   endfunction
 
   function bit read_only(int kind, bit [15:0] addr, int offset);
-    return kind == 1 || kind == 5 || kind == 7 || (kind == 2 && (addr == RegErrAddrLow || addr == RegErrAddrHigh)) ||
+    return kind == 1 || kind == 5 || kind == 7 || kind == 8 || (kind == 2 && (addr == RegErrAddrLow || addr == RegErrAddrHigh)) ||
         (kind == 6 && offset == int'(RegBarrierState));
   endfunction
 
@@ -2075,6 +2078,7 @@ class sync_model;
       3: apb_read_value = page_reg[index];
       4: apb_read_value = lock_config(index);
       7: apb_read_value = 32'(lock_count(index));
+      8: apb_read_value = link_status;
       5: apb_read_value = status[index];
       default: begin
         apb_read_value = barrier_read(index, offset);
