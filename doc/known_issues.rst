@@ -192,13 +192,25 @@ them stops at the link checks, and the Verilator build stops at the undriven lin
 - ``dual_one_wait`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 - ``dual_one_wait_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 - ``dual_arrive_refused`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_lf01`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_lf02`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_lf03`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_lf04`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_lf05`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_answer_state`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_requester_reset`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_short_reset`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_rsp_stall`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_revoke_broadcast`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 - ``dual_random`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 - ``dual_random_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_long_reset`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_table_full_both`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_busy_answer_order`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_cleanup_remembered_wake`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_revoke_lane`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_peer_holds`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_thread_edges`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_cleanup_s1_edges`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_status_read_link_change`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_cleanup_unlinker`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_double_home_reset`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_double_requester_reset`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
 
 Testbench
 ---------

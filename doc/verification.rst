@@ -766,31 +766,61 @@ Tests
        and a locally waiting thread refused for bit-15 commands, in both directions
    * - ``dual_arrive_refused``
      - ARRIVE with bit 15 refused as a malformed write, with both barriers left as they were
-   * - ``dual_lf01``
+   * - ``dual_answer_state``
      - Review case LF-01: bit-15 ACQUIREs granted at once, queued and refused at once, each
        followed by a local and a bit-15 command, and a WAITING answer held on fwd rsp until after
        its peer wake
-   * - ``dual_lf02``
+   * - ``dual_requester_reset``
      - Review case LF-02: requester resets at eight offsets while its forwarded commands meet a
        release and a walk at the home, with a revoked hold
-   * - ``dual_lf03``
+   * - ``dual_short_reset``
      - Review case LF-03: resets shorter than L and back-to-back resets of each side under
        memory traffic, with LinkStatus of the other side read throughout, then forwarding both
        ways
-   * - ``dual_lf04``
+   * - ``dual_rsp_stall``
      - Review case LF-04: fwd rsp held low for 400 cycles with twelve bit-15 commands waiting
        for eight entries, while local hand-offs at the same home run
-   * - ``dual_lf05``
+   * - ``dual_revoke_broadcast``
      - Review case LF-05: a requester reset during a BROADCAST over waiters of both dies, with
        peer holds to revoke
+   * - ``dual_long_reset``
+     - Review case LF-07: each die held in reset for more than ten times L while the other's
+       threads sleep on its locks
+   * - ``dual_table_full_both``
+     - Review case LF-08: both forward tables full of bit-15 commands, with and without a stall
+       of fwd rsp, while local hand-offs run on both dies
+   * - ``dual_busy_answer_order``
+     - Review case LF-09: a thread's IDLE answer taken while the WAITING answer of its next
+       bit-15 command is held, then local ACQUIREs of the thread
+   * - ``dual_cleanup_remembered_wake``
+     - Review case LF-10: a home reset while a remembered peer wake waits for its answer and
+       while a WAITING answer waits for its wake
+   * - ``dual_revoke_lane``
+     - Review case LF-11: a peer reset with holds to revoke while local commands are presented
+       in every cycle
+   * - ``dual_peer_holds``
+     - Review case LF-12: each bit-15 kind followed in the next cycle by each local kind on the
+       same index
+   * - ``dual_thread_edges``
+     - Review case LF-13: thread 127 of both dies forwarding, waiting, timing out and reading
+   * - ``dual_cleanup_s1_edges``
+     - Review case LF-14: bit-15 commands and reads around the cycle in which the requester sees
+       the home's reset, at eight offsets
+   * - ``dual_status_read_link_change``
+     - Review case LF-16: bit-15 status reads in every cycle around a reset of the peer
+   * - ``dual_cleanup_unlinker``
+     - Review case LF-17: a peer reset under a stream of expiring local nodes
+   * - ``dual_double_home_reset``, ``dual_double_requester_reset``
+     - Review case LF-18: two resets of one die within 2L cycles under bit-15 traffic, at
+       L = 16
    * - ``dual_random``
      - 48 threads of both dies working on the locks of both homes (FIFO, priority,
        reader-writer and a semaphore of two units) with memory traffic on all eight ports and
        random link backpressure
 
 ``dual_smoke``, ``dual_handoff_chain``, ``dual_peer_modes``, ``dual_timeout_peer``,
-``dual_one_wait`` and ``dual_random`` run at L = 3 and again at L = 9 (the ``_l9`` entries). ``dual_lf02`` and
-``dual_lf03`` run at L = 9, so that resets shorter than L are reached, and the others at L = 3.
+``dual_one_wait`` and ``dual_random`` run at L = 3 and again at L = 9 (the ``_l9`` entries). ``dual_requester_reset`` and
+``dual_short_reset`` run at L = 9, so that resets shorter than L are reached, and the others at L = 3.
 
 What is weak
 ------------
@@ -798,8 +828,14 @@ What is weak
 - The bench has not yet run against a link unit, so faults of its own may remain. With the link
   outputs forced low it ran local hand-offs, a timeout, memory traffic on all eight ports and a
   reset of one die at ``BfaDualDieCfg`` to a pass, and no bit-15 work.
-- ``dual_lf05`` does not arrange for every walker to be busy when the revocations meet the
-  requeues.
+- The review-case tests drive their stimulus and leave every check to the model. Their timing
+  around a reset is a sweep of offsets, not a set of cycles shown to be reached.
+- ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every walker to be busy
+  when the revocations arrive.
+- Review cases LF-06 and LF-15 have no test of their own. ``dual_short_reset`` resets the home
+  for less than L while contenders of the other die send bit-15 commands, but not in every
+  cycle, and ``dual_thread_edges`` forwards from thread 127 but not from thread 0 of the same
+  test.
 
 Mutants
 =======

@@ -40,6 +40,11 @@ class dual_env;
   endtask
 
   task automatic start();
+    bfa_report::check(link.latency >= 1 && link.latency <= dual_model::LinkLatencyMax, $sformatf(
+                      "link latency %0d outside 1 to %0d, the largest the configuration allows",
+                      link.latency,
+                      dual_model::LinkLatencyMax
+                      ));
     foreach (die[index]) begin
       die[index].apb.idle();
       foreach (die[index].axi[port]) die[index].axi[port].idle();

@@ -174,6 +174,48 @@ virtual class dual_test;
     bfa_report::check(!error, $sformatf("die %0d: PeerStatus %0d read refused", home, thread));
   endtask
 
+  // Issues a command at once on a given port without waiting for it
+  function bfa_axi_txn post(int die, int thread, int home, bfa_sync_kind_e kind, int index,
+                            int port, sync_time_t deadline = NoDeadline);
+    bfa_axi_txn txn = sync[die].threads[thread].command_txn(
+        kind, index, deadline, 0, 0, home != die
+    );
+    txn.addr_delay = 0;
+    txn.data_delay[0] = 0;
+    if (!env.die[die].axi[port].try_issue(txn))
+      bfa_report::fail($sformatf("die %0d port %0d: no free ID for thread %0d", die, port, thread));
+    return txn;
+  endfunction
+
+  // A bit-15 status read issued at once on a given port
+  function bfa_axi_txn post_read(int die, int thread, int port);
+    bfa_axi_txn txn = new();
+    txn.addr = sync[die].cfg.sync_base + AddrWidth'(16'h8000);
+    txn.size = 3'd4;
+    txn.user = UserWidth'(thread);
+    txn.addr_delay = 0;
+    if (!env.die[die].axi[port].try_issue(txn))
+      bfa_report::fail($sformatf("die %0d port %0d: no free ID for a read", die, port));
+    return txn;
+  endfunction
+
+  task automatic wait_txns(bfa_axi_txn txns[$]);
+    foreach (txns[index]) env.die[0].axi[0].wait_done(txns[index]);
+  endtask
+
+  // Holds one side's fwd rsp ready low, or lets exactly one cycle of it through
+  task automatic stall_answers(int home, bit stall);
+    @(negedge env.link.clk);
+    env.link.rsp_stall[home] = stall;
+  endtask
+
+  task automatic pass_one_answer(int home);
+    @(negedge env.link.clk);
+    env.link.rsp_stall[home] = 0;
+    @(negedge env.link.clk);
+    env.link.rsp_stall[home] = 1;
+  endtask
+
   // Reads LinkStatus of a die over its APB, which its model checks
   task automatic read_link_status(int die);
     bit [31:0] data;
@@ -552,7 +594,7 @@ endclass
 // Review case LF-01: forwarded ACQUIREs granted at once, queued and refused at once, each followed
 // by a local and a forwarded command of the same thread, and a WAITING answer that comes after
 // its peer wake
-class dual_lf01 extends dual_test;
+class dual_answer_state extends dual_test;
   function new();
     min_checks = 80;
   endfunction
@@ -612,7 +654,7 @@ endclass
 
 // Review case LF-04: fwd rsp held low far longer than F cycles with a full forward table, while
 // local hand-offs at the stalled home keep their exact timing
-class dual_lf04 extends dual_test;
+class dual_rsp_stall extends dual_test;
   function new();
     min_checks = 150;
   endfunction
@@ -658,7 +700,7 @@ endclass
 
 // Review case LF-02: the requester resets while its forwarded commands wait in the home's
 // intake, at S0, at S1 and in a walk, and no peer node is granted after the loss
-class dual_lf02 extends dual_test;
+class dual_requester_reset extends dual_test;
   function new();
     min_checks = 100;
   endfunction
@@ -711,7 +753,7 @@ endclass
 
 // Review case LF-03: resets shorter than L and back-to-back resets of each side under traffic,
 // after which the link settles and forwards again both ways
-class dual_lf03 extends dual_test;
+class dual_short_reset extends dual_test;
   function new();
     min_checks = 100;
   endfunction
@@ -742,7 +784,7 @@ endclass
 
 // Review case LF-05: the requester resets during a BROADCAST over peer and local waiters at the
 // home, with the walkers busy, so revocations meet the requeues at S0
-class dual_lf05 extends dual_test;
+class dual_revoke_broadcast extends dual_test;
   function new();
     min_checks = 100;
   endfunction
@@ -862,6 +904,401 @@ class dual_random extends dual_test;
   endtask
 endclass
 
+// Review case LF-07: each die held in reset for more than ten times L while the other's threads
+// sleep on its locks, after which the link comes back up
+class dual_long_reset extends dual_test;
+  function new();
+    min_checks = 60;
+  endfunction
+
+  virtual task body();
+    for (int home = 0; home < 2; home++) begin
+      int peer = 1 - home;
+      expect_acquire(home, 1, home, 130, StatusGranted);
+      for (int thread = 40; thread < 44; thread++) begin
+        contender(peer, thread, home, 130, 0, 0, 2);
+        wait_queued(home, peer, thread);
+        wait_asleep(peer, thread);
+      end
+      reset_die(home, 10 * int'(env.link.latency) + 40);
+      while (running != 0) @(posedge env.link.clk);
+      env.wait_link_up();
+      expect_acquire(peer, 40, home, 130, StatusGranted);
+      unlock(peer, 40, home, 130);
+    end
+  endtask
+endclass
+
+// Review case LF-08: both forward tables full of bit-15 commands, with and without a stall of
+// fwd rsp, while local releases and hand-offs on both dies keep their timing
+class dual_table_full_both extends dual_test;
+  function new();
+    min_checks = 150;
+  endfunction
+
+  task automatic burst(int die, int first);
+    for (int thread = first; thread < first + 12; thread++) begin
+      automatic int worker = thread;
+      running++;
+      fork
+        begin
+          expect_acquire(die, worker, 1 - die, worker, StatusGranted);
+          unlock(die, worker, 1 - die, worker);
+          running--;
+        end
+      join_none
+    end
+  endtask
+
+  // A local hand-off chain, which waits behind the bit-15 commands at its ports
+  task automatic local_chain(int die);
+    running++;
+    fork
+      begin
+        expect_acquire(die, 100, die, 200, StatusGranted);
+        for (int thread = 101; thread < 104; thread++) begin
+          contender(die, thread, die, 200);
+          wait_queued(die, die, thread);
+        end
+        unlock(die, 100, die, 200);
+        running--;
+      end
+    join_none
+  endtask
+
+  virtual task body();
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) begin
+        stall_answers(DieA, 1);
+        stall_answers(DieB, 1);
+      end
+      burst(DieA, 10);
+      burst(DieB, 30);
+      local_chain(DieA);
+      local_chain(DieB);
+      if (round == 1) begin
+        wait_cycles(300);
+        stall_answers(DieA, 0);
+        stall_answers(DieB, 0);
+      end
+      while (running != 0) @(posedge env.link.clk);
+      order.delete();
+    end
+  endtask
+endclass
+
+// Review case LF-09: the IDLE answer of a thread's bit-15 RELEASE is taken while the WAITING
+// answer of its bit-15 ACQUIRE is held, and a local ACQUIRE of the thread must still be refused
+class dual_busy_answer_order extends dual_test;
+  function new();
+    min_checks = 40;
+  endfunction
+
+  virtual task body();
+    for (int die = 0; die < 2; die++) begin
+      int home = 1 - die;
+      bfa_axi_txn txns[$];
+      expect_acquire(die, 5, home, 140, StatusGranted);
+      expect_acquire(home, 1, home, 141, StatusGranted);
+      stall_answers(home, 1);
+      sync[die].threads[5].clear_wake_pending();
+      txns.push_back(post(die, 5, home, SyncRelease, 140, 0));
+      @(negedge env.link.clk);
+      txns.push_back(post(die, 5, home, SyncAcquire, 141, 1));
+      wait_cycles(2 * int'(env.link.latency) + 20);
+      pass_one_answer(home);
+      wait_cycles(int'(env.link.latency) + 4);
+      for (int offset = 0; offset < 6; offset++) begin
+        txns.push_back(post(die, 5, die, SyncAcquire, 142, 2));
+        wait_cycles(3);
+      end
+      stall_answers(home, 0);
+      wait_cycles(2 * int'(env.link.latency) + 10);
+      unlock(home, 1, home, 141);
+      wait_txns(txns);
+      while (!sync[die].threads[5].wake_pending) @(posedge env.link.clk);
+      unlock(die, 5, home, 141);
+      expect_acquire(die, 5, die, 142, StatusGranted);
+      unlock(die, 5, die, 142);
+    end
+  endtask
+endclass
+
+// Review case LF-10: a home reset while a remembered peer wake waits for its answer, and while a
+// WAITING answer waits for its wake, so each thread gets exactly one wake
+class dual_cleanup_remembered_wake extends dual_test;
+  function new();
+    min_checks = 40;
+  endfunction
+
+  virtual task body();
+    for (int home = 0; home < 2; home++) begin
+      int die = 1 - home;
+      expect_acquire(home, 2, home, 151, StatusGranted);
+      contender(die, 7, home, 151);
+      wait_queued(home, die, 7);
+      wait_asleep(die, 7);
+      expect_acquire(home, 1, home, 150, StatusGranted);
+      stall_answers(home, 1);
+      contender(die, 6, home, 150);
+      wait_queued(home, die, 6);
+      unlock(home, 1, home, 150);
+      wait_cycles(int'(env.link.latency) + 10);
+      reset_die(home, 4);
+      stall_answers(home, 0);
+      while (running != 0) @(posedge env.link.clk);
+      env.wait_link_up();
+    end
+  endtask
+endclass
+
+// Review case LF-12: each bit-15 kind followed in the next cycle by each local kind on the same
+// index, every acceptance checked
+class dual_peer_holds extends dual_test;
+  function new();
+    min_checks = 200;
+  endfunction
+
+  virtual task body();
+    bfa_sync_kind_e kinds[6] = '{
+        SyncAcquire,
+        SyncAcquireShared,
+        SyncRelease,
+        SyncWait,
+        SyncSignal,
+        SyncBroadcast
+    };
+    int lock = 160;
+    foreach (kinds[remote]) begin
+      foreach (kinds[near]) begin
+        bfa_axi_txn txns[$];
+        bfa_axi_txn remote_txn;
+        bfa_axi_txn near_txn;
+        @(negedge env.link.clk);
+        remote_txn = post(DieA, 60, DieB, kinds[remote], lock, 0);
+        @(negedge env.link.clk);
+        near_txn = post(DieA, 61, DieA, kinds[near], lock, 1);
+        txns.push_back(remote_txn);
+        txns.push_back(near_txn);
+        wait_txns(txns);
+        if (kinds[near] == SyncAcquire && near_txn.bresp == RespOkay) unlock(DieA, 61, DieA, lock);
+        if (kinds[remote] == SyncAcquire && remote_txn.bresp == RespOkay)
+          unlock(DieA, 60, DieB, lock);
+      end
+    end
+  endtask
+endclass
+
+// Review case LF-13: thread 127 of both dies forwarding, waiting and reading
+class dual_thread_edges extends dual_test;
+  function new();
+    min_checks = 40;
+  endfunction
+
+  virtual task body();
+    for (int die = 0; die < 2; die++) begin
+      int home = 1 - die;
+      bfa_status_t value;
+      expect_acquire(die, 127, home, 170, StatusGranted);
+      read_status(die, 127, home, value);
+      read_peer_status_reg(home, 127);
+      contender(die, 0, home, 170);
+      wait_queued(home, die, 0);
+      unlock(die, 127, home, 170);
+      while (running != 0) @(posedge env.link.clk);
+      expect_acquire(home, 3, home, 171, StatusGranted);
+      expect_acquire(die, 127, home, 171, StatusTimeout, 0, now() + 60);
+      unlock(home, 3, home, 171);
+    end
+  endtask
+endclass
+
+// Review case LF-14: bit-15 commands whose S1 falls just before, in and just after the cycle in
+// which the requester sees the home's reset, and open reads, with the PEER count checked
+class dual_cleanup_s1_edges extends dual_test;
+  function new();
+    min_checks = 60;
+  endfunction
+
+  virtual task body();
+    for (int offset = 0; offset < 8; offset++) begin
+      bfa_axi_txn txns[$];
+      int home = offset % 2;
+      int die = 1 - home;
+      sync_time_t start = now();
+      fork
+        reset_die(home, 3);
+      join_none
+      while (now() < start + sync_time_t'(env.link.latency) - 4 + sync_time_t'(offset))
+      @(negedge env.link.clk);
+      for (int step = 0; step < 4; step++) begin
+        txns.push_back(post(die, 70 + step, home, SyncRelease, 180, step));
+        txns.push_back(post_read(die, 80 + step, step));
+        @(negedge env.link.clk);
+      end
+      wait_txns(txns);
+      env.wait_settled();
+      env.wait_link_up();
+    end
+  endtask
+endclass
+
+// Review case LF-16: bit-15 status reads in every cycle around a reset of the peer
+class dual_status_read_link_change extends dual_test;
+  function new();
+    min_checks = 100;
+  endfunction
+
+  virtual task body();
+    for (int home = 0; home < 2; home++) begin
+      int die = 1 - home;
+      bfa_axi_txn txns[$];
+      expect_command(die, 9, home, SyncAcquire, 185, RespOkay);
+      fork
+        begin
+          wait_cycles(int'(env.link.latency));
+          reset_die(home, 2);
+        end
+      join_none
+      for (int cycle = 0; cycle < 6 * int'(env.link.latency) + 60; cycle++) begin
+        @(negedge env.link.clk);
+        txns.push_back(post_read(die, 9, cycle % 4));
+        if (txns.size() > 24) begin
+          env.die[die].axi[0].wait_done(txns[0]);
+          void'(txns.pop_front());
+        end
+      end
+      wait_txns(txns);
+      env.wait_link_up();
+    end
+  endtask
+endclass
+
+// Review case LF-17: a reset of the peer under a stream of expiring local nodes, so that the
+// unlinker must still take the peer nodes first
+class dual_cleanup_unlinker extends dual_test;
+  function new();
+    min_checks = 100;
+  endfunction
+
+  virtual task body();
+    int home = DieB;
+    int peer = DieA;
+    expect_acquire(home, 1, home, 190, StatusGranted);
+    expect_acquire(home, 2, home, 191, StatusGranted);
+    for (int thread = 50; thread < 56; thread++) begin
+      contender(peer, thread, home, 191);
+      wait_queued(home, peer, thread);
+    end
+    fork
+      begin
+        wait_cycles(10);
+        reset_die(peer, 3);
+      end
+    join_none
+    for (int thread = 10; thread < 40; thread++) begin
+      automatic int worker = thread;
+      running++;
+      fork
+        begin
+          bfa_status_t value;
+          acquire(home, worker, home, 190, value, 0, now() + 6);
+          running--;
+        end
+      join_none
+      @(negedge env.link.clk);
+    end
+    while (running != 0) @(posedge env.link.clk);
+    env.wait_settled();
+    env.wait_link_up();
+    unlock(home, 1, home, 190);
+    unlock(home, 2, home, 191);
+  endtask
+endclass
+
+// Review case LF-18: two resets of one die within 2L cycles under bit-15 traffic
+class dual_double_reset extends dual_test;
+  int target;  // the die that resets: the home of the traffic, or its requester
+
+  function new(int which);
+    target = which;
+    min_checks = 60;
+  endfunction
+
+  virtual task body();
+    bit stop = 0;
+    int done = 0;
+
+    // Die A sends bit-15 traffic to die B throughout
+    for (int thread = 0; thread < 4; thread++) begin
+      automatic int worker = 20 + thread;
+      fork
+        begin
+          while (!stop) begin
+            bit [1:0] resp;
+            command(DieA, worker, DieB, SyncAcquire, 195 + worker % 4, resp);
+            if (resp == RespOkay) command(DieA, worker, DieB, SyncRelease, 195 + worker % 4, resp);
+            wait_cycles(2);
+          end
+          done++;
+        end
+      join_none
+    end
+    wait_cycles(100);
+    reset_die(target, 2);
+    wait_cycles(int'(env.link.latency) + 3);
+    reset_die(target, 2);
+    wait_cycles(400);
+    stop = 1;
+    while (done != 4) @(posedge env.link.clk);
+    env.wait_settled();
+    env.wait_link_up();
+    expect_acquire(DieA, 9, DieB, 199, StatusGranted);
+    unlock(DieA, 9, DieB, 199);
+  endtask
+endclass
+
+// Review case LF-11: a peer reset with holds to revoke while local commands are presented in
+// every cycle, so every acceptance next to a revocation is checked
+class dual_revoke_lane extends dual_test;
+  function new();
+    min_checks = 100;
+  endfunction
+
+  virtual task body();
+    int home = DieB;
+    int peer = DieA;
+    bit stop = 0;
+    int done = 0;
+    for (int lock = 0; lock < 4; lock++) begin
+      expect_acquire(peer, 90 + lock, home, 210 + lock, StatusGranted);
+      contender(home, 95 + lock, home, 210 + lock, 0, 0, 2);
+      wait_queued(home, home, 95 + lock);
+    end
+    for (int port = 0; port < 4; port++) begin
+      automatic int worker = 40 + port;
+      fork
+        begin
+          while (!stop) begin
+            bit [1:0] resp;
+            command(home, worker, home, SyncAcquire, 220 + worker % 4, resp);
+            command(home, worker, home, SyncRelease, 220 + worker % 4, resp);
+          end
+          done++;
+        end
+      join_none
+    end
+    wait_cycles(20);
+    reset_die(peer, 3);
+    wait_cycles(300);
+    stop = 1;
+    while (done != 4) @(posedge env.link.clk);
+    while (running != 0) @(posedge env.link.clk);
+    env.wait_settled();
+    env.wait_link_up();
+  endtask
+endclass
+
 class dual_tests;
   static function dual_test create(string name);
     case (name)
@@ -889,28 +1326,76 @@ class dual_tests;
         dual_arrive_refused test = new();
         return test;
       end
-      "dual_lf01": begin
-        dual_lf01 test = new();
+      "dual_answer_state": begin
+        dual_answer_state test = new();
         return test;
       end
-      "dual_lf02": begin
-        dual_lf02 test = new();
+      "dual_requester_reset": begin
+        dual_requester_reset test = new();
         return test;
       end
-      "dual_lf03": begin
-        dual_lf03 test = new();
+      "dual_short_reset": begin
+        dual_short_reset test = new();
         return test;
       end
-      "dual_lf04": begin
-        dual_lf04 test = new();
+      "dual_rsp_stall": begin
+        dual_rsp_stall test = new();
         return test;
       end
-      "dual_lf05": begin
-        dual_lf05 test = new();
+      "dual_revoke_broadcast": begin
+        dual_revoke_broadcast test = new();
         return test;
       end
       "dual_random": begin
         dual_random test = new();
+        return test;
+      end
+      "dual_long_reset": begin
+        dual_long_reset test = new();
+        return test;
+      end
+      "dual_table_full_both": begin
+        dual_table_full_both test = new();
+        return test;
+      end
+      "dual_busy_answer_order": begin
+        dual_busy_answer_order test = new();
+        return test;
+      end
+      "dual_cleanup_remembered_wake": begin
+        dual_cleanup_remembered_wake test = new();
+        return test;
+      end
+      "dual_peer_holds": begin
+        dual_peer_holds test = new();
+        return test;
+      end
+      "dual_thread_edges": begin
+        dual_thread_edges test = new();
+        return test;
+      end
+      "dual_cleanup_s1_edges": begin
+        dual_cleanup_s1_edges test = new();
+        return test;
+      end
+      "dual_status_read_link_change": begin
+        dual_status_read_link_change test = new();
+        return test;
+      end
+      "dual_cleanup_unlinker": begin
+        dual_cleanup_unlinker test = new();
+        return test;
+      end
+      "dual_revoke_lane": begin
+        dual_revoke_lane test = new();
+        return test;
+      end
+      "dual_double_home_reset": begin
+        dual_double_reset test = new(1);
+        return test;
+      end
+      "dual_double_requester_reset": begin
+        dual_double_reset test = new(0);
         return test;
       end
       default: return null;
