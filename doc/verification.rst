@@ -767,16 +767,16 @@ Tests
    * - ``dual_arrive_refused``
      - ARRIVE with bit 15 refused as a malformed write, with both barriers left as they were
    * - ``dual_answer_state``
-     - Review case LF-01: bit-15 ACQUIREs granted at once, queued and refused at once, each
-       followed by a local and a bit-15 command, and a WAITING answer held on fwd rsp until after
-       its peer wake
+     - Review cases LF-01 and LF-15: bit-15 ACQUIREs from peer threads 0 and 127, ACQUIREs
+       granted at once, queued and refused at once, each followed by a local and a bit-15
+       command, and a WAITING answer held on fwd rsp until after its peer wake
    * - ``dual_requester_reset``
      - Review case LF-02: requester resets at eight offsets while its forwarded commands meet a
        release and a walk at the home, with a revoked hold
    * - ``dual_short_reset``
-     - Review case LF-03: resets shorter than L and back-to-back resets of each side under
-       memory traffic, with LinkStatus of the other side read throughout, then forwarding both
-       ways
+     - Review cases LF-03 and LF-06: resets shorter than L and back-to-back resets of each side
+       under memory traffic, with bit-15 commands in every cycle around each reset and
+       LinkStatus of the other side read throughout, then forwarding both ways
    * - ``dual_rsp_stall``
      - Review case LF-04: fwd rsp held low for 400 cycles with twelve bit-15 commands waiting
        for eight entries, while local hand-offs at the same home run
@@ -832,10 +832,9 @@ What is weak
   around a reset is a sweep of offsets, not a set of cycles shown to be reached.
 - ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every walker to be busy
   when the revocations arrive.
-- Review cases LF-06 and LF-15 have no test of their own. ``dual_short_reset`` resets the home
-  for less than L while contenders of the other die send bit-15 commands, but not in every
-  cycle, and ``dual_thread_edges`` forwards from thread 127 but not from thread 0 of the same
-  test.
+- Review cases LF-06 and LF-15 have no test of their own. ``dual_short_reset`` sends bit-15
+  commands in every cycle around its resets, and ``dual_answer_state`` forwards from peer
+  threads 0 and 127.
 
 Mutants
 =======

@@ -607,6 +607,12 @@ class dual_answer_state extends dual_test;
       int local_lock = 32;
       bfa_status_t value;
 
+      // The lowest and highest peer threads run at the home
+      expect_acquire(die, 0, home, 33, StatusGranted);
+      unlock(die, 0, home, 33);
+      expect_acquire(die, 127, home, 33, StatusGranted);
+      unlock(die, 127, home, 33);
+
       // Granted at once: nothing is left peer-busy
       expect_acquire(die, 20, home, remote, StatusGranted);
       expect_acquire(die, 20, die, local_lock, StatusGranted);
@@ -763,7 +769,22 @@ class dual_short_reset extends dual_test;
     for (int round = 0; round < 6; round++) begin
       int die = round % 2;
       for (int thread = 0; thread < 4; thread++) contender(1 - die, 60 + thread, die, 80 + thread);
-      wait_cycles(round * 3);
+
+      // Review case LF-06: bit-15 commands in every cycle around the reset
+      running++;
+      fork
+        begin
+          bfa_axi_txn txns[$];
+          for (int cycle = 0; cycle < 3 * int'(env.link.latency) + 10; cycle++) begin
+            @(negedge env.link.clk);
+            txns.push_back(post(1 - die, 64 + cycle % 4, die, SyncRelease, 85 + cycle % 4, cycle % 4
+                           ));
+          end
+          wait_txns(txns);
+          running--;
+        end
+      join_none
+      wait_cycles(round * 3 + int'(env.link.latency));
       reset_die(die, 1 + round % 3);
       if (round % 3 == 2) reset_die(1 - die, 2);
       for (int poll = 0; poll < 12; poll++) begin
