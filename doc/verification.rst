@@ -706,6 +706,175 @@ We checked that the test fails on two faults planted in copies of ``rtl/``, with
 The peer-down flag, the flush of forwarded commands, the node drop and the revoke slot are not
 built yet, so the bench has no peer reset.
 
+Lock forwarding between two dies
+================================
+
+The dual-die bench (``dv/dual``, top ``tb_dual``) runs two ``bfa_top`` instances at
+``BfaDualDieCfg``. Each die has its own clock, in phase with the other, its own reset, its own
+four AXI managers and home model, and its own APB driver, and both see one timebase. Each die
+keeps the whole single-die environment, so its memory model, sync model and scoreboard run as in
+``tb_top``. The dual-die tests fail today because the link unit is not built (see the known
+issues).
+
+The die-to-die adapter is a bench module. Each direction is in order with the latency L given
+by ``+link_latency`` (3 unless set), fwd req and fwd rsp carry seeded random backpressure toward
+the sender, and fwd wake and the two levels cross after L cycles without backpressure. While
+either side's alive is low the adapter drops every message and wake in flight. Tests can also
+hold one side's fwd req or fwd rsp ready low.
+
+Link checks
+-----------
+
+``dual_link_checker`` is bound to each die's link ports.
+
+.. list-table:: Link checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Fails when
+   * - ``link_known_a``
+     - a link output is unknown out of reset
+   * - ``link_quiet_in_reset_a``
+     - a valid, ready or level output is not low in reset
+   * - ``link_ready_alive_a``
+     - ready is high without alive
+   * - ``req_held_a``, ``rsp_held_a``
+     - an offered message is dropped or changes before its handshake while both readies are
+       high, which is when the specification lets the sender withdraw it
+   * - ``link_takes_all_a``
+     - fwd req or fwd rsp ready is low after the first cycle out of reset
+   * - ``req_tag_a``
+     - a tag is at or above F
+   * - ``requester_credit_a``
+     - more than F messages are open at the requester
+   * - ``answer_fifo_a``, ``answer_without_command_a``
+     - the home owes more than F answers, or sends one that nothing asked for
+
+Package model
+-------------
+
+The package model (``dv/dual/dual_model.svh``) sits on top of the two sync models. Each die's
+sync model holds both node sets, with node ``num_threads + t`` for peer thread t, and runs the
+fifth source of the sync lane, the bit-15 commands at the requester's S0 and S1, the forward
+table, the peer-busy bits, the peer-node drop and the revocations. The package model takes the
+link handshakes and levels from the ports and does the rest:
+
+- it matches each fwd req to the command that the requester's S1 passed on, in S1 order, and
+  each message taken at the home to the one in flight, and enters forwarded commands into the
+  home's lane with stamp h + 1,
+- it checks each answer against the status word and error that the home's S1 gave, and makes
+  the requester's done and B follow the answer,
+- it checks ``fwd_wake_o`` of each home in every cycle, one cycle after the local wake of each
+  peer node, and expects the requester's ``wake_o`` one cycle after ``fwd_wake_i``, which
+  together give L + 2 after the local cycle,
+- it gives each bit-15 status read its forward-table entry after the lane's in the same cycle,
+  and predicts its R word, RESET or the SLVERR of a clean-up,
+- it checks ``link_alive_o`` and ``link_ready_o`` in every cycle and LinkStatus at every read,
+  keeps the link-up state of each die, and runs both clean-ups from the fall of the peer's alive: the SLVERR answers and the
+  wakes of peer-busy threads in f + 2 at the requester, and the flag, the intake and answer flush,
+  the node drop, the RESET words at g, the revocations and the end e at the home.
+
+The revocations are taken from the revoke-slot observation point, whose cycles the
+specification does not predict. The model checks their order and holds, and fails a clean-up
+whose next revocation is not accepted within ``num_locks`` cycles.
+
+Tests
+-----
+
+.. list-table:: Dual-die tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus
+   * - ``dual_smoke``
+     - LinkStatus of both dies, a bit-15 ACQUIRE granted at once, the word read through bit 15 and
+       over the home's APB, and its RELEASE, in both directions
+   * - ``dual_handoff_chain``
+     - FIFO and priority hand-off chains and a reader run with members of both dies, every wake
+       at its exact cycle
+   * - ``dual_peer_modes``
+     - Semaphore units handed from a peer holder to a peer and a local waiter, and WAITs of both
+       dies moved by SIGNAL and BROADCAST and granted through their mutex
+   * - ``dual_timeout_peer``
+     - One peer waiter timing out at D + 2 + L + 2, then all 128 threads of die A timing out
+       together at die B
+   * - ``dual_one_wait``
+     - A peer-busy thread refused locally, at the barrier unit and for a second bit-15 command,
+       and a locally waiting thread refused for bit-15 commands, in both directions
+   * - ``dual_arrive_refused``
+     - ARRIVE with bit 15 refused as a malformed write, with both barriers left as they were
+   * - ``dual_answer_state``
+     - Review cases LF-01 and LF-15: bit-15 ACQUIREs from peer threads 0 and 127, ACQUIREs
+       granted at once, queued and refused at once, each followed by a local and a bit-15
+       command, and a WAITING answer held on fwd rsp until after its peer wake
+   * - ``dual_requester_reset``
+     - Review case LF-02: requester resets at eight offsets while its forwarded commands meet a
+       release and a walk at the home, with a revoked hold
+   * - ``dual_short_reset``
+     - Review cases LF-03 and LF-06: resets shorter than L and back-to-back resets of each side
+       under memory traffic, with bit-15 commands in every cycle around each reset and
+       LinkStatus of the other side read throughout, then forwarding both ways
+   * - ``dual_rsp_stall``
+     - Review case LF-04: fwd rsp held low for 400 cycles with twelve bit-15 commands waiting
+       for eight entries, while local hand-offs at the same home run
+   * - ``dual_revoke_broadcast``
+     - Review case LF-05: a requester reset during a BROADCAST over waiters of both dies, with
+       peer holds to revoke
+   * - ``dual_long_reset``
+     - Review case LF-07: each die held in reset for more than ten times L while the other's
+       threads sleep on its locks
+   * - ``dual_table_full_both``
+     - Review case LF-08: both forward tables full of bit-15 commands, with and without a stall
+       of fwd rsp, while local hand-offs run on both dies
+   * - ``dual_busy_answer_order``
+     - Review case LF-09: a thread's IDLE answer taken while the WAITING answer of its next
+       bit-15 command is held, then local ACQUIREs of the thread
+   * - ``dual_cleanup_remembered_wake``
+     - Review case LF-10: a home reset while a remembered peer wake waits for its answer and
+       while a WAITING answer waits for its wake
+   * - ``dual_revoke_lane``
+     - Review case LF-11: a peer reset with holds to revoke while local commands are presented
+       in every cycle
+   * - ``dual_peer_holds``
+     - Review case LF-12: each bit-15 kind followed in the next cycle by each local kind on the
+       same index
+   * - ``dual_thread_edges``
+     - Review case LF-13: thread 127 of both dies forwarding, waiting, timing out and reading
+   * - ``dual_cleanup_s1_edges``
+     - Review case LF-14: bit-15 commands and reads around the cycle in which the requester sees
+       the home's reset, at eight offsets
+   * - ``dual_status_read_link_change``
+     - Review case LF-16: bit-15 status reads in every cycle around a reset of the peer
+   * - ``dual_cleanup_unlinker``
+     - Review case LF-17: a peer reset under a stream of expiring local nodes
+   * - ``dual_double_home_reset``, ``dual_double_requester_reset``
+     - Review case LF-18: two resets of one die within 2L cycles under bit-15 traffic, at
+       L = 16
+   * - ``dual_random``
+     - 48 threads of both dies working on the locks of both homes (FIFO, priority,
+       reader-writer and a semaphore of two units) with memory traffic on all eight ports and
+       random link backpressure
+
+``dual_smoke``, ``dual_handoff_chain``, ``dual_peer_modes``, ``dual_timeout_peer``,
+``dual_one_wait`` and ``dual_random`` run at L = 3 and again at L = 9 (the ``_l9`` entries). ``dual_requester_reset`` and
+``dual_short_reset`` run at L = 9, so that resets shorter than L are reached, and the others at L = 3.
+
+What is weak
+------------
+
+- The bench has not yet run against a link unit, so faults of its own may remain. With the link
+  outputs forced low it ran local hand-offs, a timeout, memory traffic on all eight ports and a
+  reset of one die at ``BfaDualDieCfg`` to a pass, and no bit-15 work.
+- The review-case tests drive their stimulus and leave every check to the model. Their timing
+  around a reset is a sweep of offsets, not a set of cycles shown to be reached.
+- ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every walker to be busy
+  when the revocations arrive.
+- Review cases LF-06 and LF-15 have no test of their own. ``dual_short_reset`` sends bit-15
+  commands in every cycle around its resets, and ``dual_answer_state`` forwards from peer
+  threads 0 and 127.
+
 Mutants
 =======
 

@@ -10,6 +10,12 @@ typedef struct {
   sync_time_t       cycle;
 } sync_event_t;
 
+// Takes the status reads that offset bit 15 sends to the peer die
+virtual class sync_forwarder;
+  pure virtual function void read_accepted(bfa_axi_txn txn, sync_time_t cycle);
+  pure virtual function void read_data(bfa_axi_txn txn, sync_time_t cycle);
+endclass
+
 // Watches the sync side of the unit and runs its reference model cycle by cycle
 class sync_env extends bfa_axi_observer;
   localparam int unsigned NumThreads = 128;
@@ -20,6 +26,7 @@ class sync_env extends bfa_axi_observer;
   sync_scoreboard board;
   sync_coverage coverage;
   sync_thread threads[NumThreads];
+  sync_forwarder forwarder;  // set on a dual die
 
   sync_time_t now;
   bit in_reset;
@@ -45,13 +52,23 @@ class sync_env extends bfa_axi_observer;
     return addr >= cfg.sync_base && addr < cfg.sync_base + cfg.sync_size;
   endfunction
 
+  // On a dual die a command with offset bit 15 goes down the lane too, except ARRIVE
   function bit is_command(bfa_axi_txn txn);
     bit [AddrWidth-1:0] offset = txn.addr - cfg.sync_base;
+    bit peer_bit_ok = !offset[15] ||
+        (cfg.peer_threads != 0 && offset[SyncKindLsb+:SyncKindWidth] != SyncArrive);
     return txn.write && in_sync(
         txn.addr
     ) && txn.len == 0 && txn.size == 4 && txn.addr[3:0] == 0 && txn.atop[5:4] == AtopNone &&
-        txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && !offset[15] &&
+        txn.wstrb.size() != 0 && txn.wstrb[0] == '1 && peer_bit_ok &&
         offset[SyncKindLsb+:SyncKindWidth] != '1;
+  endfunction
+
+  // A status read of the thread's word at the peer die
+  function bit to_peer(bfa_axi_txn txn);
+    bit [AddrWidth-1:0] offset = txn.addr - cfg.sync_base;
+    if (cfg.peer_threads == 0 || forwarder == null || txn.write || !in_sync(txn.addr)) return 0;
+    return offset[15] && is_status_read(txn);
   endfunction
 
   function bit is_status_read(bfa_axi_txn txn);
@@ -73,6 +90,7 @@ class sync_env extends bfa_axi_observer;
     command.deadline = txn.wdata[0][63:0];
     command.level = txn.wdata[0][SyncPriorityLsb+:2];
     command.sense = txn.wdata[0][SyncSenseBit];
+    command.forward = cfg.peer_threads != 0 && offset[15];
     command.data_time = data_time;
     return command;
   endfunction
@@ -106,7 +124,9 @@ class sync_env extends bfa_axi_observer;
   endfunction
 
   virtual function void read_accepted(bfa_axi_txn txn, longint cycle);
-    if (is_status_read(txn)) begin
+    if (to_peer(txn)) begin
+      forwarder.read_accepted(txn, probe.timebase);
+    end else if (is_status_read(txn)) begin
       reads.push_back(txn);
       read_times.push_back(probe.timebase);
     end else begin
@@ -115,7 +135,8 @@ class sync_env extends bfa_axi_observer;
   endfunction
 
   virtual function void read_beat(bfa_axi_txn txn, int beat, longint cycle);
-    if (is_status_read(txn)) push(EventReadData, txn);
+    if (to_peer(txn)) forwarder.read_data(txn, probe.timebase);
+    else if (is_status_read(txn)) push(EventReadData, txn);
   endfunction
 
   function void handle(sync_event_t event_item);
@@ -152,6 +173,10 @@ class sync_env extends bfa_axi_observer;
     sample.barrier_valid = probe.barrier_valid;
     sample.barrier_ready = probe.barrier_ready;
     sample.barrier_cmd = probe.barrier_cmd;
+    sample.revoke_valid = probe.revoke_valid === 1'b1;
+    sample.revoke_ready = probe.revoke_ready === 1'b1;
+    sample.revoke_lock = int'(probe.revoke_lock);
+    sample.revoke_node = int'(probe.revoke_node);
     return sample;
   endfunction
 
