@@ -25,15 +25,23 @@ module bfa_axi_port
     input  bfa_mem_resp_t mem_resp_i,
 
     // Sync commands
-    output logic                 sync_valid_o,
-    input  logic                 sync_ready_i,
-    output bfa_sync_cmd_t        sync_cmd_o,
-    input  logic           [1:0] sync_done_valid_i,
-    input  bfa_sync_done_t [1:0] sync_done_i,
+    output logic                                 sync_valid_o,
+    input  logic                                 sync_ready_i,
+    output bfa_sync_cmd_t                        sync_cmd_o,
+    input  logic           [SyncDoneSources-1:0] sync_done_valid_i,
+    input  bfa_sync_done_t [SyncDoneSources-1:0] sync_done_i,
 
     // Status reads
     output logic        [ThreadIdWidth-1:0] status_thread_o,
     input  bfa_status_t                     status_word_i,
+
+    // Status reads of the peer die
+    output logic                                   fwd_read_valid_o,
+    input  logic                                   fwd_read_ready_i,
+    output logic               [ThreadIdWidth-1:0] fwd_read_thread_o,
+    output logic               [RespSlotWidth-1:0] fwd_read_slot_o,
+    input  logic                                   fwd_read_done_valid_i,
+    input  bfa_fwd_read_done_t                     fwd_read_done_i,
 
     // Errors
     output logic           error_valid_o,
@@ -57,6 +65,7 @@ module bfa_axi_port
   logic                           read_alloc_last;
   logic                           read_alloc_zero;
   logic                           read_alloc_status;
+  logic                           read_alloc_forward;
   logic           [          7:0] read_alloc_beats;
   logic           [          1:0] read_alloc_resp;
   bfa_status_t                    read_alloc_word;
@@ -90,6 +99,7 @@ module bfa_axi_port
       .alloc_last_o        (read_alloc_last),
       .alloc_zero_o        (read_alloc_zero),
       .alloc_status_o      (read_alloc_status),
+      .alloc_forward_o     (read_alloc_forward),
       .alloc_beats_o       (read_alloc_beats),
       .alloc_resp_o        (read_alloc_resp),
       .alloc_word_o        (read_alloc_word),
@@ -97,6 +107,10 @@ module bfa_axi_port
       .hold_start_i        (hold_read),
       .status_thread_o     (status_thread_o),
       .status_word_i       (status_word_i),
+      .fwd_read_valid_o    (fwd_read_valid_o),
+      .fwd_read_ready_i    (fwd_read_ready_i),
+      .fwd_read_thread_o   (fwd_read_thread_o),
+      .fwd_read_slot_o     (fwd_read_slot_o),
       .error_valid_o       (read_error_valid),
       .error_o             (read_error),
       .error_taken_i       (read_error_taken)
@@ -218,43 +232,46 @@ module bfa_axi_port
       .Cfg      (Cfg),
       .PortIndex(PortIndex)
   ) u_slots (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .read_slot_valid_o   (read_slot_valid),
-      .read_slot_o         (read_slot),
-      .status_entry_valid_o(status_entry_valid),
-      .read_alloc_i        (read_alloc),
-      .read_alloc_id_i     (read_alloc_id),
-      .read_alloc_first_i  (read_alloc_first),
-      .read_alloc_last_i   (read_alloc_last),
-      .read_alloc_zero_i   (read_alloc_zero),
-      .read_alloc_status_i (read_alloc_status),
-      .read_alloc_beats_i  (read_alloc_beats),
-      .read_alloc_resp_i   (read_alloc_resp),
-      .read_alloc_word_i   (read_alloc_word),
-      .write_slot_valid_o  (write_slot_valid),
-      .write_slot_o        (write_slot),
-      .atomic_read_space_o (atomic_read_space),
-      .write_alloc_i       (write_alloc),
-      .write_alloc_id_i    (write_alloc_id),
-      .write_alloc_ops_i   (write_alloc_ops),
-      .write_alloc_resp_i  (write_alloc_resp),
-      .write_alloc_read_i  (write_alloc_read),
-      .write_alloc_beats_i (write_alloc_beats),
-      .write_alloc_zero_i  (write_alloc_zero),
-      .write_done_i        (write_done),
-      .write_done_slot_i   (write_done_slot),
-      .write_done_resp_i   (write_done_resp),
-      .mem_resp_valid_i    (mem_resp_valid_i),
-      .mem_resp_i          (mem_resp_i),
-      .sync_done_valid_i   (sync_done_valid_i),
-      .sync_done_i         (sync_done_i),
-      .b_valid_o           (axi_rsp_o.b_valid),
-      .b_ready_i           (axi_req_i.b_ready),
-      .b_o                 (axi_rsp_o.b),
-      .r_valid_o           (axi_rsp_o.r_valid),
-      .r_ready_i           (axi_req_i.r_ready),
-      .r_o                 (axi_rsp_o.r)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .read_slot_valid_o    (read_slot_valid),
+      .read_slot_o          (read_slot),
+      .status_entry_valid_o (status_entry_valid),
+      .read_alloc_i         (read_alloc),
+      .read_alloc_id_i      (read_alloc_id),
+      .read_alloc_first_i   (read_alloc_first),
+      .read_alloc_last_i    (read_alloc_last),
+      .read_alloc_zero_i    (read_alloc_zero),
+      .read_alloc_status_i  (read_alloc_status),
+      .read_alloc_forward_i (read_alloc_forward),
+      .read_alloc_beats_i   (read_alloc_beats),
+      .read_alloc_resp_i    (read_alloc_resp),
+      .read_alloc_word_i    (read_alloc_word),
+      .write_slot_valid_o   (write_slot_valid),
+      .write_slot_o         (write_slot),
+      .atomic_read_space_o  (atomic_read_space),
+      .write_alloc_i        (write_alloc),
+      .write_alloc_id_i     (write_alloc_id),
+      .write_alloc_ops_i    (write_alloc_ops),
+      .write_alloc_resp_i   (write_alloc_resp),
+      .write_alloc_read_i   (write_alloc_read),
+      .write_alloc_beats_i  (write_alloc_beats),
+      .write_alloc_zero_i   (write_alloc_zero),
+      .write_done_i         (write_done),
+      .write_done_slot_i    (write_done_slot),
+      .write_done_resp_i    (write_done_resp),
+      .mem_resp_valid_i     (mem_resp_valid_i),
+      .mem_resp_i           (mem_resp_i),
+      .sync_done_valid_i    (sync_done_valid_i),
+      .sync_done_i          (sync_done_i),
+      .fwd_read_done_valid_i(fwd_read_done_valid_i),
+      .fwd_read_done_i      (fwd_read_done_i),
+      .b_valid_o            (axi_rsp_o.b_valid),
+      .b_ready_i            (axi_req_i.b_ready),
+      .b_o                  (axi_rsp_o.b),
+      .r_valid_o            (axi_rsp_o.r_valid),
+      .r_ready_i            (axi_req_i.r_ready),
+      .r_o                  (axi_rsp_o.r)
   );
 
   // ERROR EVENTS
@@ -293,7 +310,7 @@ module bfa_axi_port
   assert property (@(posedge clk_i)
     !rst_ni |-> !(axi_rsp_o.aw_ready || axi_rsp_o.w_ready || axi_rsp_o.ar_ready ||
                   axi_rsp_o.b_valid || axi_rsp_o.r_valid || mem_valid_o || sync_valid_o ||
-                  error_valid_o));
+                  fwd_read_valid_o || error_valid_o));
 
   OneOperationPerCycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_op_valid && read_op_fire));

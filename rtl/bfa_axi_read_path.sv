@@ -32,6 +32,7 @@ module bfa_axi_read_path
     output logic                        alloc_last_o,
     output logic                        alloc_zero_o,
     output logic                        alloc_status_o,
+    output logic                        alloc_forward_o,
     output logic        [          7:0] alloc_beats_o,
     output logic        [          1:0] alloc_resp_o,
     output bfa_status_t                 alloc_word_o,
@@ -44,6 +45,12 @@ module bfa_axi_read_path
     output logic        [ThreadIdWidth-1:0] status_thread_o,
     input  bfa_status_t                     status_word_i,
 
+    // Status read of the peer die, handed to the link
+    output logic                     fwd_read_valid_o,
+    input  logic                     fwd_read_ready_i,
+    output logic [ThreadIdWidth-1:0] fwd_read_thread_o,
+    output logic [RespSlotWidth-1:0] fwd_read_slot_o,
+
     // Errors
     output logic           error_valid_o,
     output bfa_err_event_t error_o,
@@ -54,6 +61,7 @@ module bfa_axi_read_path
   localparam logic [AddrWidth-1:0] AtomicLast = Cfg.atomic_base + Cfg.atomic_size - 1'b1;
   localparam logic [AddrWidth-1:0] SyncFirst = Cfg.sync_base;
   localparam logic [AddrWidth-1:0] SyncLast = Cfg.sync_base + Cfg.sync_size - 1'b1;
+  localparam bit PeerEnabled = Cfg.peer_threads != 0;
 
   // Error codes of this port
   localparam logic [3:0] CodeReadDecode = 4'd0;
@@ -63,7 +71,8 @@ module bfa_axi_read_path
   typedef enum logic [1:0] {
     ReadPlain,
     ReadStatus,
-    ReadError
+    ReadError,
+    ReadForward  // status word of the peer die
   } read_kind_e;
 
   typedef struct packed {
@@ -84,6 +93,7 @@ module bfa_axi_read_path
   // after the handshake, however long the burst ahead of it takes.
   logic                  request_atomic;
   logic                  request_sync;
+  logic                  request_forward;
   logic           [11:0] request_size_mask;
   logic                  request_burst_legal;
   read_burst_t           decoded;
@@ -96,6 +106,10 @@ module bfa_axi_read_path
 
   assign request_atomic = ar_i.addr >= AtomicFirst && ar_i.addr <= AtomicLast;
   assign request_sync = ar_i.addr >= SyncFirst && ar_i.addr <= SyncLast;
+
+  // A thread number past num_threads reads zero from the local words and is not handed on
+  assign request_forward = PeerEnabled && ar_i.addr[SyncPeerBit] &&
+                           32'(ar_i.user) < Cfg.num_threads;
 
   always_comb begin
     unique case (ar_i.size)
@@ -137,7 +151,7 @@ module bfa_axi_read_path
       end
     end else if (request_sync) begin
       if (ar_i.len == '0 && ar_i.size >= 3'd2 && ar_i.size <= 3'd4) begin
-        decoded.kind = ReadStatus;
+        decoded.kind = request_forward ? ReadForward : ReadStatus;
       end else begin
         decoded.kind       = ReadError;
         decoded.resp       = RespSlverr;
@@ -227,6 +241,8 @@ module bfa_axi_read_path
   logic [7:0] beat_q;
   logic [PageOffsetWidth-1:0] offset_q;
   logic status_shown_q;  // thread held on status_thread_o a full cycle
+  logic forward;
+  logic forward_free;
 
   logic [StrbWidth-1:0] lanes;
   logic [PageOffsetWidth-1:0] next_offset;
@@ -245,6 +261,7 @@ module bfa_axi_read_path
   );
 
   assign plain = burst_valid_q && burst_q.kind == ReadPlain;
+  assign forward = PeerEnabled && burst_valid_q && burst_q.kind == ReadForward;
 
   // The first beat of a longer burst waits while the write side needs a slot
   // for an atomic that returns data.
@@ -257,6 +274,7 @@ module bfa_axi_read_path
       unique case (burst_q.kind)
         ReadPlain:  alloc_o = op_fire_i;
         ReadStatus: alloc_o = slot_valid_i && status_entry_valid_i && status_shown_q;
+        ReadForward: alloc_o = forward && slot_valid_i && status_entry_valid_i && forward_free;
         default:    alloc_o = slot_valid_i;
       endcase
     end
@@ -315,7 +333,8 @@ module bfa_axi_read_path
   assign alloc_first_o   = burst_q.kind != ReadPlain || beat_q == '0;
   assign alloc_last_o    = burst_q.kind != ReadPlain || beat_q == burst_q.len;
   assign alloc_zero_o    = burst_q.kind == ReadError;
-  assign alloc_status_o  = burst_q.kind == ReadStatus;
+  assign alloc_status_o  = burst_q.kind == ReadStatus || forward;
+  assign alloc_forward_o = forward;
   assign alloc_beats_o   = burst_q.len;
   assign alloc_resp_o    = burst_q.resp;
   assign alloc_word_o    = status_word_i;
@@ -323,6 +342,42 @@ module bfa_axi_read_path
   assign burst_open_o    = plain && beat_q != '0;
 
   assign status_thread_o = ThreadIdWidth'(burst_q.user);
+
+  // PEER STATUS READ
+  // The slot is taken first and the read then waits in a register for the link, so the slot
+  // number offered to the link never changes while it waits.
+  if (PeerEnabled) begin : g_forward
+    logic                     fwd_valid_q;
+    logic [ThreadIdWidth-1:0] fwd_thread_q;
+    logic [RespSlotWidth-1:0] fwd_slot_q;
+
+    assign forward_free = !fwd_valid_q || fwd_read_ready_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fwd_valid_q  <= 1'b0;
+        fwd_thread_q <= '0;
+        fwd_slot_q   <= '0;
+      end else if (alloc_o && forward) begin
+        fwd_valid_q  <= 1'b1;
+        fwd_thread_q <= ThreadIdWidth'(burst_q.user);
+        fwd_slot_q   <= RespSlotWidth'(slot_i);
+      end else if (fwd_read_ready_i) begin
+        fwd_valid_q <= 1'b0;
+      end
+    end
+
+    assign fwd_read_valid_o  = fwd_valid_q;
+    assign fwd_read_thread_o = fwd_thread_q;
+    assign fwd_read_slot_o   = fwd_slot_q;
+  end else begin : g_single_die
+    logic unused_fwd_ready;
+    assign unused_fwd_ready  = fwd_read_ready_i;
+    assign forward_free      = 1'b0;
+    assign fwd_read_valid_o  = 1'b0;
+    assign fwd_read_thread_o = '0;
+    assign fwd_read_slot_o   = '0;
+  end
 
   // ASSERTIONS
 
@@ -353,7 +408,24 @@ module bfa_axi_read_path
   assert property (@(posedge clk_i) disable iff (!rst_ni) plain |-> beat_q <= burst_q.len);
 
   logic capture;
-  assign capture = alloc_o && alloc_status_o;
+  assign capture = alloc_o && alloc_status_o && !alloc_forward_o;
+
+  logic fwd_stalled;
+  assign fwd_stalled = fwd_read_valid_o && !fwd_read_ready_i;
+
+  ForwardHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_stalled |=> fwd_read_valid_o);
+
+  ForwardStable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_stalled |=> $stable(
+      {fwd_read_thread_o, fwd_read_slot_o}
+  ));
+
+  if (!PeerEnabled) begin : g_single_die_checks
+    NoForwardOnSingleDie :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(burst_valid_q && burst_q.kind == ReadForward));
+  end
 
   StatusThreadHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) capture |-> $stable(status_thread_o));

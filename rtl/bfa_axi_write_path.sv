@@ -60,7 +60,7 @@ module bfa_axi_write_path
   localparam logic [AddrWidth-1:0] AtomicLast = Cfg.atomic_base + Cfg.atomic_size - 1'b1;
   localparam logic [AddrWidth-1:0] SyncFirst = Cfg.sync_base;
   localparam logic [AddrWidth-1:0] SyncLast = Cfg.sync_base + Cfg.sync_size - 1'b1;
-  localparam int unsigned SyncKindEnd = SyncKindLsb + SyncKindWidth;
+  localparam bit PeerEnabled = Cfg.peer_threads != 0;
 
   if (Cfg.sync_base[15:0] != '0) begin : g_bad_sync_base
     $error("the sync aperture must start on a 64 KB boundary");
@@ -124,6 +124,8 @@ module bfa_axi_write_path
   // DECODE
   logic                head_atomic_region;
   logic                head_sync_region;
+  logic                head_sync_kind_legal;
+  logic                head_peer_legal;
   logic         [11:0] head_size_mask;
   logic                head_burst_legal;
   logic                head_is_atomic;
@@ -140,7 +142,13 @@ module bfa_axi_write_path
   write_burst_t        decoded;
 
   assign head_atomic_region = head.addr >= AtomicFirst && head.addr <= AtomicLast;
-  assign head_sync_region   = head.addr >= SyncFirst && head.addr <= SyncLast;
+  assign head_sync_region = head.addr >= SyncFirst && head.addr <= SyncLast;
+
+  // Kind 7 has no command and is refused like a bad area. Barriers are not forwarded, so an
+  // ARRIVE with the peer bit is refused too.
+  assign head_sync_kind_legal = head.addr[SyncKindLsb+:SyncKindWidth] != '1;
+  assign head_peer_legal = !head.addr[SyncPeerBit] ||
+      (PeerEnabled && head.addr[SyncKindLsb+:SyncKindWidth] != SyncArrive);
 
   always_comb begin
     unique case (head.size)
@@ -244,9 +252,8 @@ module bfa_axi_write_path
         end
       end
     end else if (head_sync_region) begin
-      // Kind 7 has no command and is refused like a bad area
-      if (head.len == '0 && head.size == 3'd4 && head.addr[3:0] == '0 &&
-          head.addr[15:SyncKindEnd] == '0 && head.addr[SyncKindLsb+:SyncKindWidth] != '1) begin
+      if (head.len == '0 && head.size == 3'd4 && head.addr[3:0] == '0 && head_sync_kind_legal &&
+          head_peer_legal) begin
         decoded.kind = WriteSync;
         decoded.resp = RespOkay;
       end else begin
@@ -520,6 +527,7 @@ module bfa_axi_write_path
       sync_cmd_q.deadline <= w_i.data[TimeWidth-1:0];
       sync_cmd_q.level    <= w_i.data[SyncPriorityLsb+:2];
       sync_cmd_q.sense    <= w_i.data[SyncSenseBit];
+      sync_cmd_q.forward  <= PeerEnabled && burst_q.addr[SyncPeerBit];
       sync_cmd_q.tag.port <= PortIdWidth'(PortIndex);
       sync_cmd_q.tag.slot <= RespSlotWidth'(slot_q);
       sync_cmd_q.stamp    <= arrival_stamp_i + 1'b1;
@@ -616,6 +624,15 @@ module bfa_axi_write_path
 
   BurstCountInRange :
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_count_q <= 2'(BurstDepth));
+
+  if (!PeerEnabled) begin : g_single_die_checks
+    NoForwardOnSingleDie :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(sync_valid_o && sync_cmd_o.forward));
+  end
+
+  ForwardNeverArrive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sync_valid_o && sync_cmd_o.forward |-> sync_cmd_o.kind != SyncArrive);
 
   LoadNeedsSlot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> slot_valid_i);

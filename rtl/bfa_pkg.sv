@@ -520,6 +520,9 @@ package bfa_pkg;
     logic         error;
   } bfa_sync_done_t;
 
+  // Done sources of the ports: lock engine, barrier unit and link
+  localparam int unsigned SyncDoneSources = 3;
+
   // Sync aperture: offset[15] peer die, [14] area, [13:12] command, [11:4] index, [3:0] zero.
   // Command data: [63:0] deadline, [65:64] priority, [66] sense.
   localparam int unsigned SyncKindLsb = 12;
@@ -585,6 +588,13 @@ package bfa_pkg;
     logic                   error;
     bfa_status_t            status;
   } bfa_fwd_rsp_t;
+
+  // The link's answer to a bit-15 status read, for the port and slot that handed it on
+  typedef struct packed {
+    bfa_mem_tag_t tag;
+    logic         error;   // RDATA zero with SLVERR
+    bfa_status_t  status;
+  } bfa_fwd_read_done_t;
 
   // LOCK AND BARRIER CONFIGURATION
   typedef enum logic [2:0] {

@@ -22,6 +22,7 @@ module bfa_resp_slots
     input  logic                        read_alloc_last_i,
     input  logic                        read_alloc_zero_i,
     input  logic                        read_alloc_status_i,
+    input  logic                        read_alloc_forward_i,  // status word comes from the link
     input  logic        [          7:0] read_alloc_beats_i,    // zero-data beats after the first
     input  logic        [          1:0] read_alloc_resp_i,
     input  bfa_status_t                 read_alloc_word_i,
@@ -42,10 +43,12 @@ module bfa_resp_slots
     input  logic [          1:0] write_done_resp_i,
 
     // Completions
-    input logic                 mem_resp_valid_i,
-    input bfa_mem_resp_t        mem_resp_i,
-    input logic           [1:0] sync_done_valid_i,
-    input bfa_sync_done_t [1:0] sync_done_i,
+    input logic                                     mem_resp_valid_i,
+    input bfa_mem_resp_t                            mem_resp_i,
+    input logic               [SyncDoneSources-1:0] sync_done_valid_i,
+    input bfa_sync_done_t     [SyncDoneSources-1:0] sync_done_i,
+    input logic                                     fwd_read_done_valid_i,
+    input bfa_fwd_read_done_t                       fwd_read_done_i,
 
     // Responses
     output logic       b_valid_o,
@@ -56,9 +59,12 @@ module bfa_resp_slots
     output bfa_axi_r_t r_o
 );
 
-  localparam int unsigned NumDone = 2;
+  localparam bit PeerEnabled = Cfg.peer_threads != 0;
+  localparam int unsigned NumDone = SyncDoneSources;
   localparam int unsigned CountWidth = 9;
-  localparam int unsigned StatusEntries = 4;
+
+  // A peer status read keeps its word entry over the link's round trip
+  localparam int unsigned StatusEntries = PeerEnabled ? 8 : 4;
   localparam int unsigned StatusIndexWidth = $clog2(StatusEntries);
   localparam int unsigned AtomicReadDepth = (NumSlots < 16) ? NumSlots : 16;
 
@@ -188,9 +194,44 @@ module bfa_resp_slots
     end
   end
 
+  // PEER STATUS ANSWERS
+  // The link's answer is registered before it reaches the slots. It fills the word entry
+  // that the read took at allocation, and an error returns zero.
+  logic                            answer_valid_q;
+  logic        [    SlotWidth-1:0] answer_slot_q;
+  logic                            answer_error_q;
+  bfa_status_t                     answer_word_q;
+  logic        [     NumSlots-1:0] answer_hot;
+  logic        [StatusEntries-1:0] answer_entry_hot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_valid_q <= 1'b0;
+      answer_slot_q  <= '0;
+      answer_error_q <= 1'b0;
+      answer_word_q  <= '0;
+    end else begin
+      answer_valid_q <= PeerEnabled && fwd_read_done_valid_i &&
+                        fwd_read_done_i.tag.port == PortIdWidth'(PortIndex);
+      if (fwd_read_done_valid_i) begin
+        answer_slot_q  <= fwd_read_done_i.tag.slot[SlotWidth-1:0];
+        answer_error_q <= fwd_read_done_i.error;
+        answer_word_q  <= fwd_read_done_i.error ? '0 : fwd_read_done_i.status;
+      end
+    end
+  end
+
+  assign answer_hot = answer_valid_q ? decode(answer_slot_q) : '0;
+  assign answer_entry_hot = answer_valid_q ?
+      StatusEntries'(1) << count_q[answer_slot_q][StatusIndexWidth-1:0] : '0;
+
   always_ff @(posedge clk_i) begin
-    if (read_alloc_i && read_alloc_status_i) begin
-      status_word_q[status_index(status_free_hot)] <= read_alloc_word_i;
+    for (int entry = 0; entry < StatusEntries; entry++) begin
+      if (read_alloc_i && read_alloc_status_i && status_free_hot[entry]) begin
+        status_word_q[entry] <= read_alloc_word_i;
+      end else if (answer_entry_hot[entry]) begin
+        status_word_q[entry] <= answer_word_q;
+      end
     end
   end
 
@@ -390,6 +431,10 @@ module bfa_resp_slots
         done_d[slot] = 1'b1;
         resp_d[slot] = write_done_resp_i;
       end
+      if (answer_hot[slot]) begin
+        done_d[slot] = 1'b1;
+        resp_d[slot] = answer_error_q ? RespSlverr : RespOkay;
+      end
 
       // Issue
       if (first_clear_hot[slot]) begin
@@ -412,7 +457,7 @@ module bfa_resp_slots
       // Allocation
       if (read_alloc_hot[slot]) begin
         busy_d[slot] = 1'b1;
-        done_d[slot] = read_alloc_zero_i || read_alloc_status_i;
+        done_d[slot] = read_alloc_zero_i || (read_alloc_status_i && !read_alloc_forward_i);
         first_d[slot] = read_alloc_first_i;
         last_d[slot] = read_alloc_last_i;
         read_d[slot] = 1'b1;
@@ -513,6 +558,25 @@ module bfa_resp_slots
       sync_hit[source] |-> busy_q[sync_slot[source]] && !read_q[sync_slot[source]] &&
                            !done_q[sync_slot[source]] && count_q[sync_slot[source]] == '0);
   end
+
+  if (!PeerEnabled) begin : g_single_die_checks
+    NoForwardOnSingleDie :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_alloc_i && read_alloc_forward_i));
+  end
+
+  ForwardIsStatus :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_alloc_i && read_alloc_forward_i |-> read_alloc_status_i);
+
+  AnswerToOpenRead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    answer_valid_q |-> busy_q[answer_slot_q] && read_q[answer_slot_q] &&
+                       status_q[answer_slot_q] && !done_q[answer_slot_q]);
+
+  AnswerEntryBusy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    answer_valid_q |-> (answer_entry_hot & status_busy_q) != '0 &&
+                       (answer_entry_hot & status_free_hot) == '0);
 
   WriteDoneToOpenSlot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,7 +4,7 @@ module bfa_resp_write_return
   import bfa_pkg::*;
 #(
     parameter int unsigned NumSlots = 64,
-    parameter int unsigned NumDone  = 2,
+    parameter int unsigned NumDone  = SyncDoneSources,
 
     localparam int unsigned SlotWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1
 ) (
@@ -99,9 +99,19 @@ module bfa_resp_write_return
                              head_i[sync_slot_i[source]] && need_b_i[sync_slot_i[source]];
   end
 
+  // Lower sources go first, so the link's answers never delay a local done
+  always_comb begin
+    fast_slot = sync_slot_i[0];
+    fast_resp = sync_resp_i[0];
+    for (int source = NumDone - 1; source >= 0; source--) begin
+      if (fast_ok[source]) begin
+        fast_slot = sync_slot_i[source];
+        fast_resp = sync_resp_i[source];
+      end
+    end
+  end
+
   assign fast_issue       = !b_grant_valid_q && b_free && fast_ok != '0;
-  assign fast_slot        = fast_ok[0] ? sync_slot_i[0] : sync_slot_i[1];
-  assign fast_resp        = fast_ok[0] ? sync_resp_i[0] : sync_resp_i[1];
 
   assign write_pop_o      = b_grant_issue || fast_issue;
   assign write_pop_slot_o = b_grant_issue ? b_grant_slot_q : fast_slot;
@@ -131,6 +141,14 @@ module bfa_resp_write_return
   WritePopOwed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_pop_o |-> !read_i[write_pop_slot_o] && need_b_i[write_pop_slot_o]);
+
+  for (genvar first = 0; first < NumDone; first++) begin : g_done_distinct
+    for (genvar second = first + 1; second < NumDone; second++) begin : g_pair
+      DoneSlotsDistinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sync_hit_i[first] && sync_hit_i[second] |-> sync_slot_i[first] != sync_slot_i[second]);
+    end
+  end
 
   WriteIssueDone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_grant_issue |-> done_i[b_grant_slot_q]);

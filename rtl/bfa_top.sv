@@ -71,7 +71,7 @@ module bfa_top
   localparam int unsigned NumTrackers = Cfg.num_trackers;
   localparam int unsigned NumPages = Cfg.num_pages;
   localparam int unsigned NumStatusReaders = NumPorts + 1;
-  localparam int unsigned NumSyncDone = 2;
+  localparam int unsigned NumSyncDone = SyncDoneSources;
 
   // ARRIVAL STAMP
   logic [StampWidth-1:0] arrival_stamp_q;
@@ -85,25 +85,32 @@ module bfa_top
   end
 
   // PORT ADAPTERS
-  logic           [        NumPorts-1:0]                    mem_valid;
-  logic           [        NumPorts-1:0]                    mem_ready;
-  bfa_mem_req_t   [        NumPorts-1:0]                    mem_req;
-  logic                                                     mem_resp_valid;
-  bfa_mem_resp_t                                            mem_resp;
+  logic               [        NumPorts-1:0]                    mem_valid;
+  logic               [        NumPorts-1:0]                    mem_ready;
+  bfa_mem_req_t       [        NumPorts-1:0]                    mem_req;
+  logic                                                         mem_resp_valid;
+  bfa_mem_resp_t                                                mem_resp;
 
-  logic           [        NumPorts-1:0]                    sync_valid;
-  logic           [        NumPorts-1:0]                    sync_ready;
-  bfa_sync_cmd_t  [        NumPorts-1:0]                    sync_cmd;
-  logic           [        NumPorts-1:0][   StampWidth-1:0] sync_stamp;
+  logic               [        NumPorts-1:0]                    sync_valid;
+  logic               [        NumPorts-1:0]                    sync_ready;
+  bfa_sync_cmd_t      [        NumPorts-1:0]                    sync_cmd;
+  logic               [        NumPorts-1:0][   StampWidth-1:0] sync_stamp;
 
-  logic           [     NumSyncDone-1:0]                    sync_done_valid;
-  bfa_sync_done_t [     NumSyncDone-1:0]                    sync_done;
+  logic               [     NumSyncDone-1:0]                    sync_done_valid;
+  bfa_sync_done_t     [     NumSyncDone-1:0]                    sync_done;
 
-  logic           [NumStatusReaders-1:0][ThreadIdWidth-1:0] status_read_thread;
-  bfa_status_t    [NumStatusReaders-1:0]                    status_read_word;
+  logic               [NumStatusReaders-1:0][ThreadIdWidth-1:0] status_read_thread;
+  bfa_status_t        [NumStatusReaders-1:0]                    status_read_word;
 
-  logic           [   NumErrSources-1:0]                    error_valid;
-  bfa_err_event_t [   NumErrSources-1:0]                    error_event;
+  logic               [        NumPorts-1:0]                    fwd_read_valid;
+  logic               [        NumPorts-1:0]                    fwd_read_ready;
+  logic               [        NumPorts-1:0][ThreadIdWidth-1:0] fwd_read_thread;
+  logic               [        NumPorts-1:0][RespSlotWidth-1:0] fwd_read_slot;
+  logic                                                         fwd_read_done_valid;
+  bfa_fwd_read_done_t                                           fwd_read_done;
+
+  logic               [   NumErrSources-1:0]                    error_valid;
+  bfa_err_event_t     [   NumErrSources-1:0]                    error_event;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     bfa_axi_port #(
@@ -112,29 +119,43 @@ module bfa_top
         .axi_req_t(axi_req_t),
         .axi_rsp_t(axi_rsp_t)
     ) u_port (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .arrival_stamp_i  (arrival_stamp_q),
-        .axi_req_i        (axi_req_i[port]),
-        .axi_rsp_o        (axi_rsp_o[port]),
-        .mem_valid_o      (mem_valid[port]),
-        .mem_ready_i      (mem_ready[port]),
-        .mem_req_o        (mem_req[port]),
-        .mem_resp_valid_i (mem_resp_valid),
-        .mem_resp_i       (mem_resp),
-        .sync_valid_o     (sync_valid[port]),
-        .sync_ready_i     (sync_ready[port]),
-        .sync_cmd_o       (sync_cmd[port]),
-        .sync_done_valid_i(sync_done_valid),
-        .sync_done_i      (sync_done),
-        .status_thread_o  (status_read_thread[port]),
-        .status_word_i    (status_read_word[port]),
-        .error_valid_o    (error_valid[port]),
-        .error_o          (error_event[port])
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .arrival_stamp_i      (arrival_stamp_q),
+        .axi_req_i            (axi_req_i[port]),
+        .axi_rsp_o            (axi_rsp_o[port]),
+        .mem_valid_o          (mem_valid[port]),
+        .mem_ready_i          (mem_ready[port]),
+        .mem_req_o            (mem_req[port]),
+        .mem_resp_valid_i     (mem_resp_valid),
+        .mem_resp_i           (mem_resp),
+        .sync_valid_o         (sync_valid[port]),
+        .sync_ready_i         (sync_ready[port]),
+        .sync_cmd_o           (sync_cmd[port]),
+        .sync_done_valid_i    (sync_done_valid),
+        .sync_done_i          (sync_done),
+        .status_thread_o      (status_read_thread[port]),
+        .status_word_i        (status_read_word[port]),
+        .fwd_read_valid_o     (fwd_read_valid[port]),
+        .fwd_read_ready_i     (fwd_read_ready[port]),
+        .fwd_read_thread_o    (fwd_read_thread[port]),
+        .fwd_read_slot_o      (fwd_read_slot[port]),
+        .fwd_read_done_valid_i(fwd_read_done_valid),
+        .fwd_read_done_i      (fwd_read_done),
+        .error_valid_o        (error_valid[port]),
+        .error_o              (error_event[port])
     );
 
     assign sync_stamp[port] = sync_cmd[port].stamp;
   end
+
+  logic unused_fwd_read;
+  assign unused_fwd_read = ^{fwd_read_valid, fwd_read_thread, fwd_read_slot};
+  assign fwd_read_ready = '0;
+  assign fwd_read_done_valid = 1'b0;
+  assign fwd_read_done = '0;
+  assign sync_done_valid[2] = 1'b0;
+  assign sync_done[2] = '0;
 
   for (genvar source = NumPorts; source < ErrSourceSnoop; source++) begin : g_no_port
     assign error_valid[source] = 1'b0;
