@@ -14,3 +14,4 @@ rtl/bfa_axi_port.sv
 -f dv/models/models.f
 dv/unit/axi_port/tb_bfa_axi_port.sv
 dv/unit/axi_port/tb_bfa_axi_port_small.sv
+dv/unit/axi_port/tb_bfa_axi_port_peer.sv

@@ -3,7 +3,9 @@
 module tb_bfa_axi_port
   import bfa_pkg::*;
 #(
-    parameter int unsigned ResponseSlots = BfaDefaultCfg.resp_slots
+    parameter int unsigned ResponseSlots = BfaDefaultCfg.resp_slots,
+    parameter int unsigned NumThreads    = BfaDefaultCfg.num_threads,
+    parameter int unsigned PeerThreads   = 0
 );
 
   // The bench processes keep their own state in blocking assignments
@@ -44,6 +46,8 @@ module tb_bfa_axi_port
     bit bseen;
 
     bit sync;  // a command the sync units see
+    bit forward;  // a bit-15 command, for a lock of the peer die
+    bit fwd_read;  // a bit-15 status read, answered by the link
     bit sync_error;
     int done_cycle;
     bit exact_b;  // B must leave exactly one cycle after done
@@ -73,6 +77,14 @@ module tb_bfa_axi_port
     int             due;
   endclass
 
+  class pending_read_c;
+    txn_c                            txn;
+    logic        [RespSlotWidth-1:0] slot;
+    bit                              error;
+    bfa_status_t                     word;
+    int                              due;
+  endclass
+
   /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -80,10 +92,14 @@ module tb_bfa_axi_port
     bfa_cfg_t cfg;
     cfg = BfaDefaultCfg;
     cfg.resp_slots = ResponseSlots;
+    cfg.num_threads = NumThreads;
+    cfg.peer_threads = PeerThreads;
+    cfg.fwd_depth = (PeerThreads != 0) ? 8 : 0;
     return cfg;
   endfunction
 
   localparam bfa_cfg_t Cfg = bench_cfg();
+  localparam bit PeerEnabled = PeerThreads != 0;
   localparam int unsigned PortIndex = 2;
   localparam int unsigned Seed = 1;
   localparam int unsigned WatchdogCycles = 400000;
@@ -147,22 +163,28 @@ module tb_bfa_axi_port
 
   // DEVICE UNDER TEST
 
-  bfa_axi_req_t         axi_req;
-  bfa_axi_rsp_t         axi_rsp;
-  logic                 mem_valid;
-  logic                 mem_ready;
-  bfa_mem_req_t         mem_req;
-  logic                 mem_resp_valid;
-  bfa_mem_resp_t        mem_resp;
-  logic                 sync_valid;
-  logic                 sync_ready;
-  bfa_sync_cmd_t        sync_cmd;
-  logic           [1:0] done_valid;
-  bfa_sync_done_t [1:0] done;
-  logic           [6:0] status_thread;
-  bfa_status_t          status_word;
-  logic                 error_valid;
-  bfa_err_event_t       error_event;
+  bfa_axi_req_t                             axi_req;
+  bfa_axi_rsp_t                             axi_rsp;
+  logic                                     mem_valid;
+  logic                                     mem_ready;
+  bfa_mem_req_t                             mem_req;
+  logic                                     mem_resp_valid;
+  bfa_mem_resp_t                            mem_resp;
+  logic                                     sync_valid;
+  logic                                     sync_ready;
+  bfa_sync_cmd_t                            sync_cmd;
+  logic               [SyncDoneSources-1:0] done_valid;
+  bfa_sync_done_t     [SyncDoneSources-1:0] done;
+  logic               [                6:0] status_thread;
+  bfa_status_t                              status_word;
+  logic                                     fwd_read_valid;
+  logic                                     fwd_read_ready;
+  logic               [  ThreadIdWidth-1:0] fwd_read_thread;
+  logic               [  RespSlotWidth-1:0] fwd_read_slot;
+  logic                                     fwd_read_done_valid;
+  bfa_fwd_read_done_t                       fwd_read_done;
+  logic                                     error_valid;
+  bfa_err_event_t                           error_event;
 
   bfa_axi_port #(
       .Cfg      (Cfg),
@@ -170,25 +192,31 @@ module tb_bfa_axi_port
       .axi_req_t(bfa_axi_req_t),
       .axi_rsp_t(bfa_axi_rsp_t)
   ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .arrival_stamp_i  (stamp),
-      .axi_req_i        (axi_req),
-      .axi_rsp_o        (axi_rsp),
-      .mem_valid_o      (mem_valid),
-      .mem_ready_i      (mem_ready),
-      .mem_req_o        (mem_req),
-      .mem_resp_valid_i (mem_resp_valid),
-      .mem_resp_i       (mem_resp),
-      .sync_valid_o     (sync_valid),
-      .sync_ready_i     (sync_ready),
-      .sync_cmd_o       (sync_cmd),
-      .sync_done_valid_i(done_valid),
-      .sync_done_i      (done),
-      .status_thread_o  (status_thread),
-      .status_word_i    (status_word),
-      .error_valid_o    (error_valid),
-      .error_o          (error_event)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .arrival_stamp_i      (stamp),
+      .axi_req_i            (axi_req),
+      .axi_rsp_o            (axi_rsp),
+      .mem_valid_o          (mem_valid),
+      .mem_ready_i          (mem_ready),
+      .mem_req_o            (mem_req),
+      .mem_resp_valid_i     (mem_resp_valid),
+      .mem_resp_i           (mem_resp),
+      .sync_valid_o         (sync_valid),
+      .sync_ready_i         (sync_ready),
+      .sync_cmd_o           (sync_cmd),
+      .sync_done_valid_i    (done_valid),
+      .sync_done_i          (done),
+      .status_thread_o      (status_thread),
+      .status_word_i        (status_word),
+      .fwd_read_valid_o     (fwd_read_valid),
+      .fwd_read_ready_i     (fwd_read_ready),
+      .fwd_read_thread_o    (fwd_read_thread),
+      .fwd_read_slot_o      (fwd_read_slot),
+      .fwd_read_done_valid_i(fwd_read_done_valid),
+      .fwd_read_done_i      (fwd_read_done),
+      .error_valid_o        (error_valid),
+      .error_o              (error_event)
   );
 
   function automatic bfa_status_t status_of(logic [6:0] thread);
@@ -196,7 +224,12 @@ module tb_bfa_axi_port
     return bfa_status_t'({thread, 1'b1, ~thread, 2'b10, thread, 1'b0, thread});
   endfunction
 
-  assign status_word = status_of(status_thread);
+  // Threads past num_threads read zero
+  function automatic bfa_status_t local_status(logic [6:0] thread);
+    return (32'(thread) < NumThreads) ? status_of(thread) : '0;
+  endfunction
+
+  assign status_word = local_status(status_thread);
 
   // KNOBS
   int unsigned aw_gap = 30;  // percent of cycles a channel stays idle
@@ -208,6 +241,8 @@ module tb_bfa_axi_port
   int unsigned sync_stall = 30;
   int unsigned resp_delay_max = 20;
   int unsigned done_delay_max = 6;
+  int unsigned link_delay_max = 40;  // answers of the link, commands and reads
+  int unsigned fwd_stall = 30;
   bit          b_always_ready;
 
   function automatic bit chance(int unsigned percent);
@@ -218,26 +253,34 @@ module tb_bfa_axi_port
     return low + ($urandom % (high - low + 1));
   endfunction
 
-  int unsigned         BurstLengths    [  9] = '{1, 2, 3, 4, 8, 16, 17, 64, 256};
+  int unsigned         BurstLengths         [  9] = '{1, 2, 3, 4, 8, 16, 17, 64, 256};
 
   // BENCH STATE
-  txn_c                aw_queue        [  $];
-  txn_c                w_queue         [  $];
-  txn_c                ar_queue        [  $];
-  txn_c                write_order     [256]                                              [$];
-  txn_c                read_order      [256]                                              [$];
-  expected_op_c        write_ops       [  $];
-  expected_op_c        read_ops        [  $];
-  txn_c                sync_expected   [  $];
-  txn_c                events_expected [  $];
-  pending_resp_c       responses       [  $];
-  pending_done_c       lock_done       [  $];
-  pending_done_c       barrier_done    [  $];
-  logic          [7:0] memory          [logic                                     [43:0]];
+  txn_c                aw_queue             [  $];
+  txn_c                w_queue              [  $];
+  txn_c                ar_queue             [  $];
+  txn_c                write_order          [256]                                              [$];
+  txn_c                read_order           [256]                                              [$];
+  expected_op_c        write_ops            [  $];
+  expected_op_c        read_ops             [  $];
+  txn_c                sync_expected        [  $];
+  txn_c                events_expected      [  $];
+  pending_resp_c       responses            [  $];
+  pending_done_c       lock_done            [  $];
+  pending_done_c       barrier_done         [  $];
+  pending_done_c       link_done            [  $];
+  txn_c                fwd_reads            [  $];  // bit-15 status reads in AR order
+  pending_read_c       read_answers         [  $];
+  int unsigned         forwarded_commands;
+  int unsigned         forwarded_reads;
+  int unsigned         link_down_reads;
+  int unsigned         failed_reads;
+  int unsigned         refused_peer_arrives;
+  logic          [7:0] memory               [logic                                     [43:0]];
   int unsigned         open_txns;
   int unsigned         txn_count;
   int unsigned         reset_transfers;
-  bit                  atomic_reserved [256];  // handed out, not yet issued
+  bit                  atomic_reserved      [256];  // handed out, not yet issued
 
   // REFERENCE
 
@@ -369,14 +412,18 @@ module tb_bfa_axi_port
         t.bresp = RespOkay;
       end
     end else if (in_sync) begin
-      if (t.len == 0 && t.size == 4 && t.addr[3:0] == 0 && t.addr[15] == 0 && t.addr[14:12] != 3'd7 &&
-          t.wstrb[0] == 16'hFFFF) begin
+      if (t.len == 0 && t.size == 4 && t.addr[3:0] == 0 && t.addr[14:12] != 3'd7 &&
+          (t.addr[15] == 0 || (PeerEnabled && t.addr[14:12] != 3'd3)) && t.wstrb[0] == 16'hFFFF) begin
         t.sync = 1'b1;
+        t.forward = t.addr[15];
         t.sync_error = chance(20);
         t.bresp = t.sync_error ? RespSlverr : RespOkay;
       end else begin
         t.bresp = RespSlverr;
         t.event_code = 4'd7;
+        if (PeerEnabled && t.addr[15] && t.addr[14:12] == 3'd3) begin
+          refused_peer_arrives++;
+        end
       end
     end else if (!burst_legal(t)) begin
       t.bresp = RespSlverr;
@@ -482,10 +529,16 @@ module tb_bfa_axi_port
       t.event_code = 4'd0;
     end else if (in_sync) begin
       if (t.len == 0 && t.size inside {3'd2, 3'd3, 3'd4}) begin
-        t.status = 1'b1;
-        t.rknown[0] = 1'b1;
+        t.status   = 1'b1;
         t.rmask[0] = 16'hFFFF;
-        t.rdata[0] = {4{status_of(t.user)}};
+        if (PeerEnabled && t.addr[15] && 32'(t.user) < NumThreads) begin
+          // Word and response come with the link's answer
+          t.fwd_read  = 1'b1;
+          t.rknown[0] = 1'b0;
+        end else begin
+          t.rknown[0] = 1'b1;
+          t.rdata[0]  = {4{local_status(t.user)}};
+        end
       end else begin
         t.rresp = RespSlverr;
         t.event_code = 4'd8;
@@ -546,6 +599,9 @@ module tb_bfa_axi_port
       plan_read(t);
       ar_queue.push_back(t);
       read_order[t.id].push_back(t);
+      if (t.fwd_read) begin
+        fwd_reads.push_back(t);
+      end
     end
     if (t.event_expected) begin
       events_expected.push_back(t);
@@ -656,7 +712,7 @@ module tb_bfa_axi_port
     /* verilator no_inline_task */
     logic [43:0] addr;
     txn_c t;
-    addr = SyncBase + 44'({1'b0, 3'(pick(0, 6)), 8'(pick(0, 255)), 4'h0});
+    addr = SyncBase + 44'({PeerEnabled && chance(50), 3'(pick(0, 6)), 8'(pick(0, 255)), 4'h0});
     t = new_txn(1'b1, id, addr, 8'd0, 3'd4, BurstIncr);
     t.wstrb[0] = 16'hFFFF;
     t.wdata[0][66:64] = 3'($urandom);
@@ -1041,6 +1097,8 @@ module tb_bfa_axi_port
         check(sync_cmd.sense == t.wdata[0][66], "sync command sense");
         check(sync_cmd.tag.port == 2'(PortIndex), "sync command port");
         check(sync_cmd.stamp == 16'(t.w_stamp[t.len] + 1), "sync command stamp");
+        check(sync_cmd.forward == t.forward, "sync command peer bit");
+        check(!sync_cmd.peer, "sync command marked as forwarded in");
         p = new;
         p.txn = t;
         p.done.tag = sync_cmd.tag;
@@ -1048,6 +1106,11 @@ module tb_bfa_axi_port
         p.due = cycle + pick(1, done_delay_max);
         if (sync_cmd.kind == SyncArrive) begin
           barrier_done.push_back(p);
+        end else if (t.forward && chance(75)) begin
+          // Forwarded, answered by the link. The rest are rejected at S1 of the lock engine.
+          forwarded_commands++;
+          p.due = cycle + pick(1, link_delay_max);
+          link_done.push_back(p);
         end else begin
           lock_done.push_back(p);
         end
@@ -1076,6 +1139,129 @@ module tb_bfa_axi_port
         p.txn.done_cycle = cycle + 1;
         done_valid[1] <= 1'b1;
         done[1] <= p.done;
+      end
+      if (PeerEnabled) begin
+        int chosen;
+        chosen = -1;
+        for (int index = 0; index < link_done.size(); index++) begin
+          if (link_done[index].due <= cycle && (chosen < 0 || chance(30))) begin
+            chosen = index;
+          end
+        end
+        if (chosen >= 0) begin
+          link_done[chosen].txn.done_cycle = cycle + 1;
+          done_valid[2] <= 1'b1;
+          done[2] <= link_done[chosen].done;
+          link_done.delete(chosen);
+        end else if (chance(5)) begin
+          done_valid[2] <= 1'b1;
+          done[2].tag.port <= 2'(PortIndex + pick(1, 3));
+        end
+      end
+    end
+  end
+
+  // LINK MODEL
+  // Takes the bit-15 status reads and answers each after a random delay with a word, a
+  // link-down zero at once, or an error. Answers of one port may pass each other.
+  logic [RespSlotWidth-1:0] held_slot;
+  logic [ThreadIdWidth-1:0] held_thread;
+  bit                       read_held;
+  bit                       slot_open   [2**RespSlotWidth];
+
+  always @(posedge clk) begin
+    fwd_read_ready <= rst_n && (!PeerEnabled || !chance(fwd_stall));
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_held = 1'b0;
+    end else begin
+      if (read_held) begin
+        check(fwd_read_valid && fwd_read_thread == held_thread && fwd_read_slot == held_slot,
+              "forwarded read withdrawn or changed before the link took it");
+      end
+      read_held   = fwd_read_valid && !fwd_read_ready;
+      held_thread = fwd_read_thread;
+      held_slot   = fwd_read_slot;
+    end
+
+    if (rst_n && fwd_read_valid && fwd_read_ready) begin
+      if (fwd_reads.size() == 0) begin
+        fail($sformatf("unexpected forwarded read of thread %0d", fwd_read_thread));
+      end else begin
+        txn_c t;
+        pending_read_c a;
+        t = fwd_reads.pop_front();
+        if (!tally(fwd_read_thread == t.user))
+          fail($sformatf(
+               "forwarded read of transaction %0d: thread %0d, expected %0d",
+               t.number,
+               fwd_read_thread,
+               t.user
+               ));
+        check(!slot_open[fwd_read_slot], "forwarded read on a slot with an open read");
+        check(t.ar_cycle > 0 && cycle > t.ar_cycle, "forwarded read before its AR");
+        slot_open[fwd_read_slot] = 1'b1;
+        forwarded_reads++;
+        a = new;
+        a.txn = t;
+        a.slot = fwd_read_slot;
+        case (pick(
+            0, 9
+        ))
+          0, 1: begin
+            a.error = 1'b0;
+            a.word  = '0;
+            a.due   = cycle;
+            link_down_reads++;
+          end
+          2, 3: begin
+            a.error = 1'b1;
+            a.word  = bfa_status_t'($urandom);
+            a.due   = cycle + pick(0, link_delay_max);
+            failed_reads++;
+          end
+          default: begin
+            a.error = 1'b0;
+            a.word  = bfa_status_t'($urandom);
+            a.due   = cycle + pick(0, link_delay_max);
+          end
+        endcase
+        read_answers.push_back(a);
+      end
+    end
+
+    // One answer per cycle on the bus shared by all ports, foreign ones in idle cycles
+    fwd_read_done_valid <= 1'b0;
+    fwd_read_done <= '0;
+    if (rst_n && PeerEnabled) begin
+      int chosen;
+      chosen = -1;
+      for (int index = 0; index < read_answers.size(); index++) begin
+        if (read_answers[index].due <= cycle && (chosen < 0 || chance(30))) begin
+          chosen = index;
+        end
+      end
+      if (chosen >= 0) begin
+        pending_read_c a;
+        a = read_answers[chosen];
+        read_answers.delete(chosen);
+        a.txn.rdata[0] = a.error ? '0 : {4{a.word}};
+        a.txn.rresp = a.error ? RespSlverr : RespOkay;
+        a.txn.rknown[0] = 1'b1;
+        slot_open[a.slot] = 1'b0;
+        fwd_read_done_valid <= 1'b1;
+        fwd_read_done.tag.port <= 2'(PortIndex);
+        fwd_read_done.tag.slot <= a.slot;
+        fwd_read_done.error <= a.error;
+        fwd_read_done.status <= a.word;
+      end else if (chance(10)) begin
+        fwd_read_done_valid <= 1'b1;
+        fwd_read_done.tag.port <= 2'(PortIndex + pick(1, 3));
+        fwd_read_done.tag.slot <= 6'($urandom);
+        fwd_read_done.error <= 1'($urandom);
+        fwd_read_done.status <= bfa_status_t'($urandom);
       end
     end
   end
@@ -1241,6 +1427,10 @@ module tb_bfa_axi_port
     responses.delete();
     lock_done.delete();
     barrier_done.delete();
+    link_done.delete();
+    fwd_reads.delete();
+    read_answers.delete();
+    foreach (slot_open[slot]) slot_open[slot] = 1'b0;
     batch.delete();
     open_txns = 0;
     r_burst = null;
@@ -1386,6 +1576,56 @@ module tb_bfa_axi_port
     batch.push_back(new_txn(1'b0, 8'h04, SyncBase + 44'h30, 8'd0, 3'd1, BurstIncr));
   endtask
 
+  // Every command kind and status reads with the peer bit, on a few IDs so that they queue
+  // behind each other and behind plain reads
+  task automatic directed_peer_bit();
+    for (int kind = 0; kind < 8; kind++) begin
+      for (int index = 0; index < 3; index++) begin
+        txn_c t;
+        t = new_txn(
+            1'b1,
+            8'(pick(
+                0, 3
+            )),
+            SyncBase + 44'({1'b1, 3'(kind), 8'(pick(
+                0, 255
+            )), 4'h0}),
+            8'd0,
+            3'd4,
+            BurstIncr
+        );
+        t.wstrb[0] = 16'hFFFF;
+        batch.push_back(t);
+      end
+    end
+    for (int index = 0; index < 40; index++) begin
+      int unsigned kind;
+      kind = pick(0, 9);
+      if (kind < 6) begin
+        batch.push_back(new_txn(
+                        1'b0,
+                        8'(pick(
+                            0, 3
+                        )),
+                        SyncBase + 44'h8000 + 44'(pick(
+                            0, 32767
+                        )),
+                        8'd0,
+                        3'(pick(
+                            2, 4
+                        )),
+                        BurstIncr
+                        ));
+      end else if (kind < 8) begin
+        batch.push_back(
+            new_txn(
+            1'b0, 8'(pick(0, 3)), SyncBase + 44'(pick(0, 32767)), 8'd0, 3'(pick(2, 4)), BurstIncr));
+      end else begin
+        batch.push_back(random_plain(1'b0, 8'(pick(0, 3)), 1));
+      end
+    end
+  endtask
+
   // Sync commands one at a time, with BREADY held high, so B timing is exact
   task automatic directed_sync_timing();
     b_always_ready = 1'b1;
@@ -1473,6 +1713,9 @@ module tb_bfa_axi_port
     sync_ready = 1'b0;
     done_valid = '0;
     done = '0;
+    fwd_read_ready = 1'b0;
+    fwd_read_done_valid = 1'b0;
+    fwd_read_done = '0;
     cycle = 0;
     release_next = 1'b0;
     rst_n = 1'b0;
@@ -1492,6 +1735,10 @@ module tb_bfa_axi_port
     directed_errors();
     wait_idle();
     $display("errors done at cycle %0d, %0d checks", cycle, checks);
+
+    directed_peer_bit();
+    wait_idle();
+    $display("peer bit done at cycle %0d, %0d checks", cycle, checks);
 
     directed_sync_timing();
     $display("sync timing done at cycle %0d, %0d checks", cycle, checks);
@@ -1552,6 +1799,17 @@ module tb_bfa_axi_port
     $display("held B done at cycle %0d, %0d checks", cycle, checks);
 
     check(reset_transfers == 3, "first-cycle transfers taken after every reset");
+    if (PeerEnabled) begin
+      $display(
+          "forwarded %0d commands and %0d reads (%0d link down, %0d failed), refused %0d ARRIVEs",
+          forwarded_commands, forwarded_reads, link_down_reads, failed_reads, refused_peer_arrives);
+      check(
+          forwarded_commands >= 50 && forwarded_reads >= 50 && link_down_reads >= 5 &&
+                failed_reads >= 5 && refused_peer_arrives >= 3,
+          "too few forwarded commands, reads or refused ARRIVEs");
+    end else begin
+      check(forwarded_commands == 0 && forwarded_reads == 0, "peer traffic on a single die");
+    end
     check(responses.size() == 0 && write_ops.size() == 0 && read_ops.size() == 0,
           "operations left over");
     if (failures == 0 && checks >= ChecksMin) begin
