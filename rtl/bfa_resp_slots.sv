@@ -61,6 +61,7 @@ module bfa_resp_slots
 
   localparam bit PeerEnabled = Cfg.peer_threads != 0;
   localparam int unsigned NumDone = SyncDoneSources;
+  localparam int unsigned LinkDoneSource = 2;
   localparam int unsigned CountWidth = 9;
 
   // A peer status read keeps its word entry over the link's round trip
@@ -268,8 +269,10 @@ module bfa_resp_slots
   logic [NumDone-1:0][SlotWidth-1:0] sync_slot;
   logic [NumDone-1:0][          1:0] sync_resp;
 
+  // The link's dones count only on a die with a peer
   for (genvar source = 0; source < NumDone; source++) begin : g_done
-    assign sync_hit[source] = sync_done_valid_i[source] &&
+    assign sync_hit[source] = (PeerEnabled || source != LinkDoneSource) &&
+                              sync_done_valid_i[source] &&
                               sync_done_i[source].tag.port == PortIdWidth'(PortIndex);
     assign sync_slot[source] = sync_done_i[source].tag.slot[SlotWidth-1:0];
     assign sync_resp[source] = sync_done_i[source].error ? RespSlverr : RespOkay;
