@@ -11,6 +11,8 @@ module bfa_axi_read_path
     input logic clk_i,
     input logic rst_ni,
 
+    input logic [StampWidth-1:0] arrival_stamp_i,
+
     // AR channel
     input  bfa_axi_ar_t ar_i,
     input  logic        ar_valid_i,
@@ -45,11 +47,20 @@ module bfa_axi_read_path
     output logic        [ThreadIdWidth-1:0] status_thread_o,
     input  bfa_status_t                     status_word_i,
 
-    // Status read of the peer die, handed to the link
-    output logic                     fwd_read_valid_o,
-    input  logic                     fwd_read_ready_i,
-    output logic [ThreadIdWidth-1:0] fwd_read_thread_o,
-    output logic [RespSlotWidth-1:0] fwd_read_slot_o,
+    // Status read of the peer die, handed to the link, and the link's answers
+    output logic                                   fwd_read_valid_o,
+    input  logic                                   fwd_read_ready_i,
+    output logic               [ThreadIdWidth-1:0] fwd_read_thread_o,
+    output logic               [RespSlotWidth-1:0] fwd_read_slot_o,
+    output logic               [   StampWidth-1:0] fwd_read_stamp_o,
+    input  logic                                   fwd_read_done_valid_i,
+    input  bfa_fwd_read_done_t                     fwd_read_done_i,
+
+    // Answer of a peer status read whose slot is already allocated
+    output logic                        answer_valid_o,
+    output logic        [SlotWidth-1:0] answer_slot_o,
+    output logic                        answer_error_o,
+    output bfa_status_t                 answer_word_o,
 
     // Errors
     output logic           error_valid_o,
@@ -178,6 +189,7 @@ module bfa_axi_read_path
   logic        request_ready_next;
   logic        error_ready;
   logic        error_ready_next;
+  logic        peer_space_next;
 
   assign ar_ready_o = ar_ready_q;
   assign handshake  = ar_valid_i && ar_ready_q;
@@ -186,7 +198,7 @@ module bfa_axi_read_path
     if (!rst_ni) begin
       ar_ready_q <= 1'b0;
     end else begin
-      ar_ready_q <= request_ready_next && error_ready_next;
+      ar_ready_q <= request_ready_next && error_ready_next && peer_space_next;
     end
   end
 
@@ -242,7 +254,9 @@ module bfa_axi_read_path
   logic [PageOffsetWidth-1:0] offset_q;
   logic status_shown_q;  // thread held on status_thread_o a full cycle
   logic forward;
-  logic forward_free;
+  logic forward_answered;  // the peer word is there at allocation
+  logic forward_error;
+  bfa_status_t forward_word;
 
   logic [StrbWidth-1:0] lanes;
   logic [PageOffsetWidth-1:0] next_offset;
@@ -274,7 +288,7 @@ module bfa_axi_read_path
       unique case (burst_q.kind)
         ReadPlain:  alloc_o = op_fire_i;
         ReadStatus: alloc_o = slot_valid_i && status_entry_valid_i && status_shown_q;
-        ReadForward: alloc_o = forward && slot_valid_i && status_entry_valid_i && forward_free;
+        ReadForward: alloc_o = forward && slot_valid_i && status_entry_valid_i;
         default:    alloc_o = slot_valid_i;
       endcase
     end
@@ -327,56 +341,169 @@ module bfa_axi_read_path
     op_o.strb      = lanes;
   end
 
-  assign op_slot_o       = slot_i;
+  assign op_slot_o = slot_i;
 
-  assign alloc_id_o      = burst_q.id;
-  assign alloc_first_o   = burst_q.kind != ReadPlain || beat_q == '0;
-  assign alloc_last_o    = burst_q.kind != ReadPlain || beat_q == burst_q.len;
-  assign alloc_zero_o    = burst_q.kind == ReadError;
-  assign alloc_status_o  = burst_q.kind == ReadStatus || forward;
-  assign alloc_forward_o = forward;
-  assign alloc_beats_o   = burst_q.len;
-  assign alloc_resp_o    = burst_q.resp;
-  assign alloc_word_o    = status_word_i;
+  assign alloc_id_o = burst_q.id;
+  assign alloc_first_o = burst_q.kind != ReadPlain || beat_q == '0;
+  assign alloc_last_o = burst_q.kind != ReadPlain || beat_q == burst_q.len;
+  assign alloc_zero_o = burst_q.kind == ReadError;
+  assign alloc_status_o = burst_q.kind == ReadStatus || forward;
+  assign alloc_forward_o = forward && !forward_answered;
+  assign alloc_beats_o = burst_q.len;
+  assign alloc_resp_o = (forward && forward_answered && forward_error) ? RespSlverr : burst_q.resp;
+  assign alloc_word_o = forward ? forward_word : status_word_i;
 
-  assign burst_open_o    = plain && beat_q != '0;
+  assign burst_open_o = plain && beat_q != '0;
 
   assign status_thread_o = ThreadIdWidth'(burst_q.user);
 
-  // PEER STATUS READ
-  // The slot is taken first and the read then waits in a register for the link, so the slot
-  // number offered to the link never changes while it waits.
-  if (PeerEnabled) begin : g_forward
-    logic                     fwd_valid_q;
-    logic [ThreadIdWidth-1:0] fwd_thread_q;
-    logic [RespSlotWidth-1:0] fwd_slot_q;
+  // PEER STATUS READS
+  // A bit-15 read is offered to the link from the cycle after its AR handshake, ahead of the
+  // bursts before it on this port. The ring holds it, in AR order, until both its answer and its
+  // slot are there, and the link returns the ring index as the answer's tag. An answer that
+  // comes before the slot waits in the ring and is written at allocation.
+  localparam int unsigned PeerDepth = 8;
+  localparam int unsigned PeerIndexWidth = $clog2(PeerDepth);
 
-    assign forward_free = !fwd_valid_q || fwd_read_ready_i;
+  if (PeerEnabled) begin : g_peer
+    typedef struct packed {
+      logic [ThreadIdWidth-1:0] thread;
+      logic [StampWidth-1:0]    stamp;
+      logic [SlotWidth-1:0]     slot;
+      logic                     error;
+      bfa_status_t              word;
+    } peer_read_t;
+
+    peer_read_t                    entries_q                           [PeerDepth];
+    logic       [   PeerDepth-1:0] allocated_q;
+    logic       [   PeerDepth-1:0] answered_q;
+    logic       [PeerIndexWidth:0] push_q;  // pointers with a wrap bit
+    logic       [PeerIndexWidth:0] hand_q;
+    logic       [PeerIndexWidth:0] alloc_q;
+    logic       [PeerIndexWidth:0] retire_q;
+
+    logic                          push;
+    logic                          hand;
+    logic                          take;
+    logic                          retire;
+    logic       [PeerIndexWidth:0] count;
+    logic       [PeerIndexWidth:0] count_bound;
+    logic [PeerIndexWidth-1:0] push_index, hand_index, alloc_index, retire_index;
+
+    assign push_index = push_q[PeerIndexWidth-1:0];
+    assign hand_index = hand_q[PeerIndexWidth-1:0];
+    assign alloc_index = alloc_q[PeerIndexWidth-1:0];
+    assign retire_index = retire_q[PeerIndexWidth-1:0];
+
+    assign push = handshake && decoded.kind == ReadForward;
+    assign hand = hand_q != push_q;
+    assign take = hand && fwd_read_ready_i;
+    assign count = push_q - retire_q;
+    assign retire = count != '0 && allocated_q[retire_index] && answered_q[retire_index];
+
+    // Every handshake is counted as a push, which keeps the decode off ARREADY
+    assign count_bound = count - (PeerIndexWidth + 1)'(retire) + (PeerIndexWidth + 1)'(handshake);
+    assign peer_space_next = count_bound < (PeerIndexWidth + 1)'(PeerDepth);
+
+    // Answers
+    logic                             answer_q;
+    logic        [PeerIndexWidth-1:0] answer_index_q;
+    logic                             answer_error_q;
+    bfa_status_t                      answer_word_q;
+    logic                             answer_bypass;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        fwd_valid_q  <= 1'b0;
-        fwd_thread_q <= '0;
-        fwd_slot_q   <= '0;
-      end else if (alloc_o && forward) begin
-        fwd_valid_q  <= 1'b1;
-        fwd_thread_q <= ThreadIdWidth'(burst_q.user);
-        fwd_slot_q   <= RespSlotWidth'(slot_i);
-      end else if (fwd_read_ready_i) begin
-        fwd_valid_q <= 1'b0;
+        answer_q       <= 1'b0;
+        answer_index_q <= '0;
+        answer_error_q <= 1'b0;
+        answer_word_q  <= '0;
+      end else begin
+        answer_q <= fwd_read_done_valid_i && fwd_read_done_i.tag.port == PortIdWidth'(PortIndex);
+        if (fwd_read_done_valid_i) begin
+          answer_index_q <= fwd_read_done_i.tag.slot[PeerIndexWidth-1:0];
+          answer_error_q <= fwd_read_done_i.error;
+          answer_word_q  <= fwd_read_done_i.error ? '0 : fwd_read_done_i.status;
+        end
       end
     end
 
-    assign fwd_read_valid_o  = fwd_valid_q;
-    assign fwd_read_thread_o = fwd_thread_q;
-    assign fwd_read_slot_o   = fwd_slot_q;
+    // An answer in the cycle of its allocation goes with the allocation
+    assign answer_bypass = answer_q && alloc_o && forward && answer_index_q == alloc_index;
+    assign forward_answered = answered_q[alloc_index] || answer_bypass;
+    assign forward_error = answered_q[alloc_index] ? entries_q[alloc_index].error : answer_error_q;
+    assign forward_word = answered_q[alloc_index] ? entries_q[alloc_index].word : answer_word_q;
+
+    assign answer_valid_o = answer_q && allocated_q[answer_index_q];
+    assign answer_slot_o = entries_q[answer_index_q].slot;
+    assign answer_error_o = answer_error_q;
+    assign answer_word_o = answer_word_q;
+
+    // Ring
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        entries_q[push_index].thread <= ThreadIdWidth'(ar_i.user);
+        entries_q[push_index].stamp  <= arrival_stamp_i + 1'b1;
+      end
+      if (alloc_o && forward) begin
+        entries_q[alloc_index].slot <= slot_i;
+      end
+      if (answer_q && !allocated_q[answer_index_q] && !answer_bypass) begin
+        entries_q[answer_index_q].error <= answer_error_q;
+        entries_q[answer_index_q].word  <= answer_word_q;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        allocated_q <= '0;
+        answered_q  <= '0;
+        push_q      <= '0;
+        hand_q      <= '0;
+        alloc_q     <= '0;
+        retire_q    <= '0;
+      end else begin
+        if (retire) begin
+          allocated_q[retire_index] <= 1'b0;
+          answered_q[retire_index]  <= 1'b0;
+          retire_q                  <= retire_q + 1'b1;
+        end
+        if (alloc_o && forward) begin
+          allocated_q[alloc_index] <= 1'b1;
+          alloc_q                  <= alloc_q + 1'b1;
+        end
+        if (answer_q) begin
+          answered_q[answer_index_q] <= 1'b1;
+        end
+        if (push) begin
+          push_q <= push_q + 1'b1;
+        end
+        if (take) begin
+          hand_q <= hand_q + 1'b1;
+        end
+      end
+    end
+
+    assign fwd_read_valid_o  = hand;
+    assign fwd_read_thread_o = entries_q[hand_index].thread;
+    assign fwd_read_slot_o   = RespSlotWidth'(hand_index);
+    assign fwd_read_stamp_o  = entries_q[hand_index].stamp;
   end else begin : g_single_die
-    logic unused_fwd_ready;
-    assign unused_fwd_ready  = fwd_read_ready_i;
-    assign forward_free      = 1'b0;
-    assign fwd_read_valid_o  = 1'b0;
+    logic unused_link;
+    assign unused_link = ^{fwd_read_ready_i, fwd_read_done_valid_i, fwd_read_done_i,
+                           arrival_stamp_i};
+    assign peer_space_next = 1'b1;
+    assign forward_answered = 1'b0;
+    assign forward_error = 1'b0;
+    assign forward_word = '0;
+    assign answer_valid_o = 1'b0;
+    assign answer_slot_o = '0;
+    assign answer_error_o = 1'b0;
+    assign answer_word_o = '0;
+    assign fwd_read_valid_o = 1'b0;
     assign fwd_read_thread_o = '0;
-    assign fwd_read_slot_o   = '0;
+    assign fwd_read_slot_o = '0;
+    assign fwd_read_stamp_o = '0;
   end
 
   // ASSERTIONS
@@ -408,7 +535,7 @@ module bfa_axi_read_path
   assert property (@(posedge clk_i) disable iff (!rst_ni) plain |-> beat_q <= burst_q.len);
 
   logic capture;
-  assign capture = alloc_o && alloc_status_o && !alloc_forward_o;
+  assign capture = alloc_o && burst_q.kind == ReadStatus;
 
   logic fwd_stalled;
   assign fwd_stalled = fwd_read_valid_o && !fwd_read_ready_i;
@@ -420,6 +547,28 @@ module bfa_axi_read_path
   assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_stalled |=> $stable(
       {fwd_read_thread_o, fwd_read_slot_o}
   ));
+
+  if (PeerEnabled) begin : g_peer_checks
+    logic [PeerIndexWidth-1:0] answer_offset;
+    logic [  PeerIndexWidth:0] handed;
+
+    assign answer_offset = g_peer.answer_index_q - g_peer.retire_index;
+    assign handed = g_peer.hand_q - g_peer.retire_q;
+
+    PushHasRoom :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_peer.push |-> g_peer.count < (PeerIndexWidth + 1)'(PeerDepth));
+
+    AllocInRing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_o && forward |-> g_peer.alloc_q != g_peer.push_q &&
+                             !g_peer.allocated_q[g_peer.alloc_index]);
+
+    AnswerToHandedRead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_peer.answer_q |-> !g_peer.answered_q[g_peer.answer_index_q] &&
+                          (PeerIndexWidth + 1)'(answer_offset) < handed);
+  end
 
   if (!PeerEnabled) begin : g_single_die_checks
     NoForwardOnSingleDie :

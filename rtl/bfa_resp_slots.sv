@@ -43,12 +43,14 @@ module bfa_resp_slots
     input  logic [          1:0] write_done_resp_i,
 
     // Completions
-    input logic                                     mem_resp_valid_i,
-    input bfa_mem_resp_t                            mem_resp_i,
-    input logic               [SyncDoneSources-1:0] sync_done_valid_i,
-    input bfa_sync_done_t     [SyncDoneSources-1:0] sync_done_i,
-    input logic                                     fwd_read_done_valid_i,
-    input bfa_fwd_read_done_t                       fwd_read_done_i,
+    input logic                                 mem_resp_valid_i,
+    input bfa_mem_resp_t                        mem_resp_i,
+    input logic           [SyncDoneSources-1:0] sync_done_valid_i,
+    input bfa_sync_done_t [SyncDoneSources-1:0] sync_done_i,
+    input logic                                 answer_valid_i,     // peer status word
+    input logic           [      SlotWidth-1:0] answer_slot_i,
+    input logic                                 answer_error_i,
+    input bfa_status_t                          answer_word_i,
 
     // Responses
     output logic       b_valid_o,
@@ -196,8 +198,8 @@ module bfa_resp_slots
   end
 
   // PEER STATUS ANSWERS
-  // The link's answer is registered before it reaches the slots. It fills the word entry
-  // that the read took at allocation, and an error returns zero.
+  // An answer to a read that is already allocated fills the word entry that the read took, and
+  // an error returns zero.
   logic                            answer_valid_q;
   logic        [    SlotWidth-1:0] answer_slot_q;
   logic                            answer_error_q;
@@ -212,12 +214,11 @@ module bfa_resp_slots
       answer_error_q <= 1'b0;
       answer_word_q  <= '0;
     end else begin
-      answer_valid_q <= PeerEnabled && fwd_read_done_valid_i &&
-                        fwd_read_done_i.tag.port == PortIdWidth'(PortIndex);
-      if (fwd_read_done_valid_i) begin
-        answer_slot_q  <= fwd_read_done_i.tag.slot[SlotWidth-1:0];
-        answer_error_q <= fwd_read_done_i.error;
-        answer_word_q  <= fwd_read_done_i.error ? '0 : fwd_read_done_i.status;
+      answer_valid_q <= PeerEnabled && answer_valid_i;
+      if (answer_valid_i) begin
+        answer_slot_q  <= answer_slot_i;
+        answer_error_q <= answer_error_i;
+        answer_word_q  <= answer_word_i;
       end
     end
   end

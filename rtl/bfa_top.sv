@@ -106,6 +106,7 @@ module bfa_top
   logic               [        NumPorts-1:0]                    fwd_read_ready;
   logic               [        NumPorts-1:0][ThreadIdWidth-1:0] fwd_read_thread;
   logic               [        NumPorts-1:0][RespSlotWidth-1:0] fwd_read_slot;
+  logic               [        NumPorts-1:0][   StampWidth-1:0] fwd_read_stamp;
   logic                                                         fwd_read_done_valid;
   bfa_fwd_read_done_t                                           fwd_read_done;
 
@@ -140,6 +141,7 @@ module bfa_top
         .fwd_read_ready_i     (fwd_read_ready[port]),
         .fwd_read_thread_o    (fwd_read_thread[port]),
         .fwd_read_slot_o      (fwd_read_slot[port]),
+        .fwd_read_stamp_o     (fwd_read_stamp[port]),
         .fwd_read_done_valid_i(fwd_read_done_valid),
         .fwd_read_done_i      (fwd_read_done),
         .error_valid_o        (error_valid[port]),
@@ -150,7 +152,7 @@ module bfa_top
   end
 
   logic unused_fwd_read;
-  assign unused_fwd_read = ^{fwd_read_valid, fwd_read_thread, fwd_read_slot};
+  assign unused_fwd_read = ^{fwd_read_valid, fwd_read_thread, fwd_read_slot, fwd_read_stamp};
   assign fwd_read_ready = '0;
   assign fwd_read_done_valid = 1'b0;
   assign fwd_read_done = '0;

@@ -35,6 +35,7 @@ module tb_bfa_axi_port
     int aw_cycle;
     int w_cycle;  // last W handshake
     int ar_cycle;
+    bit [15:0] ar_stamp;
 
     bit [1:0] bresp;
     bit [1:0] rresp;
@@ -181,6 +182,7 @@ module tb_bfa_axi_port
   logic                                     fwd_read_ready;
   logic               [  ThreadIdWidth-1:0] fwd_read_thread;
   logic               [  RespSlotWidth-1:0] fwd_read_slot;
+  logic               [     StampWidth-1:0] fwd_read_stamp;
   logic                                     fwd_read_done_valid;
   bfa_fwd_read_done_t                       fwd_read_done;
   logic                                     error_valid;
@@ -213,6 +215,7 @@ module tb_bfa_axi_port
       .fwd_read_ready_i     (fwd_read_ready),
       .fwd_read_thread_o    (fwd_read_thread),
       .fwd_read_slot_o      (fwd_read_slot),
+      .fwd_read_stamp_o     (fwd_read_stamp),
       .fwd_read_done_valid_i(fwd_read_done_valid),
       .fwd_read_done_i      (fwd_read_done),
       .error_valid_o        (error_valid),
@@ -819,6 +822,7 @@ module tb_bfa_axi_port
     bit go;
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
       ar_current.ar_cycle = cycle;
+      ar_current.ar_stamp = stamp;
       ar_current = null;
       axi_req.ar_valid <= 1'b0;
     end
@@ -1163,7 +1167,9 @@ module tb_bfa_axi_port
 
   // LINK MODEL
   // Takes the bit-15 status reads and answers each after a random delay with a word, a
-  // link-down zero at once, or an error. Answers of one port may pass each other.
+  // link-down zero at once, or an error. Answers of one port may pass each other. A read must
+  // be offered from the cycle after its AR handshake, or from the cycle after the read ahead of
+  // it was taken, with the stamp of the first of those cycles after the handshake.
   logic [RespSlotWidth-1:0] held_slot;
   logic [ThreadIdWidth-1:0] held_thread;
   bit                       read_held;
@@ -1184,6 +1190,21 @@ module tb_bfa_axi_port
       read_held   = fwd_read_valid && !fwd_read_ready;
       held_thread = fwd_read_thread;
       held_slot   = fwd_read_slot;
+      if (fwd_reads.size() != 0 && fwd_reads[0].ar_cycle > 0 && cycle > fwd_reads[0].ar_cycle) begin
+        if (!tally(fwd_read_valid && fwd_read_thread == fwd_reads[0].user))
+          fail($sformatf(
+               "forwarded read of transaction %0d not offered %0d cycles after its AR",
+               fwd_reads[0].number,
+               cycle - fwd_reads[0].ar_cycle
+               ));
+        if (!tally(fwd_read_stamp == 16'(fwd_reads[0].ar_stamp + 1)))
+          fail($sformatf(
+               "forwarded read of transaction %0d stamped %0d, AR stamp %0d",
+               fwd_reads[0].number,
+               fwd_read_stamp,
+               fwd_reads[0].ar_stamp
+               ));
+      end
     end
 
     if (rst_n && fwd_read_valid && fwd_read_ready) begin
