@@ -246,6 +246,7 @@ module tb_bfa_axi_port
   int unsigned done_delay_max = 6;
   int unsigned link_delay_max = 40;  // answers of the link, commands and reads
   int unsigned fwd_stall = 30;
+  int          read_answer_delay = -1;  // fixed delay of the link's read answers when not negative
   bit          b_always_ready;
 
   function automatic bit chance(int unsigned percent);
@@ -1249,6 +1250,9 @@ module tb_bfa_axi_port
             a.due   = cycle + pick(0, link_delay_max);
           end
         endcase
+        if (read_answer_delay >= 0) begin
+          a.due = cycle + read_answer_delay;
+        end
         read_answers.push_back(a);
       end
     end
@@ -1647,6 +1651,24 @@ module tb_bfa_axi_port
     end
   endtask
 
+  // Bit-15 reads behind a plain burst, with the answer delay swept so that answers come before,
+  // with and after the allocation of the read's slot
+  task automatic directed_peer_answer_timing();
+    for (int round = 0; round < 3; round++) begin
+      for (int delay = 0; delay <= 24; delay++) begin
+        read_answer_delay = delay;
+        batch.push_back(new_txn(1'b0, 8'h05, AtomicBase + 44'h2000, 8'(pick(0, 7)), 3'd4, BurstIncr
+                        ));
+        for (int index = 0; index < 3; index++) begin
+          batch.push_back(new_txn(1'b0, 8'(6 + index), SyncBase + 44'h8000, 8'd0, 3'd2, BurstIncr));
+          batch[$].user = 7'(pick(0, NumThreads - 1));
+        end
+        wait_idle();
+      end
+    end
+    read_answer_delay = -1;
+  endtask
+
   // Sync commands one at a time, with BREADY held high, so B timing is exact
   task automatic directed_sync_timing();
     b_always_ready = 1'b1;
@@ -1760,6 +1782,11 @@ module tb_bfa_axi_port
     directed_peer_bit();
     wait_idle();
     $display("peer bit done at cycle %0d, %0d checks", cycle, checks);
+
+    if (PeerEnabled) begin
+      directed_peer_answer_timing();
+      $display("peer answer timing done at cycle %0d, %0d checks", cycle, checks);
+    end
 
     directed_sync_timing();
     $display("sync timing done at cycle %0d, %0d checks", cycle, checks);
