@@ -25,15 +25,24 @@ module bfa_axi_port
     input  bfa_mem_resp_t mem_resp_i,
 
     // Sync commands
-    output logic                 sync_valid_o,
-    input  logic                 sync_ready_i,
-    output bfa_sync_cmd_t        sync_cmd_o,
-    input  logic           [1:0] sync_done_valid_i,
-    input  bfa_sync_done_t [1:0] sync_done_i,
+    output logic                                 sync_valid_o,
+    input  logic                                 sync_ready_i,
+    output bfa_sync_cmd_t                        sync_cmd_o,
+    input  logic           [SyncDoneSources-1:0] sync_done_valid_i,
+    input  bfa_sync_done_t [SyncDoneSources-1:0] sync_done_i,
 
     // Status reads
     output logic        [ThreadIdWidth-1:0] status_thread_o,
     input  bfa_status_t                     status_word_i,
+
+    // Status reads of the peer die
+    output logic                                   fwd_read_valid_o,
+    input  logic                                   fwd_read_ready_i,
+    output logic               [ThreadIdWidth-1:0] fwd_read_thread_o,
+    output logic               [RespSlotWidth-1:0] fwd_read_slot_o,
+    output logic               [   StampWidth-1:0] fwd_read_stamp_o,
+    input  logic                                   fwd_read_done_valid_i,
+    input  bfa_fwd_read_done_t                     fwd_read_done_i,
 
     // Errors
     output logic           error_valid_o,
@@ -57,6 +66,11 @@ module bfa_axi_port
   logic                           read_alloc_last;
   logic                           read_alloc_zero;
   logic                           read_alloc_status;
+  logic                           read_alloc_forward;
+  logic                           read_answer_valid;
+  logic           [SlotWidth-1:0] read_answer_slot;
+  logic                           read_answer_error;
+  bfa_status_t                    read_answer_word;
   logic           [          7:0] read_alloc_beats;
   logic           [          1:0] read_alloc_resp;
   bfa_status_t                    read_alloc_word;
@@ -72,34 +86,47 @@ module bfa_axi_port
       .Cfg      (Cfg),
       .PortIndex(PortIndex)
   ) u_read_path (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .ar_i                (axi_req_i.ar),
-      .ar_valid_i          (axi_req_i.ar_valid),
-      .ar_ready_o          (axi_rsp_o.ar_ready),
-      .op_request_o        (read_op_request),
-      .op_fire_i           (read_op_fire),
-      .op_o                (read_op),
-      .op_slot_o           (read_op_slot),
-      .slot_valid_i        (read_slot_valid),
-      .slot_i              (read_slot),
-      .status_entry_valid_i(status_entry_valid),
-      .alloc_o             (read_alloc),
-      .alloc_id_o          (read_alloc_id),
-      .alloc_first_o       (read_alloc_first),
-      .alloc_last_o        (read_alloc_last),
-      .alloc_zero_o        (read_alloc_zero),
-      .alloc_status_o      (read_alloc_status),
-      .alloc_beats_o       (read_alloc_beats),
-      .alloc_resp_o        (read_alloc_resp),
-      .alloc_word_o        (read_alloc_word),
-      .burst_open_o        (burst_open),
-      .hold_start_i        (hold_read),
-      .status_thread_o     (status_thread_o),
-      .status_word_i       (status_word_i),
-      .error_valid_o       (read_error_valid),
-      .error_o             (read_error),
-      .error_taken_i       (read_error_taken)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .arrival_stamp_i      (arrival_stamp_i),
+      .ar_i                 (axi_req_i.ar),
+      .ar_valid_i           (axi_req_i.ar_valid),
+      .ar_ready_o           (axi_rsp_o.ar_ready),
+      .op_request_o         (read_op_request),
+      .op_fire_i            (read_op_fire),
+      .op_o                 (read_op),
+      .op_slot_o            (read_op_slot),
+      .slot_valid_i         (read_slot_valid),
+      .slot_i               (read_slot),
+      .status_entry_valid_i (status_entry_valid),
+      .alloc_o              (read_alloc),
+      .alloc_id_o           (read_alloc_id),
+      .alloc_first_o        (read_alloc_first),
+      .alloc_last_o         (read_alloc_last),
+      .alloc_zero_o         (read_alloc_zero),
+      .alloc_status_o       (read_alloc_status),
+      .alloc_forward_o      (read_alloc_forward),
+      .alloc_beats_o        (read_alloc_beats),
+      .alloc_resp_o         (read_alloc_resp),
+      .alloc_word_o         (read_alloc_word),
+      .burst_open_o         (burst_open),
+      .hold_start_i         (hold_read),
+      .status_thread_o      (status_thread_o),
+      .status_word_i        (status_word_i),
+      .fwd_read_valid_o     (fwd_read_valid_o),
+      .fwd_read_ready_i     (fwd_read_ready_i),
+      .fwd_read_thread_o    (fwd_read_thread_o),
+      .fwd_read_slot_o      (fwd_read_slot_o),
+      .fwd_read_stamp_o     (fwd_read_stamp_o),
+      .fwd_read_done_valid_i(fwd_read_done_valid_i),
+      .fwd_read_done_i      (fwd_read_done_i),
+      .answer_valid_o       (read_answer_valid),
+      .answer_slot_o        (read_answer_slot),
+      .answer_error_o       (read_answer_error),
+      .answer_word_o        (read_answer_word),
+      .error_valid_o        (read_error_valid),
+      .error_o              (read_error),
+      .error_taken_i        (read_error_taken)
   );
 
   // WRITE PATH
@@ -229,6 +256,7 @@ module bfa_axi_port
       .read_alloc_last_i   (read_alloc_last),
       .read_alloc_zero_i   (read_alloc_zero),
       .read_alloc_status_i (read_alloc_status),
+      .read_alloc_forward_i(read_alloc_forward),
       .read_alloc_beats_i  (read_alloc_beats),
       .read_alloc_resp_i   (read_alloc_resp),
       .read_alloc_word_i   (read_alloc_word),
@@ -249,6 +277,10 @@ module bfa_axi_port
       .mem_resp_i          (mem_resp_i),
       .sync_done_valid_i   (sync_done_valid_i),
       .sync_done_i         (sync_done_i),
+      .answer_valid_i      (read_answer_valid),
+      .answer_slot_i       (read_answer_slot),
+      .answer_error_i      (read_answer_error),
+      .answer_word_i       (read_answer_word),
       .b_valid_o           (axi_rsp_o.b_valid),
       .b_ready_i           (axi_req_i.b_ready),
       .b_o                 (axi_rsp_o.b),
@@ -293,7 +325,7 @@ module bfa_axi_port
   assert property (@(posedge clk_i)
     !rst_ni |-> !(axi_rsp_o.aw_ready || axi_rsp_o.w_ready || axi_rsp_o.ar_ready ||
                   axi_rsp_o.b_valid || axi_rsp_o.r_valid || mem_valid_o || sync_valid_o ||
-                  error_valid_o));
+                  fwd_read_valid_o || error_valid_o));
 
   OneOperationPerCycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_op_valid && read_op_fire));
