@@ -2,7 +2,7 @@
 module bfa_lock_formal
   import bfa_pkg::*;
 #(
-    parameter bfa_cfg_t Cfg        = BfaFormalCfg,
+    parameter bfa_cfg_t BaseCfg    = BfaFormalCfg,
     parameter bit       FixedStart = 1'b0,
     parameter bit       FreeTime   = 1'b0,
     // Read only by the proofs
@@ -18,6 +18,7 @@ module bfa_lock_formal
     input bfa_sync_kind_e                 command_kind_i,
     input logic           [          2:0] command_lock_i,
     input logic           [          3:0] command_thread_i,
+    input logic                           command_peer_i,
     input logic           [          1:0] command_level_i,
     input logic                           command_timed_i,
     input logic           [          5:0] command_offset_i,
@@ -28,10 +29,26 @@ module bfa_lock_formal
     input logic                           config_high_i,
     input logic           [          1:0] config_mutex_i,
     input logic           [          1:0] start_mutex_i,
+`ifdef PEER_DOWN
+    input logic                           peer_down_choice_i,
+`endif
     input logic           [TimeWidth-1:0] timebase_choice_i
 );
 
+  // Half of the base configuration's nodes go to the peer die, so the node count and the proof
+  // size stay as they are
+  function automatic bfa_cfg_t split_nodes(input bfa_cfg_t base);
+    bfa_cfg_t cfg = base;
+    cfg.num_threads  = base.num_threads / 2;
+    cfg.peer_threads = base.num_threads - cfg.num_threads;
+    cfg.fwd_depth    = 8;
+    return cfg;
+  endfunction
+
+  localparam bfa_cfg_t Cfg = split_nodes(BaseCfg);
   localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned PeerThreads = Cfg.peer_threads;
+  localparam int unsigned NumNodes = NumThreads + PeerThreads;
   localparam int unsigned NumLocks = Cfg.num_locks;
   localparam int unsigned NumVisitors = Cfg.num_walkers + 1;
 
@@ -39,8 +56,29 @@ module bfa_lock_formal
   localparam logic [LockIdWidth-1:0] SemaphoreLock = LockIdWidth'(2);
   localparam logic [LockIdWidth-1:0] ConditionLock = LockIdWidth'(3);
 
-  typedef logic [NumThreads-1:0] thread_set_t;
+  typedef logic [NumNodes-1:0] node_set_t;
+
+  // Read by the covers and the peer-down check
+  /* verilator lint_off UNUSEDPARAM */
+  localparam node_set_t PeerNodes = ~node_set_t'((1 << NumThreads) - 1);
+  /* verilator lint_on UNUSEDPARAM */
+  typedef logic [PeerThreads-1:0] peer_set_t;
   typedef logic [SemCountWidth-1:0] count_t;
+
+  // The node of a command, or NumNodes for a thread number that S1 refuses
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [NodeIdWidth-1:0] node_of(input bfa_sync_cmd_t command);
+    if (command.peer) begin
+      return 32'(command.thread) < PeerThreads ?
+          NodeIdWidth'(NumThreads) + NodeIdWidth'(command.thread) : NodeIdWidth'(NumNodes);
+    end
+    return 32'(command.thread) < NumThreads ? NodeIdWidth'(command.thread) : NodeIdWidth'(NumNodes);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic waits_for_answer(input bfa_sync_kind_e kind);
+    return kind == SyncAcquire || kind == SyncAcquireShared || kind == SyncWait;
+  endfunction
 
   // TIMEBASE
   // Loaded during reset and advanced by one in every other cycle. A fixed start lets the
@@ -57,13 +95,41 @@ module bfa_lock_formal
     end
   end
 
+`ifdef PEER_DOWN
+  // PEER-DOWN FLAG
+  // Set at a free time and held until the cycle after the clean-up ends, as the link sets it
+  // after a fall of the peer's alive
+  logic peer_down_q;
+  logic peer_down_before_q;
+  logic cleanup_start;
+  logic cleanup_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_down_q        <= 1'b0;
+      peer_down_before_q <= 1'b0;
+    end else begin
+      if (!peer_down_q) begin
+        peer_down_q <= peer_down_choice_i;
+      end else if (cleanup_done) begin
+        peer_down_q <= 1'b0;
+      end
+      peer_down_before_q <= peer_down_q;
+    end
+  end
+`endif
+
   // COMMAND SOURCE
   // A command stays on the input until the engine takes it. ARRIVE never reaches the engine and
-  // kind 7 is refused at the port, so both are replaced.
+  // kind 7 is refused at the port, so both are replaced. A forwarded command comes from a peer
+  // thread below PeerThreads that is not peer-busy at its requester.
   logic          cmd_valid_q;
   bfa_sync_cmd_t cmd_q;
   logic          cmd_ready;
   bfa_sync_cmd_t next_cmd;
+  logic          next_allowed;
+  logic          cmd_load;
+  peer_set_t     peer_busy_q;
 
   always_comb begin
     next_cmd = '0;
@@ -75,18 +141,30 @@ module bfa_lock_formal
     endcase
     next_cmd.index = LockIdWidth'(command_lock_i);
     next_cmd.thread = ThreadIdWidth'(command_thread_i);
+    next_cmd.peer = command_peer_i;
     next_cmd.level = command_level_i;
     // Offsets from -8 to +55 put deadlines behind, at and ahead of the timebase
     next_cmd.deadline = command_timed_i ?
         timebase_q + TimeWidth'(command_offset_i) - TimeWidth'(8) : NoDeadline;
+
+    next_allowed = !command_peer_i;
+    for (int unsigned peer = 0; peer < PeerThreads; peer++) begin
+      if (command_thread_i == 4'(peer) && !peer_busy_q[peer]) next_allowed = 1'b1;
+    end
+`ifdef PEER_DOWN
+    // The intake presents nothing while the flag is set
+    if (command_peer_i && peer_down_q) next_allowed = 1'b0;
+`endif
   end
+
+  assign cmd_load = !cmd_valid_q || cmd_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_valid_q <= 1'b0;
       cmd_q       <= '0;
-    end else if (!cmd_valid_q || cmd_ready) begin
-      cmd_valid_q <= command_valid_i;
+    end else if (cmd_load) begin
+      cmd_valid_q <= command_valid_i && next_allowed;
       cmd_q       <= next_cmd;
     end
   end
@@ -157,11 +235,11 @@ module bfa_lock_formal
   logic                                                status_valid;
   logic           [NodeIdWidth  -1:0]                  status_thread;
   bfa_status_t                                         status;
-  thread_set_t                                         waiting_q;
-  thread_set_t                                         grant_wake;
-  thread_set_t                                         timeout_wake;
-  logic           [   NumThreads-1:0][LockIdWidth-1:0] wake_lock;
-  thread_set_t                                         wake_shared;
+  node_set_t                                           waiting_q;
+  node_set_t                                           grant_wake;
+  node_set_t                                           timeout_wake;
+  logic           [     NumNodes-1:0][LockIdWidth-1:0] wake_lock;
+  node_set_t                                           wake_shared;
   logic                                                error_valid;
   bfa_err_event_t                                      error;
   logic                                                requeue_take;
@@ -170,31 +248,39 @@ module bfa_lock_formal
   bfa_lock_engine #(
       .Cfg(Cfg)
   ) u_lock_engine (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .timebase_i           (timebase_q),
-      .cmd_valid_i          (cmd_valid_q),
-      .cmd_ready_o          (cmd_ready),
-      .cmd_i                (cmd_q),
-      .done_valid_o         (done_valid),
-      .done_o               (done),
-      .status_write_valid_o (status_valid),
-      .status_write_node_o  (status_thread),
-      .status_write_o       (status),
-      .thread_waiting_i     (waiting_q),
-      .grant_wake_o         (grant_wake),
-      .timeout_wake_o       (timeout_wake),
-      .wake_lock_o          (wake_lock),
-      .wake_shared_o        (wake_shared),
-      .lock_cfg_i           (config_q),
-      .count_load_valid_i   (config_take),
-      .count_load_lock_i    (LockIdWidth'(config_lock_i)),
-      .count_load_value_i   (config_next.initial_count),
-      .lock_count_o         (lock_count),
-      .requeue_take_o       (requeue_take),
-      .lock_busy_o          (lock_busy),
-      .error_valid_o        (error_valid),
-      .error_o              (error)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .timebase_i          (timebase_q),
+      .cmd_valid_i         (cmd_valid_q),
+      .cmd_ready_o         (cmd_ready),
+      .cmd_i               (cmd_q),
+      .done_valid_o        (done_valid),
+      .done_o              (done),
+      .status_write_valid_o(status_valid),
+      .status_write_node_o (status_thread),
+      .status_write_o      (status),
+      .thread_waiting_i    (waiting_q),
+      .grant_wake_o        (grant_wake),
+      .timeout_wake_o      (timeout_wake),
+      .wake_lock_o         (wake_lock),
+      .wake_shared_o       (wake_shared),
+      .lock_cfg_i          (config_q),
+      .count_load_valid_i  (config_take),
+      .count_load_lock_i   (LockIdWidth'(config_lock_i)),
+      .count_load_value_i  (config_next.initial_count),
+      .lock_count_o        (lock_count),
+      .requeue_take_o      (requeue_take),
+      .lock_busy_o         (lock_busy),
+`ifdef PEER_DOWN
+      // No bit-15 commands are driven, so no local thread is peer-busy
+      .peer_busy_i         ('0),
+      .link_up_i           (!peer_down_q),
+      .peer_down_i         (peer_down_q),
+      .cleanup_start_o     (cleanup_start),
+      .cleanup_done_o      (cleanup_done),
+`endif
+      .error_valid_o       (error_valid),
+      .error_o             (error)
   );
 
   // S1 COPY
@@ -213,38 +299,38 @@ module bfa_lock_formal
   // STATUS WRITES
   // A write with done comes from a command's own S1 (the first S1 cycle of a WAIT). A write
   // without done comes from the S1 of a moved node, which queues it on the mutex.
-  thread_set_t                status_hit;
-  thread_set_t                queued;
-  thread_set_t                fresh;
-  thread_set_t                requeued;
-  thread_set_t                released;
-  thread_set_t                granted_now;
-  logic        [NumLocks-1:0] status_on;
-  logic                       wait_queued;
+  node_set_t                status_hit;
+  node_set_t                queued;
+  node_set_t                fresh;
+  node_set_t                requeued;
+  node_set_t                released;
+  node_set_t                granted_now;
+  logic      [NumLocks-1:0] status_on;
+  logic                     wait_queued;
 
   always_comb begin
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      status_hit[thread] = status_valid && status_thread == NodeIdWidth'(thread);
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      status_hit[node] = status_valid && status_thread == NodeIdWidth'(node);
     end
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       status_on[lock] = status.index == LockIdWidth'(lock);
     end
-    queued = status_hit & {NumThreads{status.state == StatusWaiting}};
-    fresh = queued & {NumThreads{done_valid}};
-    requeued = queued & {NumThreads{!done_valid}};
-    granted_now = status_hit & {NumThreads{status.state == StatusGranted}};
-    released = status_hit & {NumThreads{status.state == StatusIdle}};
+    queued = status_hit & {NumNodes{status.state == StatusWaiting}};
+    fresh = queued & {NumNodes{done_valid}};
+    requeued = queued & {NumNodes{!done_valid}};
+    granted_now = status_hit & {NumNodes{status.state == StatusGranted}};
+    released = status_hit & {NumNodes{status.state == StatusIdle}};
     wait_queued = done_valid && status.state == StatusWaiting && status.index == ConditionLock;
   end
 
-  // WAITING THREADS
+  // WAITING NODES
   // A thread waits from its WAITING status until its wake. It keeps the deadline it queued with
   // through a move, and the lock it waits on becomes the mutex when the moved node queues there.
-  thread_set_t                                   wakes;
-  thread_set_t                                   timed_q;
-  logic        [NumThreads-1:0][  TimeWidth-1:0] deadline_q;
-  logic        [NumThreads-1:0][LockIdWidth-1:0] wait_lock_q;
-  thread_set_t                                   live;
+  node_set_t                                 wakes;
+  node_set_t                                 timed_q;
+  logic      [NumNodes-1:0][  TimeWidth-1:0] deadline_q;
+  logic      [NumNodes-1:0][LockIdWidth-1:0] wait_lock_q;
+  node_set_t                                 live;
 
   assign wakes = grant_wake | timeout_wake;
 
@@ -256,30 +342,63 @@ module bfa_lock_formal
       wait_lock_q <= '0;
     end else begin
       waiting_q <= (waiting_q | queued) & ~wakes;
-      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-        if (fresh[thread]) begin
-          timed_q[thread]    <= s1_cmd_q.deadline != NoDeadline;
-          deadline_q[thread] <= s1_cmd_q.deadline;
+`ifdef PEER_DOWN
+      // The peer status words return to RESET when the clean-up starts
+      if (cleanup_start) waiting_q <= (waiting_q | queued) & ~wakes & ~PeerNodes;
+`endif
+      for (int unsigned node = 0; node < NumNodes; node++) begin
+        if (fresh[node]) begin
+          timed_q[node]    <= s1_cmd_q.deadline != NoDeadline;
+          deadline_q[node] <= s1_cmd_q.deadline;
         end
-        if (queued[thread]) wait_lock_q[thread] <= status.index;
+        if (queued[node]) wait_lock_q[node] <= status.index;
       end
     end
   end
 
   always_comb begin
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      live[thread] = !timed_q[thread] || timebase_q < deadline_q[thread];
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      live[node] = !timed_q[node] || timebase_q < deadline_q[node];
+    end
+  end
+
+  // PEER-BUSY THREADS
+  // A forwarded ACQUIRE, ACQUIRE_SHARED or WAIT keeps its thread busy at the requester until an
+  // answer other than WAITING, or until the wake of its node. The link's latency is left out, so
+  // the next command of the thread can come in the cycle after either.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_busy_q <= '0;
+    end else begin
+      for (int unsigned peer = 0; peer < PeerThreads; peer++) begin
+        if (wakes[NumThreads+peer] ||
+            (done_valid && s1_cmd_q.peer && s1_cmd_q.thread == ThreadIdWidth'(peer) &&
+             waits_for_answer(
+                s1_cmd_q.kind
+            ) && !fresh[NumThreads+peer])) begin
+          peer_busy_q[peer] <= 1'b0;
+        end
+        if (cmd_load && command_valid_i && command_peer_i && next_allowed && waits_for_answer(
+                next_cmd.kind
+            ) && command_thread_i == 4'(peer)) begin
+          peer_busy_q[peer] <= 1'b1;
+        end
+      end
+`ifdef PEER_DOWN
+      // The requester's clean-up clears every bit
+      if (peer_down_q) peer_busy_q <= '0;
+`endif
     end
   end
 
   // HOLDERS
-  // Exclusive and reader holds per thread and lock, as the outputs show them. A semaphore and a
+  // Exclusive and reader holds per node and lock, as the outputs show them. A semaphore and a
   // condition variable have no holder. A WAIT that queues gives up the mutex.
-  thread_set_t [NumLocks-1:0] writer_q;
-  thread_set_t [NumLocks-1:0] reader_q;
-  thread_set_t [NumLocks-1:0] writer_d;
-  thread_set_t [NumLocks-1:0] reader_d;
-  logic        [NumLocks-1:0] owned;
+  node_set_t [NumLocks-1:0] writer_q;
+  node_set_t [NumLocks-1:0] reader_q;
+  node_set_t [NumLocks-1:0] writer_d;
+  node_set_t [NumLocks-1:0] reader_d;
+  logic      [NumLocks-1:0] owned;
 
   always_comb begin
     writer_d = writer_q;
@@ -287,24 +406,23 @@ module bfa_lock_formal
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       owned[lock] = mode_q[lock] == LockFifo || mode_q[lock] == LockPriority ||
           mode_q[lock] == LockReaderWriter;
-      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      for (int unsigned node = 0; node < NumNodes; node++) begin
         if (status_on[lock]) begin
-          if (released[thread]) begin
-            writer_d[lock][thread] = 1'b0;
-            reader_d[lock][thread] = 1'b0;
+          if (released[node]) begin
+            writer_d[lock][node] = 1'b0;
+            reader_d[lock][node] = 1'b0;
           end
-          if (granted_now[thread] && !status.shared) writer_d[lock][thread] = 1'b1;
-          if (granted_now[thread] && status.shared) reader_d[lock][thread] = 1'b1;
+          if (granted_now[node] && !status.shared) writer_d[lock][node] = 1'b1;
+          if (granted_now[node] && status.shared) reader_d[lock][node] = 1'b1;
         end
-        if (wait_queued && fresh[thread] &&
-            config_q[ConditionLock].mutex == LockIdWidth'(lock)) begin
-          writer_d[lock][thread] = 1'b0;
+        if (wait_queued && fresh[node] && config_q[ConditionLock].mutex == LockIdWidth'(lock)) begin
+          writer_d[lock][node] = 1'b0;
         end
-        if (grant_wake[thread] && wake_lock[thread] == LockIdWidth'(lock)) begin
-          if (wake_shared[thread]) begin
-            reader_d[lock][thread] = 1'b1;
+        if (grant_wake[node] && wake_lock[node] == LockIdWidth'(lock)) begin
+          if (wake_shared[node]) begin
+            reader_d[lock][node] = 1'b1;
           end else begin
-            writer_d[lock][thread] = 1'b1;
+            writer_d[lock][node] = 1'b1;
           end
         end
       end
@@ -328,9 +446,9 @@ module bfa_lock_formal
   // HAND-OFF STALLS
   // Cycles in a row in which a lock has no holder while a thread waits on it. A hand-off leaves
   // the lock free for 2 + k cycles, where k is the number of expired nodes it passes, and it
-  // can pass each of the other NumThreads - 1 nodes at most once. A semaphore and a condition
+  // can pass each of the other NumNodes - 1 nodes at most once. A semaphore and a condition
   // variable are left out, because their waiters wait for a post or a signal.
-  localparam int unsigned HandoffBound = 2 + NumThreads - 1;
+  localparam int unsigned HandoffBound = 2 + NumNodes - 1;
   localparam int unsigned StallWidth = $clog2(HandoffBound + 2);
 
   logic [NumLocks-1:0]                 free_waited;
@@ -341,8 +459,8 @@ module bfa_lock_formal
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       free_waited[lock] = owned[lock] && writer_q[lock] == '0 && reader_q[lock] == '0;
       waited = 1'b0;
-      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-        if (waiting_q[thread] && wait_lock_q[thread] == LockIdWidth'(lock)) waited = 1'b1;
+      for (int unsigned node = 0; node < NumNodes; node++) begin
+        if (waiting_q[node] && wait_lock_q[node] == LockIdWidth'(lock)) waited = 1'b1;
       end
       free_waited[lock] &= waited;
     end
@@ -369,8 +487,8 @@ module bfa_lock_formal
   logic                    [NumVisitors-1:0] posts;
   logic                                      semaphore_walked;
   logic                                      semaphore_posted;
-  thread_set_t                               moved_now;
-  thread_set_t                               broadcast_moved;
+  node_set_t                                 moved_now;
+  node_set_t                                 broadcast_moved;
 
   assign visits = u_lock_engine.u_visitors.walks_o;
   assign moves  = u_lock_engine.u_visitors.moved_o;
@@ -386,10 +504,10 @@ module bfa_lock_formal
         semaphore_walked = 1'b1;
         if (posts[v]) semaphore_posted = 1'b1;
       end
-      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-        if (visits[v].valid && moves[v] && visits[v].node == NodeIdWidth'(thread)) begin
-          moved_now[thread] = 1'b1;
-          if (visits[v].broadcast) broadcast_moved[thread] = 1'b1;
+      for (int unsigned node = 0; node < NumNodes; node++) begin
+        if (visits[v].valid && moves[v] && visits[v].node == NodeIdWidth'(node)) begin
+          moved_now[node] = 1'b1;
+          if (visits[v].broadcast) broadcast_moved[node] = 1'b1;
         end
       end
     end
@@ -400,10 +518,10 @@ module bfa_lock_formal
   // and follows every count load. A post that starts a walk hands its unit to the walk, so the
   // engine's count lags the shadow by one from the first visit until the grant wake, or until
   // the visit that posts the unit.
-  count_t      count_shadow_q;
-  count_t      count_shadow_d;
-  logic        count_in_flight;
-  thread_set_t semaphore_waiter;
+  count_t    count_shadow_q;
+  count_t    count_shadow_d;
+  logic      count_in_flight;
+  node_set_t semaphore_waiter;
 
   always_comb begin
     count_shadow_d = count_shadow_q;
@@ -411,19 +529,19 @@ module bfa_lock_formal
       if (status.state == StatusGranted) count_shadow_d -= 1'b1;
       if (status.state == StatusIdle) count_shadow_d += 1'b1;
     end
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      if (grant_wake[thread] && wake_lock[thread] == SemaphoreLock) count_shadow_d -= 1'b1;
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      if (grant_wake[node] && wake_lock[node] == SemaphoreLock) count_shadow_d -= 1'b1;
     end
     if (config_take && LockIdWidth'(config_lock_i) == SemaphoreLock) begin
       count_shadow_d = config_next.initial_count;
     end
 
     count_in_flight = semaphore_walked;
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      if (grant_wake[thread] && wake_lock[thread] == SemaphoreLock) count_in_flight = 1'b1;
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      if (grant_wake[node] && wake_lock[node] == SemaphoreLock) count_in_flight = 1'b1;
       // A live waiter on the semaphore, leaving out one whose grant wake is shown now
-      semaphore_waiter[thread] = waiting_q[thread] && wait_lock_q[thread] == SemaphoreLock &&
-          live[thread] && !grant_wake[thread];
+      semaphore_waiter[node] = waiting_q[node] && wait_lock_q[node] == SemaphoreLock &&
+          live[node] && !grant_wake[node];
     end
   end
 
@@ -442,9 +560,9 @@ module bfa_lock_formal
 
   always_comb begin
     post_checked = done_valid && s1_cmd_q.kind == SyncRelease && s1_cmd_q.index == SemaphoreLock &&
-        32'(s1_cmd_q.thread) < NumThreads;
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      if (s1_cmd_q.thread == ThreadIdWidth'(thread) && waiting_q[thread]) post_checked = 1'b0;
+        32'(node_of(s1_cmd_q)) < NumNodes;
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      if (node_of(s1_cmd_q) == NodeIdWidth'(node) && waiting_q[node]) post_checked = 1'b0;
     end
     post_full = lock_count[SemaphoreLock] == SemCountMax;
     post_refused = status_valid && status.state == StatusError &&
@@ -456,12 +574,12 @@ module bfa_lock_formal
   // S1 comes two cycles after the move.
   localparam int unsigned RequeueGrant = 3;
 
-  logic        [NumThreads-1:0][1:0] requeue_age_q;
+  logic      [NumNodes-1:0][1:0] requeue_age_q;
   // Read only by the covers of the proof, which the simulator builds leave out
   /* verilator lint_off UNUSEDSIGNAL */
-  thread_set_t                       by_signal_q;
+  node_set_t                     by_signal_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [           1:0]      broadcast_moves_q;
+  logic      [         1:0]      broadcast_moves_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,15 +587,15 @@ module bfa_lock_formal
       by_signal_q       <= '0;
       broadcast_moves_q <= '0;
     end else begin
-      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-        if (moved_now[thread]) begin
-          requeue_age_q[thread] <= 2'd1;
-          by_signal_q[thread]   <= !broadcast_moved[thread];
-        end else if (requeue_age_q[thread] == 2'd3 || (requeue_age_q[thread] == 2'd2 &&
-                                                       requeued[thread])) begin
-          requeue_age_q[thread] <= '0;
-        end else if (requeue_age_q[thread] != '0) begin
-          requeue_age_q[thread] <= requeue_age_q[thread] + 1'b1;
+      for (int unsigned node = 0; node < NumNodes; node++) begin
+        if (moved_now[node]) begin
+          requeue_age_q[node] <= 2'd1;
+          by_signal_q[node]   <= !broadcast_moved[node];
+        end else if (requeue_age_q[node] == 2'd3 || (requeue_age_q[node] == 2'd2 &&
+                                                       requeued[node])) begin
+          requeue_age_q[node] <= '0;
+        end else if (requeue_age_q[node] != '0) begin
+          requeue_age_q[node] <= requeue_age_q[node] + 1'b1;
         end
       end
       if (done_valid && s1_cmd_q.kind == SyncBroadcast) begin
@@ -490,10 +608,10 @@ module bfa_lock_formal
 
   // MUTEX HOLDER
   // The lock table's holder of the mutex, which a moved thread must not become before its grant
-  logic                            mutex_held;
-  logic        [NodeIdWidth-1:0] mutex_holder;
-  thread_set_t                     mutex_waiter;
-  thread_set_t                     requeue_due;
+  logic                        mutex_held;
+  logic      [NodeIdWidth-1:0] mutex_holder;
+  node_set_t                   mutex_waiter;
+  node_set_t                   requeue_due;
 
   always_comb begin
     mutex_held   = 1'b0;
@@ -504,11 +622,11 @@ module bfa_lock_formal
         mutex_holder = u_lock_engine.u_lock_table.holder_q[lock];
       end
     end
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      mutex_waiter[thread] = waiting_q[thread] && !grant_wake[thread] &&
-          (wait_lock_q[thread] == ConditionLock ||
-           wait_lock_q[thread] == config_q[ConditionLock].mutex);
-      requeue_due[thread] = requeue_age_q[thread] == 2'(RequeueGrant);
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      mutex_waiter[node] = waiting_q[node] && !grant_wake[node] &&
+          (wait_lock_q[node] == ConditionLock ||
+           wait_lock_q[node] == config_q[ConditionLock].mutex);
+      requeue_due[node] = requeue_age_q[node] == 2'(RequeueGrant);
     end
   end
 
@@ -516,49 +634,49 @@ module bfa_lock_formal
   // ENGINE STATE
   // The helpers read the engine's own state, and every internal name they use is taken here,
   // so a change inside the engine is mended in this block alone.
-  bfa_lock_pkg::bfa_waiter_node_t [   NumThreads-1:0]                    nodes;
-  thread_set_t                                                           linked;
-  thread_set_t                                                           expired;
-  logic                           [     NumLocks-1:0]                    held;
-  logic                           [     NumLocks-1:0][NodeIdWidth-1:0] holder;
-  logic                           [     NumLocks-1:0]                    readers_any;
-  thread_set_t                    [     NumLocks-1:0]                    reader_row;
-  logic                           [     NumLocks-1:0]                    queued_any;
-  bfa_lock_pkg::bfa_walk_t        [  NumVisitors-1:0]                    walks;
-  logic                                                                  s1_valid;
-  logic                                                                  wait_ready;
-  logic                           [  LockIdWidth-1:0]                    requeue_source;
-  logic                           [  LockIdWidth-1:0]                    s1_source;
-  logic                                                                  s1_alt;
-  bfa_lock_mode_e                                                        s1_alt_mode;
-  logic                                                                  s1_alt_held;
-  logic                                                                  s1_alt_holds;
-  logic                           [  LockIdWidth-1:0]                    presented_index;
-  logic                           [NodeIdWidth-1:0]                    requeue_node;
-  logic                           [  LockIdWidth-1:0]                    requeue_mutex;
-  logic                                                                  s1_second;
-  logic                                                                  s1_step;
-  logic                                                                  s1_requeue;
-  logic                           [  LockIdWidth-1:0]                    s1_lock;
-  bfa_sync_cmd_t                                                         s1_engine_cmd;
-  thread_set_t                                                           s1_thread_hit;
-  bfa_lock_mode_e                                                        s1_mode;
-  logic                                                                  s1_held;
-  logic                                                                  s1_holds;
-  logic                                                                  s1_readers;
-  logic                                                                  s1_reads;
-  logic                                                                  s1_others;
-  logic                           [  NumVisitors-1:0]                    s1_visited;
-  thread_set_t                                                           s1_match;
-  logic                                                                  s1_reached;
-  logic                                                                  s1_close;
-  thread_set_t                                                           node_readers;
-  thread_set_t                                                           node_walked;
-  logic                           [    TimeWidth-1:0]                    time_copy;
-  logic                           [    TimeWidth-1:0]                    ahead;
-  logic                           [   NumThreads-1:0][    TimeWidth-1:0] node_deadline;
-  thread_set_t                                                           node_timed;
-  thread_set_t                                                           newly_expired;
+  bfa_lock_pkg::bfa_waiter_node_t [   NumNodes-1:0]                  nodes;
+  node_set_t                                                         linked;
+  node_set_t                                                         expired;
+  logic                           [   NumLocks-1:0]                  held;
+  logic                           [   NumLocks-1:0][NodeIdWidth-1:0] holder;
+  logic                           [   NumLocks-1:0]                  readers_any;
+  node_set_t                      [   NumLocks-1:0]                  reader_row;
+  logic                           [   NumLocks-1:0]                  queued_any;
+  bfa_lock_pkg::bfa_walk_t        [NumVisitors-1:0]                  walks;
+  logic                                                              s1_valid;
+  logic                                                              wait_ready;
+  logic                           [LockIdWidth-1:0]                  requeue_source;
+  logic                           [LockIdWidth-1:0]                  s1_source;
+  logic                                                              s1_alt;
+  bfa_lock_mode_e                                                    s1_alt_mode;
+  logic                                                              s1_alt_held;
+  logic                                                              s1_alt_holds;
+  logic                           [LockIdWidth-1:0]                  presented_index;
+  logic                           [NodeIdWidth-1:0]                  requeue_node;
+  logic                           [LockIdWidth-1:0]                  requeue_mutex;
+  logic                                                              s1_second;
+  logic                                                              s1_step;
+  logic                                                              s1_requeue;
+  logic                           [LockIdWidth-1:0]                  s1_lock;
+  bfa_sync_cmd_t                                                     s1_engine_cmd;
+  node_set_t                                                         s1_thread_hit;
+  bfa_lock_mode_e                                                    s1_mode;
+  logic                                                              s1_held;
+  logic                                                              s1_holds;
+  logic                                                              s1_readers;
+  logic                                                              s1_reads;
+  logic                                                              s1_others;
+  logic                           [NumVisitors-1:0]                  s1_visited;
+  node_set_t                                                         s1_match;
+  logic                                                              s1_reached;
+  logic                                                              s1_close;
+  node_set_t                                                         node_readers;
+  node_set_t                                                         node_walked;
+  logic                           [  TimeWidth-1:0]                  time_copy;
+  logic                           [  TimeWidth-1:0]                  ahead;
+  logic                           [   NumNodes-1:0][  TimeWidth-1:0] node_deadline;
+  node_set_t                                                         node_timed;
+  node_set_t                                                         newly_expired;
 
   assign nodes           = u_lock_engine.nodes;
   assign expired         = u_lock_engine.expired;
@@ -607,7 +725,7 @@ module bfa_lock_formal
   end
 
   always_comb begin
-    for (int unsigned n = 0; n < NumThreads; n++) linked[n] = nodes[n].linked;
+    for (int unsigned n = 0; n < NumNodes; n++) linked[n] = nodes[n].linked;
   end
 
   // Cycles since reset, up to two, after which the scheduler's time copies are loaded
@@ -623,38 +741,38 @@ module bfa_lock_formal
 
   // Threads without a linked node that still wait: a moved node in the requeue slot or its S1,
   // and a WAIT's node in the second S1 cycle that queues it
-  thread_set_t in_slot;
-  thread_set_t in_requeue;
-  thread_set_t stepping;
-  thread_set_t unplaced;
+  node_set_t in_slot;
+  node_set_t in_requeue;
+  node_set_t stepping;
+  node_set_t unplaced;
 
   always_comb begin
-    for (int unsigned n = 0; n < NumThreads; n++) begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
       in_slot[n]    = requeue_age_q[n] == 2'd1;
       in_requeue[n] = requeue_age_q[n] == 2'd2;
     end
-    stepping = s1_thread_hit & {NumThreads{s1_step}};
+    stepping = s1_thread_hit & {NumNodes{s1_step}};
     unplaced = in_slot | in_requeue | stepping;
   end
 
   // INDUCTION HELPERS
   // Pointers and lock numbers are compared against every node and lock rather than used as
   // indexes, which keeps wide multiplexers out of the proof.
-  thread_set_t [NumThreads-1:0] next_of;  // next_of[n][m]: n is linked to m behind it
-  thread_set_t [NumThreads-1:0] prev_of;
-  thread_set_t [NumThreads-1:0] run_of;
-  logic [NumThreads-1:0][NumLocks-1:0] on_lock;
+  node_set_t [NumNodes-1:0] next_of;  // next_of[n][m]: n is linked to m behind it
+  node_set_t [NumNodes-1:0] prev_of;
+  node_set_t [NumNodes-1:0] run_of;
+  logic [NumNodes-1:0][NumLocks-1:0] on_lock;
   logic [NumLocks-1:0] s1_on;
   logic [NumLocks-1:0] lock_walked;
   logic [NumVisitors-1:0][NumLocks-1:0] walk_on;
-  thread_set_t [NumVisitors-1:0] walk_at;
-  thread_set_t [NumVisitors-1:0] resume_at;
+  node_set_t [NumVisitors-1:0] walk_at;
+  node_set_t [NumVisitors-1:0] resume_at;
   logic [NumLocks-1:0] counting;
   logic [NumLocks-1:0] condition;
 
   always_comb begin
-    for (int unsigned n = 0; n < NumThreads; n++) begin
-      for (int unsigned m = 0; m < NumThreads; m++) begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      for (int unsigned m = 0; m < NumNodes; m++) begin
         next_of[n][m] = nodes[n].next_valid && nodes[n].next == NodeIdWidth'(m);
         prev_of[n][m] = nodes[n].prev_valid && nodes[n].prev == NodeIdWidth'(m);
         run_of[n][m]  = nodes[n].reader && nodes[n].run == NodeIdWidth'(m);
@@ -674,7 +792,7 @@ module bfa_lock_formal
         walk_on[v][lock] = walks[v].valid && walks[v].lock == LockIdWidth'(lock);
       end
       lock_walked |= walk_on[v];
-      for (int unsigned m = 0; m < NumThreads; m++) begin
+      for (int unsigned m = 0; m < NumNodes; m++) begin
         walk_at[v][m] = walks[v].valid && walks[v].node == NodeIdWidth'(m);
         resume_at[v][m] = walks[v].valid && walks[v].resume_valid &&
             walks[v].resume == NodeIdWidth'(m);
@@ -704,7 +822,7 @@ module bfa_lock_formal
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (held[lock] && readers_any[lock]) descriptor_fault[0] = 1'b1;
       if (readers_any[lock] != (reader_row[lock] != '0)) descriptor_fault[1] = 1'b1;
-      if (held[lock] && 32'(holder[lock]) >= NumThreads) descriptor_fault[2] = 1'b1;
+      if (held[lock] && 32'(holder[lock]) >= NumNodes) descriptor_fault[2] = 1'b1;
       if (readers_any[lock] && mode_q[lock] != LockReaderWriter) descriptor_fault[3] = 1'b1;
       if (32'(mode_q[lock]) > 32'(LockCondition)) descriptor_fault[3] = 1'b1;
       // The modes and the mutex that the monitor's writes allow
@@ -713,21 +831,21 @@ module bfa_lock_formal
           32'(mode_q[lock]) > 32'(LockReaderWriter)) begin
         descriptor_fault[3] = 1'b1;
       end
-      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      for (int unsigned node = 0; node < NumNodes; node++) begin
         logic pending;
         logic holds;
-        pending = owned[lock] && grant_wake[thread] && wake_lock[thread] == LockIdWidth'(lock);
-        holds   = held[lock] && holder[lock] == NodeIdWidth'(thread);
-        if (holds != (writer_q[lock][thread] || (pending && !wake_shared[thread]))) begin
+        pending = owned[lock] && grant_wake[node] && wake_lock[node] == LockIdWidth'(lock);
+        holds   = held[lock] && holder[lock] == NodeIdWidth'(node);
+        if (holds != (writer_q[lock][node] || (pending && !wake_shared[node]))) begin
           holder_fault[0] = 1'b1;
         end
-        if (reader_row[lock][thread] !=
-            (reader_q[lock][thread] || (pending && wake_shared[thread]))) begin
+        if (reader_row[lock][node] !=
+            (reader_q[lock][node] || (pending && wake_shared[node]))) begin
           holder_fault[1] = 1'b1;
         end
-        if (pending && (writer_q[lock][thread] || reader_q[lock][thread])) holder_fault[2] = 1'b1;
+        if (pending && (writer_q[lock][node] || reader_q[lock][node])) holder_fault[2] = 1'b1;
         // A queued thread holds nothing on its own lock
-        if (on_lock[thread][lock] && (reader_row[lock][thread] || holds)) holder_fault[3] = 1'b1;
+        if (on_lock[node][lock] && (reader_row[lock][node] || holds)) holder_fault[3] = 1'b1;
       end
     end
   end
@@ -740,7 +858,7 @@ module bfa_lock_formal
     // A requeue S1 holds the moved thread's ACQUIRE of the mutex, and a WAIT's first cycle works
     // on the mutex
     if ((s1_valid || s1_second) && s1_engine_cmd != s1_cmd_q) s1_fault[0] = 1'b1;
-    if ((s1_valid || s1_second) && s1_thread_hit != thread_set_t'(1 << s1_cmd_q.thread)) begin
+    if ((s1_valid || s1_second) && s1_thread_hit != node_set_t'(1 << node_of(s1_cmd_q))) begin
       s1_fault[0] = 1'b1;
     end
     s1_wait_mutex = '0;
@@ -768,7 +886,7 @@ module bfa_lock_formal
     if (wait_ready && !(cmd_valid_q && cmd_q.kind == SyncWait && presented_index == cmd_q.index)) begin
       s1_fault[6] = 1'b1;
     end
-    if (requeue_take && (in_slot != thread_set_t'(1 << requeue_node) ||
+    if (requeue_take && (in_slot != node_set_t'(1 << requeue_node) ||
                          requeue_mutex != config_q[ConditionLock].mutex ||
                          requeue_source != ConditionLock)) begin
       s1_fault[6] = 1'b1;
@@ -779,9 +897,10 @@ module bfa_lock_formal
         if (s1_held != held[lock] || s1_readers != readers_any[lock] || s1_mode != mode_q[lock]) begin
           s1_fault[1] = 1'b1;
         end
-        if (s1_holds != (held[lock] && holder[lock] == NodeIdWidth'(s1_cmd_q.thread)) ||
-            s1_reads != |(reader_row[lock] & s1_thread_hit) ||
-            s1_others != |(reader_row[lock] & ~s1_thread_hit)) begin
+        if (s1_holds != (held[lock] && holder[lock] == node_of(
+                s1_cmd_q
+            )) || s1_reads != |(reader_row[lock] & s1_thread_hit) ||
+                s1_others != |(reader_row[lock] & ~s1_thread_hit)) begin
           s1_fault[2] = 1'b1;
         end
       end
@@ -793,7 +912,9 @@ module bfa_lock_formal
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       if (s1_valid && s1_cmd_q.index == ConditionLock && s1_alt && s1_lock == LockIdWidth'(lock) &&
           (s1_alt_mode != mode_q[lock] || s1_alt_held != held[lock] ||
-           s1_alt_holds != (held[lock] && holder[lock] == NodeIdWidth'(s1_engine_cmd.thread)))) begin
+           s1_alt_holds != (held[lock] && holder[lock] == node_of(
+              s1_engine_cmd
+          )))) begin
         s1_fault[2] = 1'b1;
       end
     end
@@ -802,7 +923,7 @@ module bfa_lock_formal
         s1_fault[3] = 1'b1;
       end
     end
-    for (int unsigned n = 0; n < NumThreads; n++) begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
       if (linked[n] && s1_match[n] != ((s1_valid || s1_second || s1_requeue) &&
                                        nodes[n].lock == s1_lock)) begin
         s1_fault[4] = 1'b1;
@@ -816,8 +937,8 @@ module bfa_lock_formal
 
   // A walk visits a linked node of its own free lock, with a current copy of it, one walk per
   // lock, and S2 and a RELEASE in S1 always find a walker
-  thread_set_t walk_reach;
-  thread_set_t walk_further;
+  node_set_t walk_reach;
+  node_set_t walk_further;
 
   always_comb begin
     logic [3:0] committed;
@@ -825,8 +946,8 @@ module bfa_lock_formal
     committed  = {3'b000, s1_valid && s1_cmd_q.kind == SyncRelease};
     for (int unsigned v = 0; v < NumVisitors; v++) begin
       committed += {3'b000, walks[v].valid};
-      if (walks[v].valid && (32'(walks[v].lock) >= NumLocks || 32'(walks[v].node) >= NumThreads ||
-                             (walks[v].resume_valid && 32'(walks[v].resume) >= NumThreads))) begin
+      if (walks[v].valid && (32'(walks[v].lock) >= NumLocks || 32'(walks[v].node) >= NumNodes ||
+                             (walks[v].resume_valid && 32'(walks[v].resume) >= NumNodes))) begin
         walk_fault[0] = 1'b1;
       end
       for (int unsigned lock = 0; lock < NumLocks; lock++) begin
@@ -834,7 +955,7 @@ module bfa_lock_formal
           walk_fault[1] = 1'b1;
         end
       end
-      for (int unsigned m = 0; m < NumThreads; m++) begin
+      for (int unsigned m = 0; m < NumNodes; m++) begin
         if (walk_at[v][m] && (walks[v].state != nodes[m] || walks[v].expired != expired[m])) begin
           walk_fault[2] = 1'b1;
         end
@@ -856,14 +977,14 @@ module bfa_lock_formal
     // priority queue is left out, because S1 can link a live node ahead of the walk there.
     for (int unsigned v = 0; v < NumVisitors; v++) begin
       walk_reach = walk_at[v];
-      for (int unsigned step = 1; step < NumThreads; step++) begin
+      for (int unsigned step = 1; step < NumNodes; step++) begin
         walk_further = walk_reach;
-        for (int unsigned n = 0; n < NumThreads; n++) begin
+        for (int unsigned n = 0; n < NumNodes; n++) begin
           if (walk_reach[n]) walk_further |= next_of[n];
         end
         walk_reach = walk_further;
       end
-      for (int unsigned n = 0; n < NumThreads; n++) begin
+      for (int unsigned n = 0; n < NumNodes; n++) begin
         if (walks[v].valid && linked[n] && nodes[n].lock == walks[v].lock && !walk_reach[n] &&
             !expired[n] && mode_q[nodes[n].lock] != LockPriority) begin
           walk_fault[6] = 1'b1;
@@ -873,11 +994,11 @@ module bfa_lock_formal
   end
 
   // Linked nodes form one list per lock, and the per-node copies match their lock
-  logic        [3:0] heads;
-  logic        [3:0] tails;
-  logic        [3:0] members;
-  thread_set_t       reached;
-  thread_set_t       further;
+  logic      [3:0] heads;
+  logic      [3:0] tails;
+  logic      [3:0] members;
+  node_set_t       reached;
+  node_set_t       further;
 
   always_comb begin
     queue_fault = '0;
@@ -886,7 +1007,7 @@ module bfa_lock_formal
     members = '0;
     reached = '0;
     further = '0;
-    for (int unsigned n = 0; n < NumThreads; n++) begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
       if (linked[n]) begin
         // Link fields behind a clear valid bit are zero, and a writer is its own run
         if ((!nodes[n].prev_valid && nodes[n].prev != '0) ||
@@ -896,9 +1017,9 @@ module bfa_lock_formal
           queue_fault[14] = 1'b1;
         end
         if (on_lock[n] == '0) queue_fault[0] = 1'b1;
-        if ((nodes[n].next_valid && 32'(nodes[n].next) >= NumThreads) ||
-            (nodes[n].prev_valid && 32'(nodes[n].prev) >= NumThreads) ||
-            (nodes[n].reader && 32'(nodes[n].run) >= NumThreads)) begin
+        if ((nodes[n].next_valid && 32'(nodes[n].next) >= NumNodes) ||
+            (nodes[n].prev_valid && 32'(nodes[n].prev) >= NumNodes) ||
+            (nodes[n].reader && 32'(nodes[n].run) >= NumNodes)) begin
           queue_fault[2] = 1'b1;
         end
         for (int unsigned lock = 0; lock < NumLocks; lock++) begin
@@ -913,7 +1034,7 @@ module bfa_lock_formal
             end
           end
         end
-        for (int unsigned m = 0; m < NumThreads; m++) begin
+        for (int unsigned m = 0; m < NumNodes; m++) begin
           if (next_of[n][m] && (!linked[m] || !prev_of[m][n] || nodes[m].lock != nodes[n].lock ||
                                 nodes[m].level != nodes[n].next_level ||
                                 nodes[m].reader != nodes[n].next_reader ||
@@ -944,7 +1065,7 @@ module bfa_lock_formal
       tails   = '0;
       members = '0;
       reached = '0;
-      for (int unsigned n = 0; n < NumThreads; n++) begin
+      for (int unsigned n = 0; n < NumNodes; n++) begin
         if (on_lock[n][lock]) begin
           members++;
           if (!nodes[n].prev_valid) begin
@@ -957,14 +1078,14 @@ module bfa_lock_formal
       if (queued_any[lock] != (members != 0) || heads != 4'(members != 0) || tails != heads) begin
         queue_fault[10] = 1'b1;
       end
-      for (int unsigned step = 1; step < NumThreads; step++) begin
+      for (int unsigned step = 1; step < NumNodes; step++) begin
         further = reached;
-        for (int unsigned n = 0; n < NumThreads; n++) begin
+        for (int unsigned n = 0; n < NumNodes; n++) begin
           if (reached[n]) further |= next_of[n];
         end
         reached = further;
       end
-      for (int unsigned n = 0; n < NumThreads; n++) begin
+      for (int unsigned n = 0; n < NumNodes; n++) begin
         if (on_lock[n][lock] && !reached[n]) queue_fault[11] = 1'b1;
       end
     end
@@ -990,7 +1111,7 @@ module bfa_lock_formal
     end
     semaphore_wakes = '0;
     semaphore_live  = 1'b0;
-    for (int unsigned n = 0; n < NumThreads; n++) begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
       if (grant_wake[n] && wake_lock[n] == SemaphoreLock) semaphore_wakes++;
       if (linked[n] && nodes[n].lock == SemaphoreLock && !expired[n]) semaphore_live = 1'b1;
     end
@@ -1024,7 +1145,7 @@ module bfa_lock_formal
     // While the condition variable has nodes, a move or a moved node, its mutex keeps the
     // exclusive mode that the WAITs read
     condition_busy = in_slot != '0 || in_requeue != '0 || |(lock_walked & condition);
-    for (int unsigned n = 0; n < NumThreads; n++) begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
       if (linked[n] && nodes[n].lock == ConditionLock) condition_busy = 1'b1;
     end
     mutex_mode = LockFifo;
@@ -1035,7 +1156,7 @@ module bfa_lock_formal
                            mutex_mode != LockFifo && mutex_mode != LockPriority)) begin
       move_fault[6] = 1'b1;
     end
-    for (int unsigned n = 0; n < NumThreads; n++) begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
       if ((in_slot[n] || in_requeue[n]) && (linked[n] || !waiting_q[n] ||
                                             wait_lock_q[n] != ConditionLock ||
                                             nodes[n].lock != config_q[ConditionLock].mutex)) begin
@@ -1057,7 +1178,7 @@ module bfa_lock_formal
   // and until its grant wake
   always_comb begin
     wait_fault = '0;
-    for (int unsigned n = 0; n < NumThreads; n++) begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
       if (waiting_q[n] != ((linked[n] && (!expired[n] || newly_expired[n])) || unplaced[n] ||
                            timeout_wake[n] || grant_wake[n])) begin
         wait_fault[0] = 1'b1;
@@ -1091,7 +1212,7 @@ module bfa_lock_formal
     begin
       deadline_fault[1] = 1'b1;
     end
-    for (int unsigned n = 0; n < NumThreads; n++) begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
       if ((linked[n] || waiting_q[n] && !stepping[n]) && timed_q[n] &&
           node_deadline[n] != deadline_q[n]) begin
         deadline_fault[2] = 1'b1;
@@ -1176,15 +1297,14 @@ module bfa_lock_formal
     grant_in_time = 1'b1;
     timeout_on_time = 1'b1;
     wait_bounded = 1'b1;
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      if (grant_wake[thread] && timed_q[thread] && timebase_q > deadline_q[thread]) begin
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      if (grant_wake[node] && timed_q[node] && timebase_q > deadline_q[node]) begin
         grant_in_time = 1'b0;
       end
-      if (timeout_wake[thread] && !(timed_q[thread] &&
-                                    timebase_q == deadline_q[thread] + 1'b1)) begin
+      if (timeout_wake[node] && !(timed_q[node] && timebase_q == deadline_q[node] + 1'b1)) begin
         timeout_on_time = 1'b0;
       end
-      if (waiting_q[thread] && timed_q[thread] && timebase_q > deadline_q[thread] + 1'b1) begin
+      if (waiting_q[node] && timed_q[node] && timebase_q > deadline_q[node] + 1'b1) begin
         wait_bounded = 1'b0;
       end
     end
@@ -1205,20 +1325,20 @@ module bfa_lock_formal
     move_sound = 1'b1;
     requeue_on_time = 1'b1;
     requeue_lands = 1'b1;
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      if (mutex_waiter[thread] && mutex_held && mutex_holder == NodeIdWidth'(thread)) begin
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      if (mutex_waiter[node] && mutex_held && mutex_holder == NodeIdWidth'(node)) begin
         mutex_after_grant = 1'b0;
       end
-      if (moved_now[thread] && !(waiting_q[thread] && wait_lock_q[thread] == ConditionLock &&
-                                 live[thread])) begin
+      if (moved_now[node] && !(waiting_q[node] && wait_lock_q[node] == ConditionLock &&
+                                 live[node])) begin
         move_sound = 1'b0;
       end
-      if (requeued[thread] && !(requeue_age_q[thread] == 2'd2 &&
+      if (requeued[node] && !(requeue_age_q[node] == 2'd2 &&
                                 status.index == config_q[ConditionLock].mutex)) begin
         requeue_on_time = 1'b0;
       end
-      if (requeue_due[thread] && !(grant_wake[thread] && !wake_shared[thread] &&
-                                   wake_lock[thread] == config_q[ConditionLock].mutex)) begin
+      if (requeue_due[node] && !(grant_wake[node] && !wake_shared[node] &&
+                                   wake_lock[node] == config_q[ConditionLock].mutex)) begin
         requeue_lands = 1'b0;
       end
     end
@@ -1277,6 +1397,12 @@ module bfa_lock_formal
 
   a_overflow_refused :
   assert property (@(posedge clk_i) !rst_ni || overflow_refused);
+
+`ifdef PEER_DOWN
+  a_peer_down_no_grant :
+  assert property (@(posedge clk_i) !rst_ni || !peer_down_before_q ||
+                   ((grant_wake | granted_now) & PeerNodes) == '0);
+`endif
 
 `ifdef LOCK_HELPERS
   h_descriptors_sound :
@@ -1453,6 +1579,26 @@ module bfa_lock_formal
   c_wait_refused :
   cover property (@(posedge clk_i) rst_ni && status_valid && done_valid &&
                   s1_cmd_q.kind == SyncWait && status.state == StatusTimeout);
+
+  c_peer_handoff :
+  cover property (@(posedge clk_i) rst_ni && (grant_wake & PeerNodes) != '0);
+
+  c_peer_timeout :
+  cover property (@(posedge clk_i) rst_ni && (timeout_wake & PeerNodes) != '0);
+
+  c_peer_signal_move :
+  cover property (@(posedge clk_i) rst_ni && (moved_now & ~broadcast_moved & PeerNodes) != '0);
+
+  c_peer_broadcast_move :
+  cover property (@(posedge clk_i) rst_ni && (broadcast_moved & PeerNodes) != '0);
+
+`ifdef PEER_DOWN
+  c_peer_down_waiting :
+  cover property (@(posedge clk_i) rst_ni && peer_down_before_q && (waiting_q & PeerNodes) != '0);
+
+  c_peer_down_ended :
+  cover property (@(posedge clk_i) rst_ni && peer_down_before_q && !peer_down_q);
+`endif
 `else
   // SIMULATION
 `ifdef LOCK_HELPERS
@@ -1497,52 +1643,51 @@ module bfa_lock_formal
       free_waited[lock] [* HandoffBound] |=> !free_waited[lock]);
   end
 
-  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread_check
+  for (genvar node = 0; node < NumNodes; node++) begin : g_node_check
     a_wake_owed :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wakes[thread] |-> waiting_q[thread]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wakes[node] |-> waiting_q[node]);
 
     a_queue_fresh :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) fresh[thread] |-> !waiting_q[thread]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fresh[node] |-> !waiting_q[node]);
 
     a_one_wake_kind :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(grant_wake[thread] && timeout_wake[thread]));
+      !(grant_wake[node] && timeout_wake[node]));
 
     a_grant_in_time :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_wake[thread] && timed_q[thread] |-> timebase_q <= deadline_q[thread]);
+      grant_wake[node] && timed_q[node] |-> timebase_q <= deadline_q[node]);
 
     a_timeout_on_time :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      timeout_wake[thread] |-> timed_q[thread] && timebase_q == deadline_q[thread] + 1'b1);
+      timeout_wake[node] |-> timed_q[node] && timebase_q == deadline_q[node] + 1'b1);
 
     a_wait_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      waiting_q[thread] && timed_q[thread] |-> timebase_q <= deadline_q[thread] + 1'b1);
+      waiting_q[node] && timed_q[node] |-> timebase_q <= deadline_q[node] + 1'b1);
 
     a_grant_not_waiting :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      granted_now[thread] |-> !waiting_q[thread]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) granted_now[node] |-> !waiting_q[node]);
 
     a_mutex_after_grant :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mutex_waiter[thread] |-> !(mutex_held && mutex_holder == NodeIdWidth'(thread)));
+      mutex_waiter[node] |-> !(mutex_held && mutex_holder == NodeIdWidth'(node)));
 
     a_move_sound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      moved_now[thread] |-> waiting_q[thread] && wait_lock_q[thread] == ConditionLock &&
-          live[thread]);
+      moved_now[node] |-> waiting_q[node] && wait_lock_q[node] == ConditionLock &&
+          live[node]);
 
     a_requeue_on_time :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) requeued[thread] |-> $past(
-        moved_now[thread], 2
+    assert property (@(posedge clk_i) disable iff (!rst_ni) requeued[node] |-> $past(
+        moved_now[node], 2
     ) && status.index == config_q[ConditionLock].mutex);
 
     // The move, S0 and S1 of the requeue, then the grant wake
     a_requeue_lands :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      moved_now[thread] ##2 !requeued[thread] |=> grant_wake[thread] && !wake_shared[thread] &&
-          wake_lock[thread] == config_q[ConditionLock].mutex);
+      moved_now[node] ##2 !requeued[node] |=> grant_wake[node] && !wake_shared[node] &&
+          wake_lock[node] == config_q[ConditionLock].mutex);
   end
 
   a_count_conserved :
@@ -1562,6 +1707,14 @@ module bfa_lock_formal
   a_overflow_refused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     post_checked |-> (post_full ? post_refused : status_valid && status.state == StatusIdle));
+
+`ifdef PEER_DOWN
+  for (genvar node = NumThreads; node < NumNodes; node++) begin : g_peer_check
+    a_peer_down_no_grant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      peer_down_q |=> !grant_wake[node] && !granted_now[node]);
+  end
+`endif
 `endif
 
 endmodule

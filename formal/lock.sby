@@ -5,7 +5,10 @@
 # moving its second node, in the mutex task's environment. The prove task closes the properties
 # that hold in every state. The induct and pdr tasks try the properties that need no deadline
 # arithmetic unbounded, with the engine helpers and a free timebase. They are not part of
-# make formal, because neither closes within its 900 s bound.
+# make formal, because neither closes within its 900 s bound. The peerdown task checks that no
+# peer node is granted while the peer-down flag is set, to the bounded depth, and peerdowncover
+# shows the flag set over a waiting peer node and cleared again. Both need the engine's clean-up
+# ports and are not part of make formal until they exist.
 [tasks]
 bmc
 mutex
@@ -14,12 +17,18 @@ broadcast
 prove
 induct : unbounded
 pdr : unbounded
+peerdown
+peerdowncover
 
 [options]
 bmc: mode bmc
 bmc: depth 11
 mutex: mode bmc
 mutex: depth 14
+peerdown: mode bmc
+peerdown: depth 11
+peerdowncover: mode cover
+peerdowncover: depth 13
 cover: mode cover
 cover: depth 13
 broadcast: mode cover
@@ -31,6 +40,8 @@ induct: depth 2
 pdr: mode prove
 bmc: timeout 900
 mutex: timeout 900
+peerdown: timeout 900
+peerdowncover: timeout 300
 cover: timeout 300
 broadcast: timeout 300
 prove: timeout 120
@@ -40,6 +51,8 @@ pdr: timeout 900
 [engines]
 bmc: smtbmc bitwuzla
 mutex: smtbmc bitwuzla
+peerdown: smtbmc bitwuzla
+peerdowncover: smtbmc yices
 cover: smtbmc yices
 broadcast: smtbmc yices
 prove: smtbmc yices
@@ -51,11 +64,16 @@ pdr: abc orpos; strash; pdr
 bmc: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
 mutex: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 -G MutexOnly=1 --top bfa_lock_formal -f lock.f
 cover: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 --top bfa_lock_formal -f lock.f
+peerdown: read_slang -D SYNTHESIS -D FORMAL -D PEER_DOWN -G FixedStart=1 --top bfa_lock_formal -f lock.f
+peerdowncover: read_slang -D SYNTHESIS -D FORMAL -D PEER_DOWN -G FixedStart=1 --top bfa_lock_formal -f lock.f
 broadcast: read_slang -D SYNTHESIS -D FORMAL -G FixedStart=1 -G MutexOnly=1 --top bfa_lock_formal -f lock.f
 prove: read_slang -D SYNTHESIS -D FORMAL --top bfa_lock_formal -f lock.f
 unbounded: read_slang -D SYNTHESIS -D FORMAL -D LOCK_HELPERS -G FreeTime=1 --top bfa_lock_formal -f lock.f
 prep -top bfa_lock_formal
 cover: chformal -cover -remove bfa_lock_formal/c_broadcast_two
+peerdown: chformal -remove bfa_lock_formal/a_* bfa_lock_formal/a_peer_down_no_grant %d
+peerdowncover: chformal -cover -remove bfa_lock_formal/c_* bfa_lock_formal/c_peer_down_* %d
+peerdown: select -assert-count 1 bfa_lock_formal/a_* t:$check t:$assert %u %i
 broadcast: chformal -cover -remove bfa_lock_formal/c_* bfa_lock_formal/c_broadcast_two %d
 # With a free timebase the deadline compares are free as well, so their registers are cut
 unbounded: flatten

@@ -2,6 +2,8 @@ module tb_bfa_lock_formal;
   import bfa_pkg::*;
 
   localparam bfa_cfg_t Cfg = BfaFormalCfg;
+  localparam int unsigned NumNodes = Cfg.num_threads;  // split evenly between the dies
+  localparam int unsigned NumThreads = NumNodes / 2;
   localparam int unsigned Cycles = 20000;
 
   logic                           clk;
@@ -10,6 +12,7 @@ module tb_bfa_lock_formal;
   bfa_sync_kind_e                 command_kind;
   logic           [          2:0] command_lock;
   logic           [          3:0] command_thread;
+  logic                           command_peer;
   logic           [          1:0] command_level;
   logic                           command_timed;
   logic           [          5:0] command_offset;
@@ -21,27 +24,34 @@ module tb_bfa_lock_formal;
   logic           [          1:0] config_mutex;
   logic           [          1:0] start_mutex;
   logic           [TimeWidth-1:0] timebase_start;
+`ifdef PEER_DOWN
+  logic peer_down;
+`endif
 
   bfa_lock_formal #(
-      .Cfg(Cfg)
+      .BaseCfg(Cfg)
   ) u_monitor (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .command_valid_i  (command_valid),
-      .command_kind_i   (command_kind),
-      .command_lock_i   (command_lock),
-      .command_thread_i (command_thread),
-      .command_level_i  (command_level),
-      .command_timed_i  (command_timed),
-      .command_offset_i (command_offset),
-      .config_write_i   (config_write),
-      .config_lock_i    (config_lock),
-      .config_mode_i    (config_mode),
-      .config_count_i   (config_count),
-      .config_high_i    (config_high),
-      .config_mutex_i   (config_mutex),
-      .start_mutex_i    (start_mutex),
-      .timebase_choice_i(timebase_start)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .command_valid_i   (command_valid),
+      .command_kind_i    (command_kind),
+      .command_lock_i    (command_lock),
+      .command_thread_i  (command_thread),
+      .command_peer_i    (command_peer),
+      .command_level_i   (command_level),
+      .command_timed_i   (command_timed),
+      .command_offset_i  (command_offset),
+      .config_write_i    (config_write),
+      .config_lock_i     (config_lock),
+      .config_mode_i     (config_mode),
+      .config_count_i    (config_count),
+      .config_high_i     (config_high),
+      .config_mutex_i    (config_mutex),
+      .start_mutex_i     (start_mutex),
+`ifdef PEER_DOWN
+      .peer_down_choice_i(peer_down),
+`endif
+      .timebase_choice_i (timebase_start)
   );
 
   initial begin
@@ -59,6 +69,9 @@ module tb_bfa_lock_formal;
   int unsigned posts;
   int unsigned broadcasts;
   int unsigned overflows;
+  int unsigned peer_grants;
+  int unsigned peer_timeouts;
+  int unsigned peer_moves;
 
   // RANDOM STIMULUS
   // Mostly valid threads and locks, so most commands reach the queues. The condition-variable
@@ -73,8 +86,10 @@ module tb_bfa_lock_formal;
         ) != 0) begin
       command_lock = 3'd3;
     end
-    command_thread = $urandom_range(0, 31) == 0 ? 4'($urandom_range(8, 15)) :
-        4'($urandom_range(0, 7));
+    // Half of the commands come from the peer die, whose threads are numbered from 0 again
+    command_thread = $urandom_range(0, 31) == 0 ? 4'($urandom_range(4, 15)) :
+        4'($urandom_range(0, 3));
+    command_peer = $urandom_range(0, 1) == 0;
     command_level = 2'($urandom);
     command_timed = $urandom_range(0, 31) != 0;
     command_offset = 6'($urandom);
@@ -87,18 +102,19 @@ module tb_bfa_lock_formal;
     if (command_kind inside {SyncRelease, SyncWait} && $urandom_range(0, 1) == 0) begin
       int unsigned holders[$];
       for (int unsigned lock = 0; lock < Cfg.num_locks; lock++) begin
-        for (int unsigned thread = 0; thread < Cfg.num_threads; thread++) begin
-          if ((u_monitor.writer_q[lock][thread] || u_monitor.reader_q[lock][thread]) &&
+        for (int unsigned node = 0; node < NumNodes; node++) begin
+          if ((u_monitor.writer_q[lock][node] || u_monitor.reader_q[lock][node]) &&
               (command_kind == SyncRelease || lock == 32'(u_monitor.config_q[3].mutex))) begin
-            holders.push_back(lock * Cfg.num_threads + thread);
+            holders.push_back(lock * NumNodes + node);
           end
         end
       end
       if (holders.size() != 0) begin
         int unsigned pick;
         pick = holders[$urandom_range(0, holders.size()-1)];
-        if (command_kind == SyncRelease) command_lock = 3'(pick / Cfg.num_threads);
-        command_thread = 4'(pick % Cfg.num_threads);
+        if (command_kind == SyncRelease) command_lock = 3'(pick / NumNodes);
+        command_thread = 4'(pick % NumNodes % NumThreads);
+        command_peer   = pick % NumNodes >= NumThreads;
       end
     end
     if (last_semaphore_acquire && $urandom_range(0, 1) == 0) begin
@@ -110,10 +126,16 @@ module tb_bfa_lock_formal;
     if (u_monitor.lock_count[2] >= 16'hFFFD && overflows < 8 && $urandom_range(0, 1) == 0) begin
       command_kind = SyncRelease;
       command_lock = 3'd2;
-      for (int unsigned thread = 0; thread < Cfg.num_threads; thread++) begin
-        if (!u_monitor.waiting_q[thread]) command_thread = 4'(thread);
+      for (int unsigned node = 0; node < NumNodes; node++) begin
+        if (!u_monitor.waiting_q[node]) begin
+          command_thread = 4'(node % NumThreads);
+          command_peer   = node >= NumThreads;
+        end
       end
     end
+`ifdef PEER_DOWN
+    peer_down = $urandom_range(0, 999) == 0;
+`endif
     last_semaphore_acquire = command_valid && command_kind == SyncAcquire && command_lock == 3'd2;
     config_write = $urandom_range(0, 15) == 0;
     config_lock = 2'($urandom);
@@ -134,6 +156,9 @@ module tb_bfa_lock_formal;
       requeue_grants <= requeue_grants + $countones(u_monitor.requeue_due & u_monitor.grant_wake);
       posts <= posts + 32'(u_monitor.semaphore_posted);
       overflows <= overflows + 32'(u_monitor.post_checked && u_monitor.post_refused);
+      peer_grants <= peer_grants + $countones(u_monitor.grant_wake[NumNodes-1:NumThreads]);
+      peer_timeouts <= peer_timeouts + $countones(u_monitor.timeout_wake[NumNodes-1:NumThreads]);
+      peer_moves <= peer_moves + $countones(u_monitor.moved_now[NumNodes-1:NumThreads]);
       broadcasts     <= broadcasts + 32'(u_monitor.broadcast_moves_q == 2'd1 &&
                                             u_monitor.broadcast_moved != '0);
     end
@@ -148,6 +173,9 @@ module tb_bfa_lock_formal;
     posts = 0;
     broadcasts = 0;
     overflows = 0;
+    peer_grants = 0;
+    peer_timeouts = 0;
+    peer_moves = 0;
     timebase_start = {32'($urandom), 32'($urandom)} >> 2;
     start_mutex = 2'($urandom_range(0, 1));
     drive();
@@ -163,6 +191,8 @@ module tb_bfa_lock_formal;
     $display("moves %0d, requeue grants %0d, semaphore walk posts %0d, broadcasts of two %0d",
              moves, requeue_grants, posts, broadcasts);
     $display("posts refused at a full count %0d", overflows);
+    $display("peer grant wakes %0d, peer timeout wakes %0d, peer moves %0d", peer_grants,
+             peer_timeouts, peer_moves);
     if (grants == 0 || timeouts == 0 || queued != grants + timeouts + $countones(
             u_monitor.waiting_q
         )) begin
@@ -170,6 +200,9 @@ module tb_bfa_lock_formal;
     end
     if (moves == 0 || requeue_grants == 0 || posts == 0 || broadcasts == 0 || overflows == 0) begin
       $fatal(1, "semaphore or condition-variable traffic too thin");
+    end
+    if (peer_grants == 0 || peer_timeouts == 0 || peer_moves == 0) begin
+      $fatal(1, "peer node traffic too thin");
     end
     $display("TEST PASSED");
     $finish;
