@@ -26,6 +26,11 @@ scheduler. Of the four locks, lock 2 is a counting semaphore and lock 3 a condit
 Locks 0 and 1 take the first three modes, and the condition variable's mutex can be any of locks
 0 to 2.
 
+The engine runs as the home of a dual-die package. The monitor splits the eight nodes of
+``BfaFormalCfg`` between the dies, so the engine has four local threads (nodes 0 to 3) and four
+peer threads (nodes 4 to 7), and the proof keeps its size. Local and forwarded commands share the
+one command source and reach every lock.
+
 Environment
 -----------
 
@@ -33,6 +38,15 @@ Environment
   (ACQUIRE, ACQUIRE_SHARED, RELEASE, WAIT, SIGNAL or BROADCAST, because ARRIVE and kind 7 never
   reach the engine), a lock from 0 to 7 and a thread from 0 to 15, so bad indexes, bad threads
   and commands in the wrong mode are included, and a free priority.
+- A command can instead be a forwarded one (``cmd_i.peer`` set) from peer thread 0 to 3, because
+  the requester refuses thread numbers at or above its own ``num_threads``. Its kind, lock,
+  deadline and priority are as free as those of a local command. Bit 15 (``cmd_i.forward``) is
+  never set, so the engine's requester side is not exercised.
+- A peer thread sends nothing from the acceptance of its forwarded ACQUIRE, ACQUIRE_SHARED or
+  WAIT until that command's S1 writes a status other than WAITING, or until its node's grant or
+  timeout wake. This is the one-wait rule of the specification, under which the requester
+  refuses every command of a peer-busy thread. The link's latency is left out, so the thread's
+  next command can come in the cycle after the answer or the wake, which only adds traces.
 - A deadline is either ``NoDeadline`` or the timebase of the cycle the command is chosen plus
   an offset from -8 to +55.
 - The timebase advances by one in every cycle. The bounded proof starts it at 1024 so that the
@@ -52,13 +66,14 @@ Environment
   initial count is 0 and locks 0 and 1 are FIFO locks. The first mutex is a free choice from 0
   to 2, taken during reset. A mutex that is not a FIFO or priority lock makes every WAIT fail
   with WrongMode.
-- ``thread_waiting_i`` is the monitor's own view: set by a WAITING status write and cleared by
-  the thread's grant or timeout wake.
+- ``thread_waiting_i`` is the monitor's own view for every node: set by a WAITING status write
+  and cleared by the node's grant or timeout wake.
 
 Properties
 ----------
 
-The monitor keeps an exclusive and a reader bit per thread for each lock in FIFO, priority or
+Every set that the monitor keeps is indexed by node, and in the rules below a thread is a node,
+local or peer. The monitor keeps an exclusive and a reader bit per node for each lock in FIFO, priority or
 reader-writer mode. GRANTED status writes and ``grant_wake_o`` (with ``wake_lock_o`` and
 ``wake_shared_o``) set them. An IDLE status write, which only a RELEASE that was not rejected
 produces on these locks, clears them, and so does the WAITING status of a WAIT for the mutex of
@@ -159,6 +174,32 @@ The covers show that these are reached within the cover depth:
      - A WAIT refused at its first S1 because its deadline had passed.
    * - ``c_count_overflow``
      - A post refused with CountOverflow.
+   * - ``c_peer_handoff``
+     - A hand-off grant wake of a peer node.
+   * - ``c_peer_timeout``
+     - A timeout wake of a peer node.
+   * - ``c_peer_signal_move``
+     - A peer node moved by a SIGNAL.
+   * - ``c_peer_broadcast_move``
+     - A peer node moved by a BROADCAST.
+
+Peer-down flag
+--------------
+
+``a_peer_down_no_grant`` states the home clean-up rule that no visit and no requeue grants a
+peer node while the peer-down flag is set. A grant wake of a peer node, or a GRANTED status written
+for one, must not follow a cycle in which ``peer_down_i`` was high. The S1 of a forwarded command
+accepted in the last cycle before the flag can still grant at once, and a visit in that cycle
+shows its wake one cycle later, so both are allowed. The monitor sets the flag at a free time,
+holds it until the cycle after ``cleanup_done_o``, offers no forwarded command while it is set,
+clears every peer-busy bit while it is set, and drops the peer nodes from its waiting set when
+``cleanup_start_o`` shows the start of the clean-up.
+
+The engine does not have these ports yet, so the check and its environment are compiled only
+with ``PEER_DOWN`` defined. The ``lock_peerdown`` task (bounded, depth 11, this assertion alone)
+and the ``lock_peerdowncover`` task (depth 13), whose covers show the flag set while a peer node
+waits (``c_peer_down_waiting``) and cleared again (``c_peer_down_ended``), are not part of
+``make formal`` and have not been run on this engine.
 
 Progress bound
 --------------
@@ -167,12 +208,12 @@ A waiter with a deadline wakes by D + 2 (``a_wait_bounded``). A waiter without o
 release, so its bound is stated from the release. The monitor clears the holder at the IDLE
 status of S1 (t + 1 for a release accepted at t) and sets the next one from ``grant_wake_o``
 (t + 3 + k), so the lock shows no holder for 2 + k cycles, where k is the number of expired
-nodes the hand-off visits. Each of the other NumThreads - 1 nodes is visited at most once,
+nodes the hand-off visits. Each of the other NumNodes - 1 nodes is visited at most once,
 because an expired node stays linked while its lock has a hand-off in progress and its thread
 cannot queue again until it is unlinked. The bound is therefore 2 + 7 = 9 cycles. A lock that
 is free with only expired waiters loses them by their D + 2.
 
-With eight threads a held lock has at most seven waiters. The eighth node of one queue appears
+With eight nodes a held lock has at most seven waiters. The eighth node of one queue appears
 only when the former holder queues again behind a hand-off that is passing expired nodes, and
 that is also the case that takes the full 9 cycles. Filling one queue to eight nodes and
 draining it again needs about 28 steps from reset:
@@ -416,6 +457,15 @@ holder is now taken only for FIFO, priority and reader-writer locks. Checked as 
 ``lock_bmc`` the helpers make each step several times slower, so the bounded runs of
 ``make formal`` leave them out.
 
+The testbench sends half of its commands from the peer threads and fails unless peer nodes get
+grant wakes, timeout wakes and moves. With peer threads we ran seeds 1 to 8 in the simulator and
+in Verilator with every helper. No assertion failed. Seed 1 (the registered one) passed in both,
+with 234 peer grant wakes, 402 peer timeout wakes and 75 peer moves in the simulator's 20,000
+cycles. Seed 3 in the simulator and seed 6 in Verilator stop at the check for thin semaphore or
+condition-variable traffic, because no semaphore walk ended with a post. Two tries to steer the
+posts from idle nodes made such walks rarer still, which we take to be because the count then
+stayed higher, and were not kept.
+
 One-step proofs
 ---------------
 
@@ -625,7 +675,8 @@ assertions, so a task that loses its target fails with an error.
      - 32 s
      - PASS
 
-The last run of every task took 361 s of wall time, two tasks at a time
+These runs were made on the single-die monitor (eight local threads) and were not repeated with
+peer threads. The last run of every task took 361 s of wall time, two tasks at a time
 (``make -k -C formal -j2``) under a load of about 7, with each task bounded at 600 s by its
 ``timeout``, and ``walkbit6`` was run alone afterwards. The base case and 15 steps passed, 25
 steps ended with a counterexample to the step (UNKNOWN), and none reached the bound. Such a
@@ -657,72 +708,78 @@ Results
      - bmc
      - ``smtbmc bitwuzla``
      - 11
-     - 121 s
+     - 166 s
      - PASS
    * - ``lock_mutex``
      - bmc
      - ``smtbmc bitwuzla``
      - 14
-     - 162 s
+     - 163 s
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
      - 13
-     - 27 s
-     - PASS, a post refused at a full count at step 4, a WAIT refused, a timeout
-       wake and a semaphore walk ending with a post at step 6, a hand-off grant at step 7, a
-       moved node expired in the requeue slot at step 11 and a SIGNAL's requeue grant wake at
-       step 12
+     - 53 s
+     - PASS, a post refused at a full count at step 4, a WAIT refused, a timeout wake, a peer
+       node's timeout wake and a semaphore walk ending with a post at step 6, a hand-off grant
+       and one to a peer node at step 7, a peer node moved by a SIGNAL and one moved by a
+       BROADCAST and a moved node expired in the requeue slot at step 11, and a SIGNAL's requeue
+       grant wake at step 12
    * - ``lock_broadcast``
      - cover
      - ``smtbmc yices``
      - 15
-     - 25 s
+     - 32 s
      - PASS, the second node of a BROADCAST moved, at step 14
    * - ``lock_prove``
      - prove
      - ``smtbmc yices``
      - 1
-     - 9 s
+     - 11 s
      - PASS, ``a_queue_fresh`` and ``a_grant_not_waiting`` unbounded
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
      - 19
-     - 40 s
+     - 57 s
      - PASS
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
      - 22
-     - 87 s
+     - 95 s
      - PASS, a snoop passing over the D queue's head at step 5, eight requests outstanding at
        step 11, second response on one line at step 19
    * - ``mem_prove``
      - prove
      - ``smtbmc yices``
      - 2
-     - 8 s
+     - 11 s
      - PASS, ``a_one_accept``, ``a_snoop_passes_once``, ``a_head_waits_once``,
        ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
 
-Every row comes from ``make formal`` on the final state of the monitors. It took 5 minutes 4 seconds
-with two runs at a time on the shared 8-core machine, under a load of 4 to 7 while one trial run
-(``lock_pdr``) shared it, and every run ended in PASS. The same proofs on an earlier commit, whose
-proof models were the same, took 7 minutes 1 second under a load of about 20 and also passed. The
-run on the monitors before these changes (the same engine, the mutex always lock 0 and initial
-counts 0 to 3) took 4 minutes 2 seconds under a load of 10 to 15 and passed as well (``lock_bmc``
-100 s, ``lock_mutex`` 125 s, ``lock_cover`` 31 s, ``lock_broadcast`` 22 s, ``lock_prove`` 7 s,
-``mem_bmc`` 43 s, ``mem_cover`` 67 s, ``mem_prove`` 7 s). At a lower load ``lock_bmc`` now takes
-about a fifth longer and ``lock_mutex`` about a third longer, which we take to be the cost of the
-free mutex, the near-full counts and lock 1 as the deeper run's mutex. Each run has a time-out in
+Every row comes from ``make formal`` on the final state of the monitors, with the lock engine at
+four local and four peer threads. It took 5 minutes 54 seconds with two runs at a time on the
+shared 8-core machine under a load of about 19, and every run ended in PASS. An earlier run of the
+same lock proof models, before the peer-down covers and the formatting were added, took 4 minutes
+52 seconds under a load of about 12 and also passed. On the single-die monitor (eight local
+threads) ``make formal`` took 5 minutes 4 seconds under a load of 4 to 7 and passed, with
+``lock_bmc`` at 121 s, ``lock_mutex`` at 162 s and ``lock_cover`` at 27 s. An older single-die
+run, with the mutex always lock 0 and initial counts 0 to 3, took 4 minutes 2 seconds under a load
+of 10 to 15 and passed as well (``lock_bmc`` 100 s, ``lock_mutex`` 125 s, ``lock_cover`` 31 s,
+``lock_broadcast`` 22 s, ``lock_prove`` 7 s, ``mem_bmc`` 43 s, ``mem_cover`` 67 s, ``mem_prove``
+7 s). We take the longer single-die times since then to be the cost of the free mutex, the
+near-full counts and lock 1 as the deeper run's mutex. The peer threads leave ``lock_mutex``
+where it was and make ``lock_cover`` about twice as long, mostly for the four new covers, and
+``lock_bmc`` is about a third longer under more than twice the load. Each run has a time-out in
 its ``.sby`` file: 900 s for ``lock_bmc`` and ``lock_mutex``, 600 s for ``mem_bmc``, 300 s for
 ``lock_cover`` and ``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s
 for ``mem_prove``.
 
 Deliberate test bugs were planted, each in a copy of the RTL and never in the design, to check that
-the properties can fail. The proofs of the helpers are bounded runs to depth 12 with
+the properties can fail. They ran on the single-die monitor (eight local threads) and were not
+repeated with peer threads. The proofs of the helpers are bounded runs to depth 12 with
 ``LOCK_HELPERS`` defined and every assertion but the named helper removed. The simulator column
 lists the monitor's assertions that ``formal_lock`` (seed 1) reported on the final monitor, leaving
 out the engine's own. The helper proofs ran on the monitor before its last helper change, which
@@ -876,4 +933,7 @@ Not covered
 - Evictions never happen, because three lines fit in eight line slots.
 - Data values, write-through messages and snoop response data are not checked.
 - Barrier waits are not modelled, so ``thread_waiting_i`` never shows one.
+- Bit-15 commands, the link's latency, the forward table and the answers are outside the
+  engine's proof. The runs of ``make formal`` never set the peer-down flag, because it is not yet
+  an input of the engine.
 - Reset is applied only at the start of each trace.
