@@ -15,6 +15,10 @@ typedef struct {
   bit            barrier_valid;
   bit            barrier_ready;
   bfa_sync_cmd_t barrier_cmd;
+  bit            revoke_valid;   // revoke slot of a home clean-up, dual die only
+  bit            revoke_ready;
+  int            revoke_lock;
+  int            revoke_node;
 } sync_sample_t;
 
 typedef enum int {
@@ -22,6 +26,12 @@ typedef enum int {
   WakeTimeout,
   WakeBarrier
 } sync_wake_kind_e;
+
+// A forward-table entry of a requester, in use from the cycle after it is taken
+class sync_entry;
+  sync_time_t taken;
+  sync_time_t free_from = '1;
+endclass
 
 // One sync command, from its data handshake to its B
 class sync_command;
@@ -56,6 +66,17 @@ class sync_command;
   bit to_queue;  // a WAIT that queues its node in its second S1 cycle
   sync_time_t take_time;  // cycle in which S0 takes it
 
+  // A bit-15 command at its requester, which S1 passes to the link
+  bit forward;
+  int tag = -1;
+  sync_time_t s1_time;
+  sync_entry entry;  // taken when the lane takes it from its port
+
+  // Forwarded in from the peer die, with its thread as node num_threads + thread
+  bit peer;
+  bfa_status_t result;  // status that S1 wrote, which the home answers with
+  bit revoke;  // a hold of a peer thread given up in the home's clean-up
+
   static function bit on_condition(bfa_sync_kind_e command_kind);
     return command_kind inside {SyncWait, SyncSignal, SyncBroadcast};
   endfunction
@@ -71,6 +92,25 @@ class sync_command;
           from_lock,
           index,
           take_time - 1
+      );
+    if (forward)
+      return $sformatf(
+          "thread %0d bit-15 %s %s %0d (port %0d, data at %0d)",
+          thread,
+          kind.name(),
+          target,
+          index,
+          port,
+          data_time
+      );
+    if (peer)
+      return $sformatf(
+          "node %0d %s %s %0d (from the peer die at %0d)",
+          thread,
+          kind.name(),
+          target,
+          index,
+          data_time
       );
     return $sformatf(
         "thread %0d %s %s %0d (port %0d, data at %0d)",
@@ -95,6 +135,8 @@ class sync_wake;
   bit              by_unlinker;
   bit              by_move;  // granted at the requeue S1 of a move
   int              skips;  // nodes visited before the granting or moving visit
+  bit              remote;  // a peer wake: the line only, the status word is at the home
+  int              link_delay;  // cycles added on the way from the home
 
   function string describe();
     return $sformatf(
@@ -179,9 +221,11 @@ typedef enum int {
 class sync_model;
   bfa_cfg_t cfg = BfaDefaultCfg;
   localparam int unsigned NumThreads = 128;
+  localparam int unsigned NumNodes = 256;  // own and peer threads
   localparam int unsigned NumLocks = 256;
   localparam int unsigned NumBarriers = 64;
   localparam int unsigned NumPorts = 4;
+  localparam int unsigned LinkSource = NumPorts;  // forwarded commands, after the ports
   localparam int unsigned NumPageRegs = 8;
   localparam int unsigned HistoryDepth = 48;
 
@@ -197,11 +241,11 @@ class sync_model;
   int lock_initial[NumLocks];
   int sem_count[NumLocks];
   int holder[NumLocks];  // holder or writer, -1 when none
-  bit [NumThreads-1:0] readers[NumLocks];
+  bit [NumNodes-1:0] readers[NumLocks];
   int queue[NumLocks][$];
   bit walking[NumLocks];
   bit walk_at_start[NumLocks];
-  bit [NumThreads-1:0] visited[NumLocks];
+  bit [NumNodes-1:0] visited[NumLocks];
   sync_time_t walk_start[NumLocks];
   sync_time_t walk_origin[NumLocks];
   bit walk_by_unlinker[NumLocks];
@@ -221,35 +265,49 @@ class sync_model;
   // MOVES
   sync_command requeue[$];  // moved nodes on their way to S0
   sync_command requeue_now;  // taken by S0 in this cycle
+  sync_command revokes[$];  // holds of peer threads that a clean-up gives up, in S0 order
+  sync_command revoke_now;  // taken by S0 in this cycle
   sync_command wait_second;  // WAIT whose second S1 cycle comes next
 
   // NODES
-  bit linked[NumThreads];
-  bit [NumThreads-1:0] linked_at_start;
-  sync_time_t linked_from[NumThreads];
-  int node_lock[NumThreads];
-  bit node_reader[NumThreads];
-  bit [1:0] node_level[NumThreads];
-  sync_time_t node_deadline[NumThreads];
-  int node_run[NumThreads];
-  bit node_moved[NumThreads];
-  bit timeout_armed[NumThreads];
+  bit linked[NumNodes];
+  bit [NumNodes-1:0] linked_at_start;
+  sync_time_t linked_from[NumNodes];
+  int node_lock[NumNodes];
+  bit node_reader[NumNodes];
+  bit [1:0] node_level[NumNodes];
+  sync_time_t node_deadline[NumNodes];
+  int node_run[NumNodes];
+  bit node_moved[NumNodes];
+  bit timeout_armed[NumNodes];
   int next_run;
 
   // STATUS
-  bfa_status_t status[NumThreads];
-  sync_status_entry_t history[NumThreads][$];
-  bit write_due[NumThreads];
-  bfa_status_t write_value[NumThreads];
-  bit write_ambiguous[NumThreads];
-  bit arrive_due[NumThreads];  // ARRIVE status, visible two cycles after acceptance
-  bfa_status_t arrive_value[NumThreads];
-  bit waiting[NumThreads];  // from the visible WAITING to the cycle before the wake
+  bfa_status_t status[NumNodes];
+  sync_status_entry_t history[NumNodes][$];
+  bit write_due[NumNodes];
+  bfa_status_t write_value[NumNodes];
+  bit write_ambiguous[NumNodes];
+  bit arrive_due[NumNodes];  // ARRIVE status, visible two cycles after acceptance
+  bfa_status_t arrive_value[NumNodes];
+  bit waiting[NumNodes];  // from the visible WAITING to the cycle before the wake
+  bit peer_busy[NumThreads];  // own threads waiting at the peer die, kept by the package model
+  sync_time_t peer_set_from[NumThreads];  // a set bit reads set from here
+  sync_time_t peer_clear_from[NumThreads];  // and clear again from here
+  bit link_up;  // in this cycle, set by the package model
+  bit [31:0] link_status;  // LinkStatus in this cycle, set by the package model
+  bit link_flush;  // peer-down flag of a home clean-up: the intake is dropped
+  sync_command forwarded_out[$];  // passed to the link by S1, not yet on fwd req
+  sync_entry entries[$];  // forward-table entries taken and not yet known free
+  bit s1_peer;  // a forwarded command in S1 in this cycle, in either WAIT cycle
+  bit s1_revoke;  // a revocation in S1 in this cycle
+  int s1_moved_node;  // node of a moved node in S1 in this cycle, or -1
+  bit dropped[NumNodes];  // peer nodes dropped by the clean-up, expired from then on
 
   // WAKES
   sync_wake plan[$];
   sync_wake woken[$];  // wakes of the current cycle
-  bit [NumThreads-1:0] expected_wake;
+  bit [NumNodes-1:0] expected_wake;
 
   // BARRIERS
   bit bar_enable[NumBarriers];
@@ -272,8 +330,8 @@ class sync_model;
   bit [31:0] page_reg[NumPageRegs];
 
   // SYNC LANE
-  sync_command port_cmds[NumPorts][$];
-  sync_time_t port_ready[NumPorts];
+  sync_command port_cmds[NumPorts+1][$];
+  sync_time_t port_ready[NumPorts+1];
   sync_command lane_out;
   sync_command s1_cmd;
   int held_arrive = -1;  // barrier of an ARRIVE held at the barrier unit in this cycle
@@ -289,9 +347,9 @@ class sync_model;
   sync_error_t error_log[$];  // not yet visible for certain
   int unsigned error_serial = 0;
   int unsigned errors_applied = 0;
-  bit [4:0] err_sticky;
-  bit [4:0] sticky_unsure;
-  bit [4:0] err_enable;
+  bit [5:0] err_sticky;
+  bit [5:0] sticky_unsure;
+  bit [5:0] err_enable;
   longint unsigned count_low;
   longint unsigned count_high;
   sync_record_option record_options[$];
@@ -363,8 +421,18 @@ class sync_model;
     return races.exists(name) ? races[name] : 0;
   endfunction
 
+  // Nodes of both dies at a home, own threads first
+  function int num_nodes();
+    return int'(cfg.num_threads + cfg.peer_threads);
+  endfunction
+
+  function bit is_peer_busy(int thread);
+    return thread < int'(NumThreads) && peer_busy[thread] && now >= peer_set_from[thread] &&
+        now < peer_clear_from[thread];
+  endfunction
+
   function bit expired(int thread);
-    return node_deadline[thread] != NoDeadline && now >= node_deadline[thread];
+    return dropped[thread] || (node_deadline[thread] != NoDeadline && now >= node_deadline[thread]);
   endfunction
 
   function bit lock_held(int lock);
@@ -424,6 +492,18 @@ class sync_model;
     active_locks.delete();
     requeue.delete();
     requeue_now = null;
+    revokes.delete();
+    revoke_now = null;
+    link_up = 0;
+    link_status = '0;
+    link_flush = 0;
+    forwarded_out.delete();
+    entries.delete();
+    foreach (peer_busy[thread]) begin
+      peer_busy[thread] = 0;
+      peer_set_from[thread] = '0;
+      peer_clear_from[thread] = '1;
+    end
     wait_second = null;
     foreach (linked[thread]) begin
       linked[thread] = 0;
@@ -435,6 +515,7 @@ class sync_model;
       write_ambiguous[thread] = 0;
       arrive_due[thread] = 0;
       waiting[thread] = 0;
+      dropped[thread] = 0;
     end
     linked_at_start = '0;
     plan.delete();
@@ -532,7 +613,7 @@ class sync_model;
 
   // Statuses and wake lines of the cycle. Wakes take precedence over immediate writes.
   function void settle_statuses();
-    bit [NumThreads-1:0] from_wake = '0;
+    bit [NumNodes-1:0] from_wake = '0;
     int timeouts = 0;
     woken.delete();
     expected_wake = '0;
@@ -563,8 +644,9 @@ class sync_model;
       if (expected_wake[thread])
         bfa_report::fail($sformatf("model: two wakes for thread %0d at %0d", thread, now));
       expected_wake[thread] = 1;
+      if (woken[index].remote) continue;
       from_wake[thread] = 1;
-      waiting[thread] = 0;
+      waiting[thread]   = 0;
       set_status(thread, woken[index].status);
     end
 
@@ -782,7 +864,7 @@ class sync_model;
     command.outcome = {"rejected ", error.name()};
     if (command.thread < cfg.num_threads && barrier)
       write_arrive(command.thread, make_status(StatusError, command.index, 0, 1, error));
-    else if (command.thread < cfg.num_threads)
+    else if (command.thread < num_nodes())
       write_next(command.thread, make_status(
                  StatusError, command.index, command.kind == SyncAcquireShared, 0, error));
     log_error(ErrClassSync, 4'(error), 8'(command.thread), 44'(command.index), command.accept_time,
@@ -812,7 +894,7 @@ class sync_model;
     node_moved[thread] = command.moved;
     linked[thread] = 1;
     linked_from[thread] = now + 1;
-    timeout_armed[thread] = 1;
+    timeout_armed[thread] = !dropped[thread];
     if (reader && position > 0 && node_reader[queue[lock][position-1]]) begin
       node_run[thread] = node_run[queue[lock][position-1]];
     end else begin
@@ -831,9 +913,9 @@ class sync_model;
     int thread = command.thread;
     bfa_lock_mode_e mode = command.mode;
     bit holds;
-    if (thread >= int'(cfg.num_threads)) return SyncErrBadThread;
+    if (thread >= num_nodes()) return SyncErrBadThread;
     if (lock >= int'(cfg.num_locks)) return SyncErrBadIndex;
-    if (waiting[thread]) return SyncErrThreadWaiting;
+    if (waiting[thread] || (!command.peer && is_peer_busy(thread))) return SyncErrThreadWaiting;
     if (command.kind inside {SyncAcquire, SyncRelease} && mode == LockCondition)
       return SyncErrWrongMode;
     if (sync_command::on_condition(command.kind) && mode != LockCondition) return SyncErrWrongMode;
@@ -861,6 +943,14 @@ class sync_model;
       run_requeue(command);
       return;
     end
+    if (command.revoke) begin
+      run_revoke(command);
+      return;
+    end
+    if (command.forward) begin
+      run_forward(command);
+      return;
+    end
     command.done = 1;
     command.done_time = now;
     command.expected_resp = RespOkay;
@@ -877,6 +967,7 @@ class sync_model;
     error = lock_error(command);
     if (error != SyncErrNone) begin
       reject(command, error);
+      keep_result(command);
       count_outcome("rejected");
       trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
       if (coverage != null && lock < int'(cfg.num_locks))
@@ -985,8 +1076,197 @@ class sync_model;
       end
       default: bfa_report::fail($sformatf("model: %s at the lock engine", command.kind.name()));
     endcase
+    keep_result(command);
     count_outcome(command.outcome);
     trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
+  endfunction
+
+  function void keep_result(sync_command command);
+    if (command.thread < num_nodes() && write_due[command.thread])
+      command.result = write_value[command.thread];
+  endfunction
+
+  // BIT-15 COMMANDS AT THE REQUESTER
+
+  // Entries in use in this cycle, before the lane and the reads take any
+  function int entries_in_use();
+    int used = 0;
+    for (int index = 0; index < entries.size(); index++) begin
+      if (entries[index].free_from <= now) begin
+        entries.delete(index);
+        index--;
+      end else if (entries[index].taken < now) begin
+        used++;
+      end
+    end
+    return used;
+  endfunction
+
+  function int entries_free();
+    int taken_now = 0;
+    foreach (entries[index]) if (entries[index].taken == now) taken_now++;
+    return int'(cfg.fwd_depth) - entries_in_use() - taken_now;
+  endfunction
+
+  function sync_entry take_entry();
+    sync_entry entry = new();
+    entry.taken = now;
+    entries.push_back(entry);
+    return entry;
+  endfunction
+
+  // Only the second WAIT cycle, the requeue and a revocation's acceptance hold a bit-15 command
+  function int forward_hold(sync_command command, output string reason);
+    reason = "";
+    if (s1_wait_first) reason = "second WAIT cycle";
+    else if (requeue_now != null) reason = "requeue";
+    else if (revoke_now != null) reason = "revoke";
+    return int'(reason != "");
+  endfunction
+
+  function void run_forward(sync_command command);
+    int thread = command.thread;
+    bfa_sync_error_e error = SyncErrNone;
+    command.s1_time = now;
+    commands++;
+    if (thread >= int'(cfg.num_threads)) error = SyncErrBadThread;
+    else if (waiting[thread] || is_peer_busy(thread)) error = SyncErrThreadWaiting;
+    else if (!link_up) error = SyncErrPeerDown;
+    if (error != SyncErrNone) begin
+      command.done = 1;
+      command.done_time = now;
+      command.entry.free_from = now + 1;
+      reject(command, error);
+      count_outcome("bit-15 command rejected at the requester");
+      trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
+      return;
+    end
+    command.expected_resp = RespOkay;
+    command.outcome = "forwarded";
+    forwarded_out.push_back(command);
+    if (command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait}) begin
+      peer_busy[thread] = 1;
+      peer_set_from[thread] = now + 1;
+      peer_clear_from[thread] = '1;
+    end
+    count_outcome("forwarded");
+    trace($sformatf("S1 %s: %s", command.describe(), command.outcome));
+  endfunction
+
+  // REVOCATIONS
+  // A revocation ranks below the requeue slot and ahead of the sync lane, and waits at S0 for
+  // the holds that a RELEASE obeys and for a move in progress
+
+  // The slot's cycles are not predicted: each acceptance comes from the observation point and
+  // is checked for its order and its holds
+  function void take_revoke(const ref sync_sample_t sample);
+    string reason = "";
+    revoke_now = null;
+    if (!(sample.revoke_valid && sample.revoke_ready)) return;
+    if (revokes.size() == 0) begin
+      bfa_report::fail($sformatf(
+                       "revocation of lock %0d by node %0d at %0d, none due",
+                       sample.revoke_lock,
+                       sample.revoke_node,
+                       now
+                       ));
+      return;
+    end
+    if (revokes[0].index != sample.revoke_lock || revokes[0].thread != sample.revoke_node)
+      bfa_report::fail($sformatf(
+                       "revocation of lock %0d by node %0d at %0d, expected lock %0d by node %0d",
+                       sample.revoke_lock,
+                       sample.revoke_node,
+                       now,
+                       revokes[0].index,
+                       revokes[0].thread
+                       ));
+    if (requeue_now != null) reason = "requeue";
+    else if (s1_wait_first) reason = "second WAIT cycle";
+    else if (walker_count >= int'(cfg.num_walkers) - 1) reason = "walkers";
+    if (reason != "")
+      bfa_report::fail($sformatf(
+                       "revocation of lock %0d accepted at %0d, but it must be held (%s)",
+                       sample.revoke_lock,
+                       now,
+                       reason
+                       ));
+    revoke_now = revokes.pop_front();
+    revoke_now.accepted = 1;
+    revoke_now.accept_time = now;
+    race("peer_hold_revoked");
+  endfunction
+
+  // Gives up a peer thread's hold as its RELEASE would, leaving the status word to the clean-up
+  function void run_revoke(sync_command command);
+    int lock = command.index;
+    int thread = command.thread;
+    note_active(lock);
+    if (readers[lock][thread]) begin
+      readers[lock][thread] = 0;
+      if (readers[lock] == 0 && !walking[lock] && queue[lock].size() != 0)
+        start_walk(lock, command.accept_time, 0);
+    end else if (holder[lock] == thread) begin
+      holder[lock] = -1;
+      if (queue[lock].size() != 0) start_walk(lock, command.accept_time, 0);
+    end else begin
+      bfa_report::fail(
+          $sformatf("model: revocation of lock %0d, which node %0d does not hold", lock, thread));
+    end
+    command.outcome =
+        choose(walking[lock] && walk_start[lock] == now, "revoked, hand-off started", "revoked");
+    count_outcome(command.outcome);
+    trace($sformatf("S1 revocation of lock %0d from node %0d: %s", lock, thread, command.outcome));
+  endfunction
+
+  // Every node of the peer die counts as expired from the next cycle on, and no wake or timeout
+  // writes its status word
+  function void drop_peer_nodes();
+    for (int node = int'(cfg.num_threads); node < num_nodes(); node++) begin
+      dropped[node] = 1;
+      timeout_armed[node] = 0;
+      for (int index = 0; index < plan.size(); index++) begin
+        if (plan[index].thread != node || plan[index].remote) continue;
+        plan.delete(index);
+        index--;
+      end
+    end
+  endfunction
+
+  // Holds of peer nodes in increasing lock order, and the readers of one lock in node order
+  function void queue_revocations();
+    revokes.delete();
+    for (int lock = 0; lock < int'(cfg.num_locks); lock++) begin
+      for (int node = int'(cfg.num_threads); node < num_nodes(); node++) begin
+        if (holder[lock] != node && !readers[lock][node]) continue;
+        begin
+          sync_command revocation = new();
+          revocation.revoke = 1;
+          revocation.peer   = 1;
+          revocation.port   = -1;
+          revocation.thread = node;
+          revocation.kind   = SyncRelease;
+          revocation.index  = lock;
+          revokes.push_back(revocation);
+        end
+      end
+    end
+  endfunction
+
+  // Clean-up finished: no peer node linked and no hold of a peer thread left
+  function bit peer_clean();
+    if (revokes.size() != 0 || revoke_now != null || s1_revoke || (s1_cmd != null && s1_cmd.revoke))
+      return 0;
+    if (s1_moved_node >= int'(cfg.num_threads)) return 0;
+    foreach (requeue[index]) if (requeue[index].thread >= int'(cfg.num_threads)) return 0;
+    if (requeue_now != null && requeue_now.thread >= int'(cfg.num_threads)) return 0;
+    if (s1_cmd != null && s1_cmd.moved && s1_cmd.thread >= int'(cfg.num_threads)) return 0;
+    for (int node = int'(cfg.num_threads); node < num_nodes(); node++) if (linked[node]) return 0;
+    for (int lock = 0; lock < int'(cfg.num_locks); lock++) begin
+      if (holder[lock] >= int'(cfg.num_threads)) return 0;
+      if ((readers[lock] >> cfg.num_threads) != 0) return 0;
+    end
+    return 1;
   endfunction
 
   // Second S1 cycle of a WAIT, which queues its node even when D has been reached since
@@ -1005,7 +1285,12 @@ class sync_model;
     requeue_s1_at[mutex] = now;
     if (command_s1_at[mutex] != '1 && command_s1_at[mutex] + 1 == now)
       race("mutex_command_beside_requeue");
-    if (!deadline_passed(command.deadline) && !lock_held(mutex) && !walking[mutex]) begin
+    // A dropped peer node is queued already expired, and its word is left to the clean-up
+    if (!deadline_passed(
+            command.deadline
+        ) && !dropped[thread] && !lock_held(
+            mutex
+        ) && !walking[mutex]) begin
       sync_wake wake = new();
       holder[mutex] = thread;
       wake.thread = thread;
@@ -1024,7 +1309,7 @@ class sync_model;
       if (deadline_passed(command.deadline)) race("moved_expired_in_requeue");
       else race("moved_queued_on_mutex");
       queue_node(command, 0);
-      write_next(thread, make_status(StatusWaiting, mutex, 0, 0));
+      if (!dropped[thread]) write_next(thread, make_status(StatusWaiting, mutex, 0, 0));
       command.outcome = "moved and queued";
     end
     count_outcome(command.outcome);
@@ -1071,16 +1356,26 @@ class sync_model;
     int order[$];
     // A removal can start a hand-off, so none is made while every walker may be busy
     if (walker_count >= int'(cfg.num_walkers)) begin
-      for (int thread = 0; thread < int'(cfg.num_threads); thread++)
+      for (int thread = 0; thread < num_nodes(); thread++)
       if (candidate(thread)) begin
         race("unlinker_stopped_by_walkers");
         break;
       end
       return;
     end
-    if (preferred >= 0 && candidate(preferred)) order.push_back(preferred);
-    for (int thread = 0; thread < int'(cfg.num_threads); thread++)
-    if (thread != preferred && candidate(thread)) order.push_back(thread);
+    // During a home clean-up peer nodes go ahead of every local one
+    if (link_flush)
+      for (int thread = int'(cfg.num_threads); thread < num_nodes(); thread++)
+      if (candidate(thread)) order.push_back(thread);
+    if (preferred >= 0 && candidate(
+            preferred
+        ) && !(link_flush && preferred >= int'(cfg.num_threads)))
+      order.push_back(preferred);
+    for (int thread = 0; thread < num_nodes(); thread++) begin
+      if (thread == preferred || !candidate(thread)) continue;
+      if (link_flush && thread >= int'(cfg.num_threads)) continue;
+      order.push_back(thread);
+    end
     if (order.size() == 0) return;
 
     begin
@@ -1104,9 +1399,11 @@ class sync_model;
 
   function int lock_hold(sync_command command, output string reason);
     bfa_sync_kind_e kind = command.kind;
+    if (command.forward) return forward_hold(command, reason);
     reason = "";
     if (s1_wait_first) reason = "second WAIT cycle";
     else if (requeue_now != null) reason = "requeue";
+    else if (revoke_now != null) reason = "revoke";
     else if (kind == SyncWait && command.presented_at == now) reason = "mutex read";
     else if (kind != SyncAcquire && kind != SyncAcquireShared && walker_count >= int'(cfg.num_walkers) - 1)
       reason = "walkers";
@@ -1123,7 +1420,7 @@ class sync_model;
   function int own_node_hold(sync_command command);
     int thread = command.thread;
     if (!(command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})) return 0;
-    if (thread >= int'(cfg.num_threads) || linked_from[thread] > now || !expired(thread)) return 0;
+    if (thread >= num_nodes() || linked_from[thread] > now || !expired(thread)) return 0;
     if (linked[thread]) return 1;
     // Removed by a run grant in this very cycle
     if (linked_at_start[thread]) return 2;
@@ -1135,6 +1432,7 @@ class sync_model;
   function int arrive_hold(sync_command command, output string reason);
     reason = "";
     if (requeue_now != null) reason = "requeue";
+    else if (revoke_now != null) reason = "revoke";
     else if (command.thread == s1_acquirer) reason = "own acquire in S1";
     else if (command.thread == s1_waiter) reason = "own WAIT";
     return int'(reason != "");
@@ -1144,7 +1442,7 @@ class sync_model;
     int barrier = command.index;
     if (command.thread >= int'(cfg.num_threads)) return SyncErrBadThread;
     if (barrier >= int'(cfg.num_barriers)) return SyncErrBadIndex;
-    if (waiting[command.thread]) return SyncErrThreadWaiting;
+    if (waiting[command.thread] || is_peer_busy(command.thread)) return SyncErrThreadWaiting;
     if (!bar_enable[barrier]) return SyncErrBarrierDisabled;
     if (command.sense != bar_sense[barrier] || bar_pending[barrier][command.sense])
       return SyncErrBarrierSense;
@@ -1213,8 +1511,16 @@ class sync_model;
     port_cmds[command.port].push_back(command);
   endfunction
 
+  // A single die has no link, whatever the peer field holds
+  function bit from_link(bfa_sync_cmd_t seen);
+    return cfg.peer_threads != 0 && seen.peer === 1'b1;
+  endfunction
+
   function bit same_command(sync_command command, bfa_sync_cmd_t seen);
-    bit same = int'(seen.thread) == command.thread && seen.kind == command.kind && int'(seen.index) == command.index &&
+    bit peer = from_link(seen);
+    int node = int'(seen.thread) + (peer ? int'(cfg.num_threads) : 0);
+    bit forward = cfg.peer_threads != 0 && seen.forward === 1'b1;
+    bit same = node == command.thread && peer == command.peer && forward == command.forward && seen.kind == command.kind && int'(seen.index) == command.index &&
         seen.stamp == StampWidth'(command.data_time + 1 - reset_end);
     if (command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})
       same &= seen.deadline == command.deadline;
@@ -1224,7 +1530,8 @@ class sync_model;
   endfunction
 
   function sync_command find_presented(bfa_sync_cmd_t seen);
-    int port = int'(seen.tag.port);
+    int port = from_link(seen) ? int'(LinkSource) : int'(seen.tag.port);
+    if (from_link(seen) && link_flush) return lane_out != null && lane_out.peer ? lane_out : null;
     if (port_cmds[port].size() == 0) begin
       bfa_report::fail($sformatf(
                        "sync lane presented thread %0d %s %0d from port %0d, which has no command waiting",
@@ -1262,6 +1569,11 @@ class sync_model;
         end
       end
       if (head == null) continue;
+      if (port == int'(LinkSource) && link_flush) continue;
+      if (head.forward && entries_free() <= 0) begin
+        race("bit-15 command waiting for a forward-table entry");
+        continue;
+      end
       present = head.data_time + 1;
       if (port_ready[port] > present) present = port_ready[port];
       if (present > now) continue;
@@ -1271,6 +1583,7 @@ class sync_model;
     best.in_lane = 1;
     port_ready[best.port] = now + 1;
     lane_out = best;
+    if (best.forward) best.entry = take_entry();
   endfunction
 
   function void accept(sync_command command);
@@ -1284,6 +1597,7 @@ class sync_model;
     end
     finished.push_back(command);
     if (keep_log) accepted_log.push_back(command);
+    if (command.forward) return;
     if (command.index < int'(cfg.num_locks)) command.mode = lock_mode[command.index];
     if (command.kind == SyncWait && command.mutex >= 0)
       command.mutex_mode = lock_mode[command.mutex];
@@ -1308,6 +1622,21 @@ class sync_model;
     end else if (sample.barrier_valid) begin
       presented = find_presented(sample.barrier_cmd);
       ready = sample.barrier_ready;
+    end
+
+    // A forwarded command at S0 in the first cycle of a home clean-up is removed without acceptance
+    if (link_flush && sample.lock_valid && sample.lock_ready && from_link(sample.lock_cmd))
+      bfa_report::fail($sformatf(
+                       "forwarded command of node %0d accepted at %0d with the peer-down flag set",
+                       int'(sample.lock_cmd.thread) + int'(cfg.num_threads),
+                       now
+                       ));
+    if (link_flush && lane_out != null && lane_out.peer) begin
+      lane_out.outcome = "dropped by the peer's loss";
+      lane_out.in_lane = 0;
+      lane_out = null;
+      if (presented != null && presented.peer) presented = null;
+      race("forwarded command dropped at S0");
     end
 
     // Lane order
@@ -1353,7 +1682,8 @@ class sync_model;
     end
     held_arrive = (presented != null && !to_lock && !ready) ? presented.index : -1;
     if (presented != null) begin
-      if (to_lock && own_node_hold(presented) != 0) preferred = presented.thread;
+      if (to_lock && !presented.forward && own_node_hold(presented) != 0)
+        preferred = presented.thread;
       if (hold == 1 && ready) begin
         bfa_report::fail(
             $sformatf(
@@ -1376,6 +1706,7 @@ class sync_model;
       lane_out = null;
     end
     if (requeue_now != null) s1_cmd = requeue_now;
+    else if (revoke_now != null) s1_cmd = revoke_now;
     if (lane_out == null) arbitrate();
   endfunction
 
@@ -1491,8 +1822,8 @@ class sync_model;
 
   // Clearing writes that take effect at the end of this cycle. Errors still on their way may
   // have arrived before or after them.
-  function void clear_sticky(bit [4:0] mask);
-    trace($sformatf("ErrStatus %05b cleared", mask));
+  function void clear_sticky(bit [5:0] mask);
+    trace($sformatf("ErrStatus %06b cleared", mask));
     err_sticky &= ~mask;
     sticky_unsure &= ~mask;
     foreach (error_log[index])
@@ -1552,6 +1883,11 @@ class sync_model;
     merge_options();
   endfunction
 
+  // The PEER class exists only on a dual die
+  function bit [5:0] class_mask();
+    return cfg.peer_threads != 0 ? 6'h3F : 6'h1F;
+  endfunction
+
   function bit irq_known();
     return (sticky_unsure & err_enable) == 0;
   endfunction
@@ -1563,16 +1899,16 @@ class sync_model;
     string expected = "";
     case (addr)
       RegErrStatus: begin
-        matched  = (seen[4:0] & ~sticky_unsure) == (err_sticky & ~sticky_unsure) && seen[31:5] == 0;
-        expected = $sformatf("%05b with %05b either way", err_sticky, sticky_unsure);
+        matched  = (seen[5:0] & ~sticky_unsure) == (err_sticky & ~sticky_unsure) && seen[31:6] == 0;
+        expected = $sformatf("%06b with %06b either way", err_sticky, sticky_unsure);
         if (matched && narrow) begin
-          err_sticky = seen[4:0];
+          err_sticky = seen[5:0];
           sticky_unsure = '0;
         end
       end
       RegErrEnable: begin
-        matched  = seen == {27'b0, err_enable};
-        expected = $sformatf("%08h", {27'b0, err_enable});
+        matched  = seen == {26'b0, err_enable};
+        expected = $sformatf("%08h", {26'b0, err_enable});
       end
       RegErrCount: begin
         matched = longint'(seen) >= count_low && longint'(seen) <= count_high;
@@ -1615,9 +1951,9 @@ class sync_model;
   bit apb_error_read;
 
   // Error registers as the read sampled them
-  bit [4:0] snap_sticky;
-  bit [4:0] snap_unsure;
-  bit [4:0] snap_enable;
+  bit [5:0] snap_sticky;
+  bit [5:0] snap_unsure;
+  bit [5:0] snap_enable;
   longint unsigned snap_count_low;
   longint unsigned snap_count_high;
   sync_record_option snap_options[$];
@@ -1647,12 +1983,13 @@ class sync_model;
   endfunction
 
   // Decodes an APB offset. kind: 0 unmapped, 1 ID, 2 error, 3 page, 4 lock mode, 5 status, 6 barrier,
-  // 7 lock count
+  // 7 lock count, 8 link status (dual die only)
   function int decode(bit [15:0] addr, output int index, output int offset);
     index  = 0;
     offset = 0;
     if (addr[1:0] != 0) return 0;
     if (addr == RegId) return 1;
+    if (cfg.peer_threads != 0 && addr == RegLinkStatus) return 8;
     if (addr inside {RegErrStatus, RegErrEnable, RegErrCount, RegErrInfo, RegErrAddrLow, RegErrAddrHigh})
       return 2;
     if (addr >= RegPageBase && addr < RegPageBase + 16'(4 * NumPageRegs)) begin
@@ -1663,7 +2000,7 @@ class sync_model;
       index = (int'(addr) - int'(RegLockModeBase)) / 4;
       return 4;
     end
-    if (addr >= RegStatusBase && (int'(addr) - int'(RegStatusBase)) < 4 * int'(cfg.num_threads)) begin
+    if (addr >= RegStatusBase && (int'(addr) - int'(RegStatusBase)) < 4 * num_nodes()) begin
       index = (int'(addr) - int'(RegStatusBase)) / 4;
       return 5;
     end
@@ -1681,16 +2018,16 @@ class sync_model;
   endfunction
 
   function bit read_only(int kind, bit [15:0] addr, int offset);
-    return kind == 1 || kind == 5 || kind == 7 || (kind == 2 && (addr == RegErrAddrLow || addr == RegErrAddrHigh)) ||
+    return kind == 1 || kind == 5 || kind == 7 || kind == 8 || (kind == 2 && (addr == RegErrAddrLow || addr == RegErrAddrHigh)) ||
         (kind == 6 && offset == int'(RegBarrierState));
   endfunction
 
   // Checks a read of an error register against the state it sampled. The model narrows down
   // to the value seen unless an error has come since.
   function void error_read_done(bit [15:0] addr, bit [31:0] seen, string what);
-    bit [4:0] live_sticky = err_sticky;
-    bit [4:0] live_unsure = sticky_unsure;
-    bit [4:0] live_enable = err_enable;
+    bit [5:0] live_sticky = err_sticky;
+    bit [5:0] live_unsure = sticky_unsure;
+    bit [5:0] live_enable = err_enable;
     longint unsigned live_low = count_low;
     longint unsigned live_high = count_high;
     sync_record_option live_options[$] = record_options;
@@ -1741,6 +2078,7 @@ class sync_model;
       3: apb_read_value = page_reg[index];
       4: apb_read_value = lock_config(index);
       7: apb_read_value = 32'(lock_count(index));
+      8: apb_read_value = link_status;
       5: apb_read_value = status[index];
       default: begin
         apb_read_value = barrier_read(index, offset);
@@ -1757,7 +2095,10 @@ class sync_model;
   // Busy state of a lock in a cycle of a LockMode write, taken before the unlinker
   // A condition variable and its mutex stay busy while a node moved from it is at S0 or S1
   function bit lock_busy_now(int lock, bit presented, int presented_lock);
-    return lock_busy(lock) || walk_at_start[lock] || (presented && presented_lock == lock) ||
+    foreach (revokes[index]) if (revokes[index].index == lock) return 1;
+    return lock_busy(
+        lock
+    ) || walk_at_start[lock] || (presented && presented_lock == lock) ||
         (requeue_now != null && (requeue_now.index == lock || requeue_now.from_lock == lock)) ||
         (s1_moved && s1_moved_from == lock);
   endfunction
@@ -1842,9 +2183,9 @@ class sync_model;
     case (kind)
       2: begin
         case (req.paddr)
-          RegErrStatus: clear_sticky(data[4:0]);
+          RegErrStatus: clear_sticky(data[5:0]);
           RegErrInfo: if (data[31]) clear_record();
-          RegErrEnable: err_enable = data[4:0];
+          RegErrEnable: err_enable = data[5:0] & class_mask();
           RegErrCount: clear_count();
           default: ;
         endcase
@@ -1970,6 +2311,9 @@ class sync_model;
     s1_moved = 0;
     s1_acquirer = -1;
     s1_waiter = -1;
+    s1_peer = 0;
+    s1_revoke = 0;
+    s1_moved_node = -1;
     foreach (linked[thread]) linked_at_start[thread] = linked[thread];
 
     settle_statuses();
@@ -1991,13 +2335,23 @@ class sync_model;
     if (wait_second != null) begin
       sync_command command = wait_second;
       wait_second = null;
+      s1_peer = command.peer;
       s1_lock = command.index;
       s1_work_lock = command.index;
       s1_waiter = command.thread;
       run_wait_queue(command);
+    end else if (s1_cmd != null && s1_cmd.forward) begin
+      sync_command command = s1_cmd;
+      s1_cmd = null;
+      if (command.kind inside {SyncAcquire, SyncAcquireShared, SyncWait})
+        s1_acquirer = command.thread;
+      run_s1(command);
     end else if (s1_cmd != null) begin
       sync_command command = s1_cmd;
       s1_cmd = null;
+      s1_peer = command.peer && !command.revoke;
+      s1_revoke = command.revoke;
+      if (command.moved) s1_moved_node = command.thread;
       s1_lock = command.index;
       // The first S1 cycle of a WAIT works on the mutex
       s1_work_lock = command.kind == SyncWait && !command.moved ? command.mutex : command.index;
@@ -2017,11 +2371,16 @@ class sync_model;
     if (walker_count >= 3 && (s1_move_start || s1_wait_first)) race("walkers_counted_with_move");
     requeue_now = null;
     if (requeue.size() != 0 && requeue[0].take_time == now) requeue_now = requeue.pop_front();
+    take_revoke(sample);
     if ((setup || first_access) && sample.apb_req.pwrite) begin
       if (predict_lane)
         apb_lock_snapshot(sample.apb_req, lane_out != null && lane_out.kind != SyncArrive,
                           lane_out != null ? lane_out.index : 0);
-      else apb_lock_snapshot(sample.apb_req, sample.lock_valid, int'(sample.lock_cmd.index));
+      else
+        apb_lock_snapshot(
+            sample.apb_req,
+            sample.lock_valid && !(cfg.peer_threads != 0 && sample.lock_cmd.forward === 1'b1),
+            int'(sample.lock_cmd.index));
     end
 
     lane_cycle(sample);
@@ -2061,7 +2420,8 @@ class sync_model;
 
   // Nothing in flight, though locks may still be held
   function bit settled();
-    if (plan.size() != 0 || s1_cmd != null || lane_out != null || wait_second != null || requeue.size() != 0)
+    if (plan.size() != 0 || s1_cmd != null || lane_out != null || wait_second != null || requeue.size() != 0 ||
+        revokes.size() != 0)
       return 0;
     foreach (port_cmds[port]) if (port_cmds[port].size() != 0) return 0;
     foreach (timeout_armed[thread]) if (timeout_armed[thread] || linked[thread]) return 0;
