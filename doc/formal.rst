@@ -195,11 +195,11 @@ holds it until the cycle after ``cleanup_done_o``, offers no forwarded command w
 clears every peer-busy bit while it is set, and drops the peer nodes from its waiting set when
 ``cleanup_start_o`` shows the start of the clean-up.
 
-The engine does not have these ports yet, so the check and its environment are compiled only
-with ``PEER_DOWN`` defined. The ``lock_peerdown`` task (bounded, depth 11, this assertion alone)
-and the ``lock_peerdowncover`` task (depth 13), whose covers show the flag set while a peer node
-waits (``c_peer_down_waiting``) and cleared again (``c_peer_down_ended``), are not part of
-``make formal`` and have not been run on this engine.
+The check and its environment are compiled only with ``PEER_DOWN`` defined, because the other
+properties are not stated for a set flag. The ``lock_peerdown`` task (bounded, depth 11, this
+assertion alone) and the ``lock_peerdowncover`` task (depth 13), whose covers show the flag set
+while a peer node waits (``c_peer_down_waiting``) and cleared again (``c_peer_down_ended``), are
+part of ``make formal``.
 
 Progress bound
 --------------
@@ -738,6 +738,18 @@ Results
      - 1
      - 11 s
      - PASS, ``a_queue_fresh`` and ``a_grant_not_waiting`` unbounded
+   * - ``lock_peerdown``
+     - bmc
+     - ``smtbmc bitwuzla``
+     - 11
+     - 14 s
+     - PASS, ``a_peer_down_no_grant`` alone
+   * - ``lock_peerdowncover``
+     - cover
+     - ``smtbmc yices``
+     - 13
+     - 9 s
+     - PASS, the flag cleared again at step 4 and set while a peer node waits at step 5
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
@@ -760,7 +772,9 @@ Results
        ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
 
 Every row comes from ``make formal`` on the final state of the monitors, with the lock engine at
-four local and four peer threads. It took 5 minutes 54 seconds with two runs at a time on the
+four local and four peer threads, except the two peer-down rows. Those come from
+``make -C formal lock_peerdown lock_peerdowncover``, run once the engine had its clean-up ports,
+on the shared machine beside synthesis and simulations. It took 5 minutes 54 seconds with two runs at a time on the
 shared 8-core machine under a load of about 19, and every run ended in PASS. An earlier run of the
 same lock proof models, before the peer-down covers and the formatting were added, took 4 minutes
 52 seconds under a load of about 12 and also passed. On the single-die monitor (eight local
@@ -934,6 +948,6 @@ Not covered
 - Data values, write-through messages and snoop response data are not checked.
 - Barrier waits are not modelled, so ``thread_waiting_i`` never shows one.
 - Bit-15 commands, the link's latency, the forward table and the answers are outside the
-  engine's proof. The runs of ``make formal`` never set the peer-down flag, because it is not yet
-  an input of the engine.
+  engine's proof. Only ``lock_peerdown`` and ``lock_peerdowncover`` set the peer-down flag, and
+  only ``a_peer_down_no_grant`` is checked while it is set.
 - Reset is applied only at the start of each trace.

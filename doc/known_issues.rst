@@ -128,11 +128,9 @@ Formal proofs
 - The progress bounds ``a_handoff_bounded`` (9 cycles) and ``a_response_in_time`` (431 cycles)
   lie beyond their proof depths, so only the simulation runs of ``formal_lock`` and
   ``formal_mem`` check them.
-- ``a_peer_down_no_grant``, that no peer node is granted while the peer-down flag is set, is
-  written in the lock monitor but has not been run, because the lock engine has no
-  ``peer_down_i`` input yet. Its tasks ``lock_peerdown`` and ``lock_peerdowncover`` stay out of
-  ``make formal`` until the home clean-up is in the engine. The other lock properties are not yet
-  stated for a set flag, under which peer nodes get no timeout wake.
+- The lock properties other than ``a_peer_down_no_grant`` are not yet stated for a set
+  peer-down flag, under which peer nodes get no timeout wake, so ``lock_peerdown`` checks that
+  assertion alone.
 - The lock proofs drive forwarded commands at the home only. No proof sends a bit-15 command to
   the engine's requester side.
 

@@ -690,12 +690,13 @@ its simulator run.
      - dual-die (128 own and 128 peer threads, 256 locks)
      - Every directed case of ``lock_engine``, then peer and own threads of one number on one
        lock, hand-offs both ways between the sets, an expired peer node skipped ahead of an
-       own waiter, and random traffic over all 256 nodes. 216,652 checks in 64,565 cycles, 256
+       own waiter, random traffic over all 256 nodes, the bit-15 and clean-up cases below, and
+       random traffic with bit-15 commands and peer falls. 362,240 checks in 83,186 cycles, 256
        timeout wakes in one cycle.
    * - ``small_peer``
      - proof sizes with 8 peer threads (16 nodes, 4 locks)
-     - Random traffic over both sets, with thread numbers out of range. 126,723 checks in 38,191
-       cycles.
+     - Random traffic over both sets, with thread numbers out of range, then random traffic with
+       bit-15 commands and peer falls. 220,017 checks in 50,464 cycles.
 
 We checked that the test fails on two faults planted in copies of ``rtl/``, with
 ``dv/run_test.sh -r COPY sim lock_engine_peer``:
@@ -703,8 +704,61 @@ We checked that the test fails on two faults planted in copies of ``rtl/``, with
 - A peer command decoded to the own node of its thread number fails at cycle 27.
 - A status write that names the thread number in place of the node fails at cycle 11.
 
-The peer-down flag, the flush of forwarded commands, the node drop and the revoke slot are not
-built yet, so the bench has no peer reset.
+Bit-15 commands and the home clean-up
+-------------------------------------
+
+The bench drives the link's inputs of the lock engine itself (peer-busy bits, link up and the
+peer-down flag) and its model follows the requester and home clean-up rules of the
+specification. A bit-15 command is checked at S1 against the model's outcome: passed to the link
+with the command unchanged, or rejected with done, status word and capture. The model predicts
+the cycles g and e of each clean-up from its own state. The revoke slot's ready cycle is not
+specified, so the bench takes each offered revocation from ``u_lock_engine.revoke_valid`` and
+``u_lock_engine.revoke``, as the dual-die testbench will, and the model checks it. It must be
+the lowest lock with a peer hold, and on it the peer holder or the lowest peer reader. It must
+come within ``num_locks`` cycles, and ``revoke_ready`` must match the RELEASE holds. The model
+then runs it as a RELEASE, and the wakes that it lets in are checked for t + 4 + k from its
+acceptance.
+
+The directed cases are:
+
+- every command kind passed to the link, and the three requester checks (a thread waiting
+  locally, a peer-busy thread, the link down), with a local command of a peer-busy thread
+  rejected and then granted once the bit clears,
+- one S1 cycle, with a local command accepted right behind a bit-15 WAIT, a bit-15 command held
+  through a local WAIT's second cycle, and two bit-15 commands accepted while three walks hold
+  every local RELEASE,
+- a peer fall with peer holders, peer readers on two reader-writer locks, peer and local nodes
+  queued on exclusive, priority and reader-writer locks and on a condition variable, a
+  forwarded ACQUIRE granted at once in its S1 after the flag and a forwarded RELEASE dropped at
+  S0,
+- a BROADCAST over two peer and two local waiters with a peer holder on the mutex and two walks
+  running, with the fall in three places of the move and local commands on the lane during the
+  clean-up.
+
+The random phases send bit-15 commands of any kind, flip peer-busy bits and the link, and
+raise a peer fall about every 250 cycles, so clean-ups meet every kind of traffic. The bench
+fails when one of these events is never reached: each requester check, a dropped forwarded
+command, a started and an ended clean-up, a holder and a reader revoked, a hand-off started by
+a revocation, a lane command held for a revocation, and a peer node unlinked ahead of a local
+one.
+
+We checked that ``lock_engine_peer`` fails on faults planted in copies of ``rtl/``, with
+``dv/run_test.sh -r COPY sim lock_engine_peer``:
+
+- A local command of a peer-busy thread let through the S1 checks fails at cycle 37,044 of
+  ``small_peer``.
+- A walker that does not apply the peer-down flag at its visit grants a peer node in the first
+  cycle of the flag and fails ``a_no_peer_grant_while_down`` in the directed clean-up case. The
+  random traffic alone did not reach this fault, which is why that case visits a live peer node
+  in exactly that cycle.
+- An unlinker that takes the lowest candidate during a clean-up, local or peer, fails
+  ``a_peer_candidate_first`` and the busy bits at cycle 38,121 of ``small_peer``.
+
+``barrier_peer`` runs the barrier bench at ``BfaDualDieCfg``. Its model adds the one-cycle hold
+of an ARRIVE behind a bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT of the same thread and the
+peer-busy rejection, with directed cases for each kind (queued at the peer and not), no hold
+behind a bit-15 RELEASE, SIGNAL or BROADCAST or another thread's command, and a quarter of the
+random lock commands sent with bit 15.
 
 Lock forwarding between two dies
 ================================

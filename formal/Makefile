@@ -1,10 +1,8 @@
 SBY ?= sby
 BUILD ?= ../build/formal
 RUNS := lock_bmc mem_bmc lock_cover mem_cover mem_prove
-RUNS += lock_prove lock_mutex lock_broadcast
+RUNS += lock_prove lock_mutex lock_broadcast lock_peerdown lock_peerdowncover
 TRIALS := lock_induct
-# Waits for the engine's clean-up ports
-PENDING := lock_peerdown lock_peerdowncover
 TRIALS += lock_pdr
 LOCK_STEPS := base onewriter writeralone wakeowed queuefresh onewakekind countconserved grantsfirst \
 	overflow grantnotwaiting mutexaftergrant requeueontime requeuelands descriptors holders semaphore moves \
@@ -15,12 +13,12 @@ LOCK_TRIED := walks queues walkbit2bz queuebit3bz timedbase grantintime timeouto
 	waitbounded deadlines
 TRIALS += $(LOCK_STEPS:%=lockstep_%) $(LOCK_TRIED:%=lockstep_%)
 
-.PHONY: all $(RUNS) $(TRIALS) $(PENDING) lockstep clean
+.PHONY: all $(RUNS) $(TRIALS) lockstep clean
 
 all: $(RUNS)
 
 # Each run must end in PASS. FAIL, UNKNOWN, TIMEOUT and ERROR all stop make.
-$(RUNS) $(TRIALS) $(PENDING): %:
+$(RUNS) $(TRIALS): %:
 	@mkdir -p $(BUILD)
 	$(SBY) -f -d $(BUILD)/$* $(firstword $(subst _, ,$*)).sby $(lastword $(subst _, ,$*))
 

@@ -384,6 +384,8 @@ class lock_model;
     revoke_ready = PeerThreads != 0 && !requeue_valid && !wait_second && committed < NumWalkers - 1;
     revoke_take = revoke_valid && revoke_ready;
     if (revoke_take) bump("revocation accepted");
+    if (revoke_valid && committed >= NumWalkers - 1)
+      bump("revocation held by the walker guarantee");
     acquire_in = cmd.kind == SyncAcquire || cmd.kind == SyncAcquireShared;
     wait_in = cmd.kind == SyncWait;
     arriving = node_of(cmd);

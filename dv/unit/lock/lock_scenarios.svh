@@ -1085,7 +1085,8 @@ task automatic coverage_check();
         "bit-15 SyncBroadcast passed",
         "bit-15 command passing a hold",
         "bit-15 command held",
-        "peer node unlinked ahead of a local one"
+        "peer node unlinked ahead of a local one",
+        "revocation held by the walker guarantee"
       };
     end else begin
       needed = {needed, "bit-15 rejected SyncErrBadThread"};
@@ -1330,6 +1331,26 @@ task automatic home_cleanup();
     await_cleanup();
     release_everything();
   end
+
+  // A revocation offered while three walks hold every RELEASE waits for a walker
+  set_mode(129, LockFifo);
+  acquire_now(129, peer + 45);
+  void'(send(SyncAcquire, 129, 53));
+  plan = cycle + 40;
+  for (int walk = 0; walk < 3; walk++) begin
+    set_mode(113 + walk, LockFifo);
+    acquire_now(113 + walk, 60 + 8 * walk);
+    for (int node = 1; node <= 5; node++) begin
+      void'(send(SyncAcquire, 113 + walk, 60 + 8 * walk + node, time_of(plan + 1)));
+    end
+    void'(send(SyncAcquire, 113 + walk, 60 + 8 * walk + 6));
+  end
+  until_cycle(plan - 1);
+  for (int walk = 0; walk < 3; walk++) void'(send(SyncRelease, 113 + walk, 60 + 8 * walk));
+  until_cycle(plan + 1);
+  peer_fall();
+  await_cleanup();
+  release_everything();
 
   // A BROADCAST over peer and local waiters with the walkers busy, and the fall in its move
   for (int offset = 0; offset < 6; offset += 2) begin
