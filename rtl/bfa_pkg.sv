@@ -44,6 +44,7 @@ package bfa_pkg;
     int unsigned num_threads;
     int unsigned peer_threads;  // zero on a single die
     int unsigned fwd_depth;  // forward-table entries, nonzero with peer threads
+    int unsigned link_latency;  // largest adapter latency, sets the alive hold
     int unsigned num_barriers;
     int unsigned num_walkers;
     int unsigned num_pages;
@@ -66,6 +67,7 @@ package bfa_pkg;
       num_threads: 128,
       peer_threads: 0,
       fwd_depth: 0,
+      link_latency: 0,
       num_barriers: 64,
       num_walkers: 4,
       num_pages: 256,
@@ -89,6 +91,7 @@ package bfa_pkg;
       num_threads: 128,
       peer_threads: 128,
       fwd_depth: 8,
+      link_latency: 16,
       num_barriers: 64,
       num_walkers: 4,
       num_pages: 256,
@@ -112,6 +115,7 @@ package bfa_pkg;
       num_threads: 8,
       peer_threads: 0,
       fwd_depth: 0,
+      link_latency: 0,
       num_barriers: 2,
       num_walkers: 2,
       num_pages: 256,
@@ -135,6 +139,7 @@ package bfa_pkg;
       num_threads: 8,
       peer_threads: 0,
       fwd_depth: 0,
+      link_latency: 0,
       num_barriers: 2,
       num_walkers: 2,
       num_pages: 16,
@@ -158,6 +163,7 @@ package bfa_pkg;
       num_threads: 24,
       peer_threads: 0,
       fwd_depth: 0,
+      link_latency: 0,
       num_barriers: 64,
       num_walkers: 4,
       num_pages: 256,
@@ -181,6 +187,7 @@ package bfa_pkg;
       num_threads: 128,
       peer_threads: 0,
       fwd_depth: 0,
+      link_latency: 0,
       num_barriers: 64,
       num_walkers: 4,
       num_pages: 16,
@@ -204,6 +211,7 @@ package bfa_pkg;
       num_threads: 128,
       peer_threads: 0,
       fwd_depth: 0,
+      link_latency: 0,
       num_barriers: 32,
       num_walkers: 4,
       num_pages: 256,
@@ -585,6 +593,13 @@ package bfa_pkg;
     logic                   error;
     bfa_status_t            status;
   } bfa_fwd_rsp_t;
+
+  // The link's answer to a bit-15 status read, for the port and slot that handed it on
+  typedef struct packed {
+    bfa_mem_tag_t tag;
+    logic         error;   // RDATA zero with SLVERR
+    bfa_status_t  status;
+  } bfa_fwd_read_done_t;
 
   // LOCK AND BARRIER CONFIGURATION
   typedef enum logic [2:0] {

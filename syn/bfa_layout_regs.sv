@@ -12,6 +12,7 @@ module bfa_layout_regs
         num_threads: 128,
         peer_threads: 0,
         fwd_depth: 0,
+        link_latency: 0,
         num_barriers: 8,
         num_walkers: 4,
         num_pages: 256,
