@@ -11,23 +11,23 @@ module bfa_peer_link
     input logic [StampWidth-1:0] arrival_stamp_i,
 
     // Die-to-die link
-    output logic                       fwd_req_valid_o,
-    input  logic                       fwd_req_ready_i,
-    output fwd_req_t                   fwd_req_o,
-    input  logic                       fwd_req_valid_i,
-    output logic                       fwd_req_ready_o,
-    input  fwd_req_t                   fwd_req_i,
-    output logic                       fwd_rsp_valid_o,
-    input  logic                       fwd_rsp_ready_i,
-    output fwd_rsp_t                   fwd_rsp_o,
-    input  logic                       fwd_rsp_valid_i,
-    output logic                       fwd_rsp_ready_o,
-    input  fwd_rsp_t                   fwd_rsp_i,
+    output logic                           fwd_req_valid_o,
+    input  logic                           fwd_req_ready_i,
+    output fwd_req_t                       fwd_req_o,
+    input  logic                           fwd_req_valid_i,
+    output logic                           fwd_req_ready_o,
+    input  fwd_req_t                       fwd_req_i,
+    output logic                           fwd_rsp_valid_o,
+    input  logic                           fwd_rsp_ready_i,
+    output fwd_rsp_t                       fwd_rsp_o,
+    input  logic                           fwd_rsp_valid_i,
+    output logic                           fwd_rsp_ready_o,
+    input  fwd_rsp_t                       fwd_rsp_i,
     input  logic     [Cfg.num_threads-1:0] fwd_wake_i,
-    output logic                       link_alive_o,
-    input  logic                       link_alive_i,
-    output logic                       link_ready_o,
-    input  logic                       link_ready_i,
+    output logic                           link_alive_o,
+    input  logic                           link_alive_i,
+    output logic                           link_ready_o,
+    input  logic                           link_ready_i,
 
     // Sync lane
     output logic          credit_o,
@@ -37,20 +37,20 @@ module bfa_peer_link
     output bfa_sync_cmd_t intake_cmd_o,
 
     // Lock engine
-    input  logic                           send_valid_i,
-    input  bfa_sync_cmd_t                  send_i,
-    input  logic                           drop_i,
-    input  logic                           cleanup_start_i,
-    input  logic                           cleanup_done_i,
-    input  logic                           done_valid_i,
-    input  bfa_sync_done_t                 done_i,
-    input  logic                           status_write_valid_i,
-    input  logic           [NodeIdWidth-1:0] status_write_node_i,
-    input  bfa_status_t                    status_write_i,
+    input  logic                                 send_valid_i,
+    input  bfa_sync_cmd_t                        send_i,
+    input  logic                                 drop_i,
+    input  logic                                 cleanup_start_i,
+    input  logic                                 cleanup_done_i,
+    input  logic                                 done_valid_i,
+    input  bfa_sync_done_t                       done_i,
+    input  logic                                 status_write_valid_i,
+    input  logic           [    NodeIdWidth-1:0] status_write_node_i,
+    input  bfa_status_t                          status_write_i,
     output logic           [Cfg.num_threads-1:0] peer_busy_o,
-    output logic                           link_up_o,
-    output logic                           peer_down_o,
-    output logic                           home_done_o,
+    output logic                                 link_up_o,
+    output logic                                 peer_down_o,
+    output logic                                 home_done_o,
 
     // Ports
     input  logic               [Cfg.num_ports-1:0]                    read_valid_i,
@@ -284,9 +284,17 @@ module bfa_peer_link
     error_valid_o |-> error_o.err_class == ErrClassPeer && 32'(error_o.addr) <= NumEntries);
 
   a_levels_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({link_alive_o, link_ready_o, link_up_o, peer_down_o, fwd_req_ready_o,
-                 fwd_rsp_ready_o, error_valid_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        link_alive_o,
+        link_ready_o,
+        link_up_o,
+        peer_down_o,
+        fwd_req_ready_o,
+        fwd_rsp_ready_o,
+        error_valid_o
+      }
+  ));
 `endif
 
 endmodule

@@ -29,12 +29,12 @@ module bfa_peer_link_home
     output bfa_sync_cmd_t intake_cmd_o,
 
     // Results of S1
-    input  logic                   done_valid_i,
-    input  bfa_sync_done_t         done_i,
-    input  logic                   status_write_valid_i,
-    input  logic [NodeIdWidth-1:0] status_write_node_i,
-    input  bfa_status_t            status_write_i,
-    output logic                   home_done_o,
+    input  logic                             done_valid_i,
+    input  bfa_sync_done_t                   done_i,
+    input  logic                             status_write_valid_i,
+    input  logic           [NodeIdWidth-1:0] status_write_node_i,
+    input  bfa_status_t                      status_write_i,
+    output logic                             home_done_o,
 
     // Peer node words of the thread status
     output logic        [ThreadIdWidth-1:0] status_read_thread_o,
@@ -146,10 +146,10 @@ module bfa_peer_link_home
   // A forwarded command always writes its node's word at S1, in the cycle of its done, and
   // only a forwarded command writes a peer node's word together with a done. The pair is
   // registered before it enters the FIFO to keep the S1 paths short.
-  logic                   done_valid_q;
-  logic [FwdTagWidth-1:0] done_tag_q;
-  logic                   done_error_q;
-  bfa_status_t            done_status_q;
+  logic                          done_valid_q;
+  logic        [FwdTagWidth-1:0] done_tag_q;
+  logic                          done_error_q;
+  bfa_status_t                   done_status_q;
 
   assign home_done_o = done_valid_i && status_write_valid_i &&
                        32'(status_write_node_i) >= NumThreads;
@@ -172,15 +172,15 @@ module bfa_peer_link_home
 
   // ANSWER FIFO
   // A command's answer and a read's answer can enter in one cycle, the command's first.
-  fwd_rsp_t [NumEntries-1:0] answer_q;
-  entry_id_t                 answer_head_q;
-  entry_id_t                 answer_tail_q;
-  logic     [CountWidth-1:0] answer_count_q;
-  logic                      push_command;
-  logic                      push_read;
-  fwd_rsp_t                  command_answer;
-  fwd_rsp_t                  read_answer;
-  logic                      answer_pop;
+  fwd_rsp_t  [NumEntries-1:0] answer_q;
+  entry_id_t                  answer_head_q;
+  entry_id_t                  answer_tail_q;
+  logic      [CountWidth-1:0] answer_count_q;
+  logic                       push_command;
+  logic                       push_read;
+  fwd_rsp_t                   command_answer;
+  fwd_rsp_t                   read_answer;
+  logic                       answer_pop;
 
   assign push_command = done_valid_q && !peer_down_i;
   assign push_read = word_valid_q && !peer_down_i;
@@ -223,7 +223,7 @@ module bfa_peer_link_home
       answer_q[answer_tail_q] <= command_answer;
     end
     if (push_read) begin
-      answer_q[push_command ? next_entry(answer_tail_q) : answer_tail_q] <= read_answer;
+      answer_q[push_command?next_entry(answer_tail_q) : answer_tail_q] <= read_answer;
     end
   end
 
@@ -234,7 +234,7 @@ module bfa_peer_link_home
   fwd_rsp_t out_q;
   logic     out_fire;
 
-  assign out_fire = out_valid_q && fwd_rsp_ready_i;
+  assign out_fire   = out_valid_q && fwd_rsp_ready_i;
   assign answer_pop = (!out_full_q || out_fire) && answer_count_q != '0 && !peer_down_next_i;
 
   always_comb begin
@@ -291,14 +291,17 @@ module bfa_peer_link_home
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_q && !fwd_rsp_ready_i && link_up_next_i && !peer_down_next_i |=>
-      out_valid_q && $stable(out_q));
+      out_valid_q && $stable(
+      out_q
+  ));
 
   a_no_answer_while_down :
   assert property (@(posedge clk_i) disable iff (!rst_ni) peer_down_i |-> !fwd_rsp_valid_o);
 
   a_outputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({intake_valid_o, fwd_rsp_valid_o, home_done_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {intake_valid_o, fwd_rsp_valid_o, home_done_o}
+  ));
 `endif
 
 endmodule

@@ -16,17 +16,17 @@ module bfa_peer_link_requester
     // Link levels
     input logic link_up_i,
     input logic link_up_next_i,
-    input logic cleanup_i,        // cycle f + 1 after the peer's alive fell
+    input logic cleanup_i,       // cycle f + 1 after the peer's alive fell
 
     // Sync lane
     output logic credit_o,
     input  logic lane_take_i,
 
     // S1 of the lock engine
-    input  logic                       send_valid_i,
-    input  bfa_sync_cmd_t              send_i,
-    input  logic                       drop_i,
-    output logic [Cfg.num_threads-1:0] peer_busy_o,
+    input  logic                                send_valid_i,
+    input  bfa_sync_cmd_t                       send_i,
+    input  logic                                drop_i,
+    output logic          [Cfg.num_threads-1:0] peer_busy_o,
 
     // Peer status reads of the ports
     input  logic [Cfg.num_ports-1:0]                    read_valid_i,
@@ -96,8 +96,8 @@ module bfa_peer_link_requester
   entry_t       [NumEntries-1:0] entry_q;
 
   // ANSWER REGISTER
-  logic     answer_valid_q;
-  fwd_rsp_t answer_q;
+  logic                          answer_valid_q;
+  fwd_rsp_t                      answer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,9 +153,9 @@ module bfa_peer_link_requester
     for (int port = 0; port < NumPorts; port++) begin
       read_rank[port] = '0;
       for (int other = 0; other < NumPorts; other++) begin
-        if (other != port && read_valid_i[other] &&
-            (stamp_before(read_stamp[other], read_stamp[port]) ||
-             (read_stamp[other] == read_stamp[port] && other < port))) begin
+        if (other != port && read_valid_i[other] && (stamp_before(
+                read_stamp[other], read_stamp[port]
+            ) || (read_stamp[other] == read_stamp[port] && other < port))) begin
           read_rank[port] = read_rank[port] + 1'b1;
         end
       end
@@ -166,12 +166,12 @@ module bfa_peer_link_requester
   // The lane is served first and the waiting reads then take the next free entries in age
   // order, so each requester takes the free entry whose count of free entries before it
   // equals its position.
-  logic      [NumPorts-1:0]               read_take;
+  logic      [NumPorts-1:0]                 read_take;
   logic      [NumPorts-1:0][EntryWidth-1:0] read_take_entry;
-  entry_id_t                              lane_entry;
-  logic      [NumPorts-1:0]               read_down;
-  logic                                   read_bus_busy;
-  logic      [NumPorts-1:0][RankWidth:0]  read_position;
+  entry_id_t                                lane_entry;
+  logic      [NumPorts-1:0]                 read_down;
+  logic                                     read_bus_busy;
+  logic      [NumPorts-1:0][   RankWidth:0] read_position;
 
   always_comb begin
     lane_entry = '0;
@@ -197,8 +197,7 @@ module bfa_peer_link_requester
   // A read that finds the link down takes no entry and reads RESET, one per cycle
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      read_down[port] = !link_up_i && read_valid_i[port] && read_rank[port] == '0 &&
-                        !read_bus_busy;
+      read_down[port] = !link_up_i && read_valid_i[port] && read_rank[port] == '0 && !read_bus_busy;
     end
   end
 
@@ -312,7 +311,7 @@ module bfa_peer_link_requester
 
   always_ff @(posedge clk_i) begin
     if (send_valid_i) begin
-      send_q[cleanup_i ? entry_id_t'(0) : send_tail_q] <= s1_entry;
+      send_q[cleanup_i?entry_id_t'(0) : send_tail_q] <= s1_entry;
     end
   end
 
@@ -323,10 +322,10 @@ module bfa_peer_link_requester
   fwd_req_t load_message;
 
   always_comb begin
-    load_message          = '0;
-    load_message.read     = load_read;
-    load_message.thread   = entry_q[load_entry].thread;
-    load_message.tag      = FwdTagWidth'(load_entry);
+    load_message        = '0;
+    load_message.read   = load_read;
+    load_message.thread = entry_q[load_entry].thread;
+    load_message.tag    = FwdTagWidth'(load_entry);
     if (!load_read) begin
       load_message.kind     = entry_q[load_entry].kind;
       load_message.index    = entry_q[load_entry].index;
@@ -556,14 +555,14 @@ module bfa_peer_link_requester
   // Only the answer of the command that set a bit, and the thread's peer wakes, change it.
   // A wake that comes before that answer is remembered, and the answer then clears the bit
   // whatever its state.
-  logic [NumThreads-1:0] busy_q;
-  logic [NumThreads-1:0] busy_d;
-  logic [NumThreads-1:0] answered_q;  // WAITING answer taken, wake still to come
-  logic [NumThreads-1:0] answered_d;
-  logic [NumThreads-1:0] remembered_q;  // wake passed to wake_o before the answer
-  logic [NumThreads-1:0] remembered_d;
-  logic [NumThreads-1:0] peer_wake;
-  logic [NumThreads-1:0] cleanup_wake;
+  logic [   NumThreads-1:0] busy_q;
+  logic [   NumThreads-1:0] busy_d;
+  logic [   NumThreads-1:0] answered_q;  // WAITING answer taken, wake still to come
+  logic [   NumThreads-1:0] answered_d;
+  logic [   NumThreads-1:0] remembered_q;  // wake passed to wake_o before the answer
+  logic [   NumThreads-1:0] remembered_d;
+  logic [   NumThreads-1:0] peer_wake;
+  logic [   NumThreads-1:0] cleanup_wake;
 
   logic                     answer_busy;
   logic [ThreadIdWidth-1:0] answer_thread;
@@ -625,7 +624,7 @@ module bfa_peer_link_requester
     end
   end
 
-  assign peer_busy_o = busy_q;
+  assign peer_busy_o   = busy_q;
   assign remote_wake_o = peer_wake | cleanup_wake;
 
   // ASSERTIONS
@@ -672,8 +671,9 @@ module bfa_peer_link_requester
   assert property (@(posedge clk_i) disable iff (!rst_ni) (read_ready_o & ~read_valid_i) == '0);
 
   a_one_read_answer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(read_down) && !(answer_read && |read_down));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      read_down
+  ) && !(answer_read && |read_down));
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -682,9 +682,17 @@ module bfa_peer_link_requester
   ));
 
   a_outputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({fwd_req_valid_o, done_valid_o, read_done_valid_o, read_ready_o, credit_o,
-                 peer_busy_o, remote_wake_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        fwd_req_valid_o,
+        done_valid_o,
+        read_done_valid_o,
+        read_ready_o,
+        credit_o,
+        peer_busy_o,
+        remote_wake_o
+      }
+  ));
 `endif
 
 endmodule

@@ -32,60 +32,60 @@ module tb_bfa_peer_link;
   end
 
   // UNITS
-  logic               [1:0]                                    rst_n;
-  logic               [1:0][     StampWidth-1:0]               stamp;
-  logic               [1:0]                                    req_valid_o;
-  logic               [1:0]                                    req_ready_i;
-  bfa_fwd_req_t       [1:0]                                    req_o;
-  logic               [1:0]                                    req_valid_i;
-  logic               [1:0]                                    req_ready_o;
-  bfa_fwd_req_t       [1:0]                                    req_i;
-  logic               [1:0]                                    rsp_valid_o;
-  logic               [1:0]                                    rsp_ready_i;
-  bfa_fwd_rsp_t       [1:0]                                    rsp_o;
-  logic               [1:0]                                    rsp_valid_i;
-  logic               [1:0]                                    rsp_ready_o;
-  bfa_fwd_rsp_t       [1:0]                                    rsp_i;
-  logic               [1:0][     NumThreads-1:0]               wake_i;
-  logic               [1:0]                                    alive_o;
-  logic               [1:0]                                    alive_i;
-  logic               [1:0]                                    ready_o;
-  logic               [1:0]                                    ready_i;
-  logic               [1:0]                                    credit;
-  logic               [1:0]                                    lane_take;
-  logic               [1:0]                                    intake_valid;
-  logic               [1:0]                                    intake_ready;
-  bfa_sync_cmd_t      [1:0]                                    intake_cmd;
-  logic               [1:0]                                    send_valid;
-  bfa_sync_cmd_t      [1:0]                                    send;
-  logic               [1:0]                                    drop;
-  logic               [1:0]                                    cleanup_start;
-  logic               [1:0]                                    cleanup_done;
-  logic               [1:0]                                    done_valid_i;
-  bfa_sync_done_t     [1:0]                                    done_i;
-  logic               [1:0]                                    status_write_valid;
-  logic               [1:0][    NodeIdWidth-1:0]               status_write_node;
-  bfa_status_t        [1:0]                                    status_write;
-  logic               [1:0][     NumThreads-1:0]               peer_busy;
-  logic               [1:0]                                    link_up;
-  logic               [1:0]                                    peer_down;
-  logic               [1:0]                                    home_done;
-  logic               [1:0][       NumPorts-1:0]               read_valid;
-  logic               [1:0][       NumPorts-1:0]               read_ready;
-  logic               [1:0][       NumPorts-1:0][ThreadIdWidth-1:0] read_thread;
-  logic               [1:0][       NumPorts-1:0][RespSlotWidth-1:0] read_slot;
-  logic               [1:0]                                    read_done_valid;
-  bfa_fwd_read_done_t [1:0]                                    read_done;
-  logic               [1:0]                                    done_valid_o;
-  bfa_sync_done_t     [1:0]                                    done_o;
-  logic               [1:0][     NumThreads-1:0]               remote_wake;
-  logic               [1:0][  ThreadIdWidth-1:0]               status_thread;
-  bfa_status_t        [1:0]                                    status_word;
-  logic               [1:0]                                    peer_alive;
-  logic               [1:0]                                    peer_ready;
-  logic               [1:0]                                    cleanup_running;
-  logic               [1:0]                                    error_valid;
-  bfa_err_event_t     [1:0]                                    error_event;
+  logic               [1:0]                                       rst_n;
+  logic               [1:0][   StampWidth-1:0]                    stamp;
+  logic               [1:0]                                       req_valid_o;
+  logic               [1:0]                                       req_ready_i;
+  bfa_fwd_req_t       [1:0]                                       req_o;
+  logic               [1:0]                                       req_valid_i;
+  logic               [1:0]                                       req_ready_o;
+  bfa_fwd_req_t       [1:0]                                       req_i;
+  logic               [1:0]                                       rsp_valid_o;
+  logic               [1:0]                                       rsp_ready_i;
+  bfa_fwd_rsp_t       [1:0]                                       rsp_o;
+  logic               [1:0]                                       rsp_valid_i;
+  logic               [1:0]                                       rsp_ready_o;
+  bfa_fwd_rsp_t       [1:0]                                       rsp_i;
+  logic               [1:0][   NumThreads-1:0]                    wake_i;
+  logic               [1:0]                                       alive_o;
+  logic               [1:0]                                       alive_i;
+  logic               [1:0]                                       ready_o;
+  logic               [1:0]                                       ready_i;
+  logic               [1:0]                                       credit;
+  logic               [1:0]                                       lane_take;
+  logic               [1:0]                                       intake_valid;
+  logic               [1:0]                                       intake_ready;
+  bfa_sync_cmd_t      [1:0]                                       intake_cmd;
+  logic               [1:0]                                       send_valid;
+  bfa_sync_cmd_t      [1:0]                                       send;
+  logic               [1:0]                                       drop;
+  logic               [1:0]                                       cleanup_start;
+  logic               [1:0]                                       cleanup_done;
+  logic               [1:0]                                       done_valid_i;
+  bfa_sync_done_t     [1:0]                                       done_i;
+  logic               [1:0]                                       status_write_valid;
+  logic               [1:0][  NodeIdWidth-1:0]                    status_write_node;
+  bfa_status_t        [1:0]                                       status_write;
+  logic               [1:0][   NumThreads-1:0]                    peer_busy;
+  logic               [1:0]                                       link_up;
+  logic               [1:0]                                       peer_down;
+  logic               [1:0]                                       home_done;
+  logic               [1:0][     NumPorts-1:0]                    read_valid;
+  logic               [1:0][     NumPorts-1:0]                    read_ready;
+  logic               [1:0][     NumPorts-1:0][ThreadIdWidth-1:0] read_thread;
+  logic               [1:0][     NumPorts-1:0][RespSlotWidth-1:0] read_slot;
+  logic               [1:0]                                       read_done_valid;
+  bfa_fwd_read_done_t [1:0]                                       read_done;
+  logic               [1:0]                                       done_valid_o;
+  bfa_sync_done_t     [1:0]                                       done_o;
+  logic               [1:0][   NumThreads-1:0]                    remote_wake;
+  logic               [1:0][ThreadIdWidth-1:0]                    status_thread;
+  bfa_status_t        [1:0]                                       status_word;
+  logic               [1:0]                                       peer_alive;
+  logic               [1:0]                                       peer_ready;
+  logic               [1:0]                                       cleanup_running;
+  logic               [1:0]                                       error_valid;
+  bfa_err_event_t     [1:0]                                       error_event;
 
   for (genvar side = 0; side < 2; side++) begin : g_unit
     bfa_peer_link #(
@@ -165,8 +165,8 @@ module tb_bfa_peer_link;
   // Every forwarded command and read has a record, named by an id that travels with it
   // through the adapter model, so each answer can be traced back to what it answers.
   typedef struct {
-    int             side;      // requester
-    int             life;      // requester life
+    int             side;        // requester
+    int             life;        // requester life
     bit             read;
     bfa_sync_kind_e kind;
     int             index;
@@ -178,10 +178,10 @@ module tb_bfa_peer_link;
     int             tag;
     bit             sent;
     bit             sets_busy;
-    bit             accepted;  // taken by the home's lock engine
+    bit             accepted;    // taken by the home's lock engine
     int             home_life;
     bit             open;
-    bit             lost;      // its requester was reset
+    bit             lost;        // its requester was reset
     int             home_falls;
   } message_t;
 
@@ -276,7 +276,7 @@ module tb_bfa_peer_link;
     int          port;
     int          slot;
     bit          error;
-    bit          exact;  // due in the given cycle, otherwise any cycle up to it
+    bit          exact;   // due in the given cycle, otherwise any cycle up to it
     int          cycle;
     bit          read;
     bfa_status_t status;
@@ -483,7 +483,9 @@ module tb_bfa_peer_link;
         word.state = StatusError;
         word.error = SyncErrNotHolder;
       end else begin
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: word.state = StatusGranted;
           1: word.state = StatusTimeout;
           2: word.state = StatusReleased;
@@ -506,10 +508,10 @@ module tb_bfa_peer_link;
 
     // Home clean-up
     cleanup_start[side] = cleanup_active[side] && cleanup_g[side] == cycle;
-    cleanup_done[side] = cleanup_active[side] && cleanup_e[side] == cycle;
+    cleanup_done[side]  = cleanup_active[side] && cleanup_e[side] == cycle;
 
     // Home wake vector onto the link
-    status_word[side] = words[side][word_thread_q[side]];
+    status_word[side]   = words[side][word_thread_q[side]];
   endtask
 
   // Peer wakes that the home sends in this cycle
@@ -566,8 +568,10 @@ module tb_bfa_peer_link;
       m_up[side] = 0;
       m_seen[side] = 0;
       fall_now[side] = 0;
-      check(!alive_o[side] && !ready_o[side] && !req_valid_o[side] && !rsp_valid_o[side] &&
-            !req_ready_o[side] && !rsp_ready_o[side], "link outputs low in reset");
+      check(
+          !alive_o[side] && !ready_o[side] && !req_valid_o[side] && !rsp_valid_o[side] &&
+            !req_ready_o[side] && !rsp_ready_o[side],
+          "link outputs low in reset");
       p_alive[side] = 0;
       p_ready[side] = 0;
       p_flag[side] = 0;
@@ -585,8 +589,8 @@ module tb_bfa_peer_link;
     check(alive_o[side] == m_alive[side], $sformatf("side %0d alive %0b", side, alive_o[side]));
     check(ready_o[side] == m_ready[side], $sformatf("side %0d ready %0b", side, ready_o[side]));
     check(link_up[side] == m_up[side], $sformatf("side %0d up %0b", side, link_up[side]));
-    check(peer_down[side] == m_flag[side], $sformatf("side %0d peer-down %0b", side,
-                                                      peer_down[side]));
+    check(peer_down[side] == m_flag[side], $sformatf("side %0d peer-down %0b", side, peer_down[side]
+          ));
     check(req_ready_o[side] == (since_reset[side] > 1), "fwd req ready from the second cycle");
     check(rsp_ready_o[side] == (since_reset[side] > 1), "fwd rsp ready from the second cycle");
     check(peer_alive[side] == p_alive_in[side] && peer_ready[side] == p_ready_in[side],
@@ -597,24 +601,22 @@ module tb_bfa_peer_link;
     p_up_seen[side] = m_up[side];
 
     // FORWARD TABLE
-    check(credit[side] == (in_use[side] < NumEntries),
-          $sformatf("side %0d credit %0b with %0d entries in use", side, credit[side],
-                    in_use[side]));
+    check(credit[side] == (in_use[side] < NumEntries), $sformatf(
+          "side %0d credit %0b with %0d entries in use", side, credit[side], in_use[side]));
     if (!credit[side]) cover_no_credit++;
 
     // PEER-BUSY BITS
     for (int thread = 0; thread < NumThreads; thread++) begin
-      check(peer_busy[side][thread] == busy[side][thread],
-            $sformatf("side %0d thread %0d peer-busy %0b", side, thread,
-                      peer_busy[side][thread]));
+      check(peer_busy[side][thread] == busy[side][thread], $sformatf(
+            "side %0d thread %0d peer-busy %0b", side, thread, peer_busy[side][thread]));
       expected_wake[side][thread] = wake_i[side][thread] && m_up[side];
     end
 
     // Wakes from the peer
     for (int thread = 0; thread < NumThreads; thread++) begin
       if (wake_i[side][thread] && m_up[side]) begin
-        check(busy[side][thread] && clear_at[side][thread] < 0,
-              $sformatf("side %0d thread %0d peer wake while not peer-busy", side, thread));
+        check(busy[side][thread] && clear_at[side][thread] < 0, $sformatf(
+              "side %0d thread %0d peer wake while not peer-busy", side, thread));
         if (busy[side][thread]) begin
           if (answered[side][thread] >= 0 && answered[side][thread] < cycle) begin
             clear_at[side][thread] = cycle + 1;
@@ -630,12 +632,12 @@ module tb_bfa_peer_link;
     if (rsp_valid_i[side] && rsp_ready_o[side] && m_up[side]) begin
       int id;
       id = rsp_pipe[peer][latency-1].id;
-      check(messages.exists(id) && messages[id].open && messages[id].side == side &&
-            messages[id].sent && messages[id].tag == rsp_i[side].tag,
-            $sformatf("side %0d answer to tag %0d is for no open message", side,
-                      rsp_i[side].tag));
+      check(messages.exists(id
+            ) && messages[id].open && messages[id].side == side && messages[id].sent &&
+                messages[id].tag == rsp_i[side].tag,
+            $sformatf("side %0d answer to tag %0d is for no open message", side, rsp_i[side].tag));
       if (messages.exists(id) && messages[id].open) begin
-        answer_t answer;
+        answer_t  answer;
         message_t message;
         message = messages[id];
         answer.id = id;
@@ -645,7 +647,7 @@ module tb_bfa_peer_link;
         answer.cycle = cycle + 1;
         answer.read = message.read;
         if (message.read) begin
-          answer.error = 1'b0;
+          answer.error  = 1'b0;
           answer.status = rsp_i[side].status;
           check(rsp_i[side].status == words[peer][message.thread] && !rsp_i[side].error,
                 "peer status word");
@@ -690,8 +692,8 @@ module tb_bfa_peer_link;
           if (messages[id].read) expected_reads[side].push_back(answer);
           else expected_dones[side].push_back(answer);
           // A command that a live home has run must never be answered SLVERR
-          check(!messages[id].accepted || messages[id].home_life != home_life[peer],
-                $sformatf("side %0d clean-up answers a command that the live home ran", side));
+          check(!messages[id].accepted || messages[id].home_life != home_life[peer], $sformatf(
+                "side %0d clean-up answers a command that the live home ran", side));
           messages[id].open = 1'b0;
           frees_at[side].push_back(cycle + 1);
           answered_now++;
@@ -710,9 +712,8 @@ module tb_bfa_peer_link;
     end
 
     for (int thread = 0; thread < NumThreads; thread++) begin
-      check(remote_wake[side][thread] == expected_wake[side][thread],
-            $sformatf("side %0d thread %0d wake %0b", side, thread,
-                      remote_wake[side][thread]));
+      check(remote_wake[side][thread] == expected_wake[side][thread], $sformatf(
+            "side %0d thread %0d wake %0b", side, thread, remote_wake[side][thread]));
     end
 
     // LANE AND S1
@@ -764,9 +765,8 @@ module tb_bfa_peer_link;
           check(!read_ready[side][port], "read taken while none waits");
         end else if (m_up[side]) begin
           position = rank[port] + (lane_take[side] ? 1 : 0);
-          check(read_ready[side][port] == (position < NumEntries - in_use[side]),
-                $sformatf("side %0d port %0d read take %0b", side, port,
-                          read_ready[side][port]));
+          check(read_ready[side][port] == (position < NumEntries - in_use[side]), $sformatf(
+                "side %0d port %0d read take %0b", side, port, read_ready[side][port]));
         end else begin
           check(!read_ready[side][port] || rank[port] == 0, "down read taken out of order");
         end
@@ -807,15 +807,22 @@ module tb_bfa_peer_link;
           match = item;
         end
       end
-      check(match >= 0, $sformatf("side %0d unexpected done port %0d slot %0d error %0b", side,
-                                  done_o[side].tag.port, done_o[side].tag.slot,
-                                  done_o[side].error));
+      check(match >= 0, $sformatf(
+            "side %0d unexpected done port %0d slot %0d error %0b",
+            side,
+            done_o[side].tag.port,
+            done_o[side].tag.slot,
+            done_o[side].error
+            ));
       if (match >= 0) expected_dones[side].delete(match);
     end
     for (int item = 0; item < expected_dones[side].size(); item++) begin
-      check(expected_dones[side][item].cycle > cycle,
-            $sformatf("side %0d done of port %0d slot %0d missing", side,
-                      expected_dones[side][item].port, expected_dones[side][item].slot));
+      check(expected_dones[side][item].cycle > cycle, $sformatf(
+            "side %0d done of port %0d slot %0d missing",
+            side,
+            expected_dones[side][item].port,
+            expected_dones[side][item].slot
+            ));
     end
     for (int item = expected_dones[side].size() - 1; item >= 0; item--) begin
       if (expected_dones[side][item].cycle <= cycle) expected_dones[side].delete(item);
@@ -834,19 +841,23 @@ module tb_bfa_peer_link;
           match = item;
         end
       end
-      check(match >= 0, $sformatf("side %0d unexpected read answer %p", side,
-                                  read_done[side]));
+      check(match >= 0, $sformatf("side %0d unexpected read answer %p", side, read_done[side]));
       if (match < 0) begin
         for (int item = 0; item < expected_reads[side].size(); item++) begin
-          $display("  expected %p", expected_reads[side][item]);
+          $display("  expected port %0d slot %0d error %0b by cycle %0d",
+                   expected_reads[side][item].port, expected_reads[side][item].slot,
+                   expected_reads[side][item].error, expected_reads[side][item].cycle);
         end
       end
       if (match >= 0) expected_reads[side].delete(match);
     end
     for (int item = 0; item < expected_reads[side].size(); item++) begin
-      check(expected_reads[side][item].cycle > cycle,
-            $sformatf("side %0d read answer of port %0d slot %0d missing", side,
-                      expected_reads[side][item].port, expected_reads[side][item].slot));
+      check(expected_reads[side][item].cycle > cycle, $sformatf(
+            "side %0d read answer of port %0d slot %0d missing",
+            side,
+            expected_reads[side][item].port,
+            expected_reads[side][item].slot
+            ));
     end
     for (int item = expected_reads[side].size() - 1; item >= 0; item--) begin
       if (expected_reads[side][item].cycle <= cycle) expected_reads[side].delete(item);
@@ -874,17 +885,18 @@ module tb_bfa_peer_link;
           end
         end
         if (id != 0) begin
-          check(req_o[side].kind == messages[id].kind && req_o[side].index == messages[id].index &&
+          check(
+              req_o[side].kind == messages[id].kind && req_o[side].index == messages[id].index &&
                 req_o[side].thread == messages[id].thread &&
                 req_o[side].deadline == messages[id].deadline &&
                 req_o[side].level == messages[id].level,
-                $sformatf("side %0d fwd req is not the oldest command passed by S1", side));
+              $sformatf("side %0d fwd req is not the oldest command passed by S1", side));
         end
       end
       check(id != 0, $sformatf("side %0d fwd req for no open message", side));
       if (id != 0) begin
         messages[id].sent = 1'b1;
-        messages[id].tag = req_o[side].tag;
+        messages[id].tag  = req_o[side].tag;
       end
       sent_id[side] = id;
     end else begin
@@ -918,20 +930,26 @@ module tb_bfa_peer_link;
     end
 
     // HOME INTAKE
-    check(intake_valid[side] == (intake_model[side].size() != 0 && !m_flag[side]),
-          $sformatf("side %0d intake valid %0b", side, intake_valid[side]));
+    check(intake_valid[side] == (intake_model[side].size() != 0 && !m_flag[side]), $sformatf(
+          "side %0d intake valid %0b", side, intake_valid[side]));
     if (intake_valid[side] && intake_model[side].size() != 0) begin
       intake_t head;
       head = intake_model[side][0];
-      check(intake_cmd[side].peer && !intake_cmd[side].forward &&
+      check(
+          intake_cmd[side].peer && !intake_cmd[side].forward &&
             intake_cmd[side].kind == head.req.kind && intake_cmd[side].index == head.req.index &&
             intake_cmd[side].thread == head.req.thread &&
             intake_cmd[side].deadline == head.req.deadline &&
             intake_cmd[side].level == head.req.level &&
             intake_cmd[side].tag.slot == head.req.tag &&
             intake_cmd[side].stamp == StampWidth'(head.stamp),
-            $sformatf("side %0d intake command %p, expected %p stamp %0d", side,
-                      intake_cmd[side], head.req, head.stamp));
+          $sformatf(
+          "side %0d intake command %p, expected %p stamp %0d",
+          side,
+          intake_cmd[side],
+          head.req,
+          head.stamp
+          ));
     end
     if (m_flag[side] && !p_flag[side]) begin
       home_falls[side]++;
@@ -952,12 +970,12 @@ module tb_bfa_peer_link;
       id = intake_model[side][0].id;
       void'(intake_model[side].pop_front());
       // A command of a requester that was reset may still run until the home sees the fall
-      check(messages.exists(id) && (messages[id].open ||
-                                    (messages[id].lost &&
-                                     messages[id].home_falls == home_falls[side])),
+      check(messages.exists(id
+            ) && (messages[id].open ||
+                  (messages[id].lost && messages[id].home_falls == home_falls[side])),
             $sformatf("side %0d home runs a command its requester no longer has open", side));
       if (messages.exists(id)) begin
-        messages[id].accepted = 1'b1;
+        messages[id].accepted  = 1'b1;
         messages[id].home_life = home_life[side];
       end
       home_s1_id[side] = id;
@@ -995,18 +1013,19 @@ module tb_bfa_peer_link;
       int match;
       match = -1;
       for (int item = 0; item < home_answers[side].size(); item++) begin
-        if (match < 0 && messages.exists(home_answers[side][item].id) &&
-            messages[home_answers[side][item].id].tag == rsp_o[side].tag) begin
+        if (match < 0 && messages.exists(
+                home_answers[side][item].id
+            ) && messages[home_answers[side][item].id].tag == rsp_o[side].tag) begin
           match = item;
         end
       end
-      check(match >= 0, $sformatf("side %0d fwd rsp with tag %0d answers nothing", side,
-                                  rsp_o[side].tag));
+      check(match >= 0, $sformatf(
+            "side %0d fwd rsp with tag %0d answers nothing", side, rsp_o[side].tag));
       if (match >= 0) begin
         home_answer_t answer;
         answer = home_answers[side][match];
-        check(rsp_o[side].error == answer.error && rsp_o[side].status == answer.status,
-              $sformatf("side %0d fwd rsp content", side));
+        check(rsp_o[side].error == answer.error && rsp_o[side].status == answer.status, $sformatf(
+              "side %0d fwd rsp content", side));
         if (!answer.read) begin
           for (int item = 0; item < match; item++) begin
             check(home_answers[side][item].read, "command answers leave in S1 order");
@@ -1023,21 +1042,26 @@ module tb_bfa_peer_link;
 
     // PEER CAPTURE
     if (error_valid[side]) begin
-      check(capture_due[side] >= cycle && error_event[side].err_class == ErrClassPeer &&
+      check(
+          capture_due[side] >= cycle && error_event[side].err_class == ErrClassPeer &&
             error_event[side].code == 4'(SyncErrPeerReset) && error_event[side].source == '0 &&
             error_event[side].addr == AddrWidth'(capture_count[side]),
-            $sformatf("side %0d PEER capture addr %0d, expected %0d", side,
-                      error_event[side].addr, capture_count[side]));
+          $sformatf(
+          "side %0d PEER capture addr %0d, expected %0d",
+          side,
+          error_event[side].addr,
+          capture_count[side]
+          ));
       capture_due[side] = -1;
     end
-    check(capture_due[side] < 0 || capture_due[side] >= cycle,
-          $sformatf("side %0d PEER capture missing", side));
+    check(capture_due[side] < 0 || capture_due[side] >= cycle, $sformatf(
+          "side %0d PEER capture missing", side));
 
     if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + 200) begin
-      $display("%0d side %0d rst %0b alive %0b ready %0b in %0b%0b flag %0b up %0b seen %0b e %0d act %0b",
-               cycle, side, rst_n[side], alive_o[side], ready_o[side], alive_i[side],
-               ready_i[side], m_flag[side], m_up[side], m_seen[side], cleanup_e[side],
-               cleanup_active[side]);
+      $display(
+          "%0d side %0d rst %0b alive %0b ready %0b in %0b%0b flag %0b up %0b seen %0b e %0d act %0b",
+          cycle, side, rst_n[side], alive_o[side], ready_o[side], alive_i[side], ready_i[side],
+          m_flag[side], m_up[side], m_seen[side], cleanup_e[side], cleanup_active[side]);
     end
 
     // KEEP FOR THE NEXT CYCLE
@@ -1139,10 +1163,10 @@ module tb_bfa_peer_link;
       read_valid[side][port] = rst_n[side] && read_id[side][port] != 0;
       if (read_id[side][port] != 0) begin
         read_thread[side][port] = messages[read_id[side][port]].thread;
-        read_slot[side][port] = messages[read_id[side][port]].slot;
+        read_slot[side][port]   = messages[read_id[side][port]].slot;
       end else begin
         read_thread[side][port] = '0;
-        read_slot[side][port] = '0;
+        read_slot[side][port]   = '0;
       end
     end
   endtask
@@ -1154,9 +1178,9 @@ module tb_bfa_peer_link;
       // A late adapter learns of the receiver's reset only from the levels it carries
       drop_all = late_adapter ? !alive_o[side] || !alive_i[side] : !alive_o[0] || !alive_o[1];
       for (int stage = MaxLatency - 1; stage > 0; stage--) begin
-        req_pipe[side][stage] = req_pipe[side][stage-1];
-        rsp_pipe[side][stage] = rsp_pipe[side][stage-1];
-        wake_pipe[side][stage] = wake_pipe[side][stage-1];
+        req_pipe[side][stage]   = req_pipe[side][stage-1];
+        rsp_pipe[side][stage]   = rsp_pipe[side][stage-1];
+        wake_pipe[side][stage]  = wake_pipe[side][stage-1];
         alive_pipe[side][stage] = alive_pipe[side][stage-1];
         ready_pipe[side][stage] = ready_pipe[side][stage-1];
       end
@@ -1182,33 +1206,36 @@ module tb_bfa_peer_link;
   // CYCLE LOOP
   int reset_until[2];
 
-  always @(negedge clk) begin
-    for (int side = 0; side < 2; side++) begin
-      if (reset_until[side] > cycle) begin
-        if (rst_n[side]) reset_side(side);
-      end else begin
-        rst_n[side] = 1'b1;
+  initial begin
+    forever begin
+      @(negedge clk);
+      for (int side = 0; side < 2; side++) begin
+        if (reset_until[side] > cycle) begin
+          if (rst_n[side]) reset_side(side);
+        end else begin
+          rst_n[side] = 1'b1;
+        end
       end
+      for (int side = 0; side < 2; side++) begin
+        stamp[side] = rst_n[side] ? stamp[side] + 1'b1 : '0;
+        levels(side);
+      end
+      for (int side = 0; side < 2; side++) begin
+        make_traffic(side);
+        drive_reads(side);
+        drive_home_wakes(side);
+        drive(side);
+      end
+      #1;
+      for (int side = 0; side < 2; side++) begin
+        step(side);
+      end
+      advance_adapter();
+      for (int side = 0; side < 2; side++) begin
+        settle(side);
+      end
+      cycle++;
     end
-    for (int side = 0; side < 2; side++) begin
-      stamp[side] = rst_n[side] ? stamp[side] + 1'b1 : '0;
-      levels(side);
-    end
-    for (int side = 0; side < 2; side++) begin
-      make_traffic(side);
-      drive_reads(side);
-      drive_home_wakes(side);
-      drive(side);
-    end
-    #1;
-    for (int side = 0; side < 2; side++) begin
-      step(side);
-    end
-    advance_adapter();
-    for (int side = 0; side < 2; side++) begin
-      settle(side);
-    end
-    cycle++;
   end
 
   // SCENARIOS
@@ -1249,11 +1276,13 @@ module tb_bfa_peer_link;
     rsp_stall[1] = 1'b0;
     set_traffic(0, 0, 100, 100, 100);
     waited = 0;
-    while (waited < limit && (open_count(0) != 0 || open_count(1) != 0 ||
-                              command_queue[0].size() != 0 || command_queue[1].size() != 0 ||
-                              s1_queue[0].size() != 0 || s1_queue[1].size() != 0 ||
-                              expected_dones[0].size() != 0 || expected_dones[1].size() != 0 ||
-                              expected_reads[0].size() != 0 || expected_reads[1].size() != 0)) begin
+    while (waited < limit && (open_count(
+        0
+    ) != 0 || open_count(
+        1
+    ) != 0 || command_queue[0].size() != 0 || command_queue[1].size() != 0 || s1_queue[0].size() !=
+        0 || s1_queue[1].size() != 0 || expected_dones[0].size() != 0 || expected_dones[1].size() !=
+        0 || expected_reads[0].size() != 0 || expected_reads[1].size() != 0)) begin
       @(posedge clk);
       waited++;
     end
@@ -1277,9 +1306,9 @@ module tb_bfa_peer_link;
     end
     for (int side = 0; side < 2; side++) begin
       for (int stage = 0; stage < MaxLatency; stage++) begin
-        req_pipe[side][stage] = '{default: 0};
-        rsp_pipe[side][stage] = '{default: 0};
-        wake_pipe[side][stage] = '0;
+        req_pipe[side][stage]   = '{default: 0};
+        rsp_pipe[side][stage]   = '{default: 0};
+        wake_pipe[side][stage]  = '0;
         alive_pipe[side][stage] = 1'b0;
         ready_pipe[side][stage] = 1'b0;
       end
