@@ -40,4 +40,7 @@ rtl/bfa_lock_engine.sv
 rtl/bfa_barrier.sv
 rtl/bfa_thread_status.sv
 rtl/bfa_regs.sv
+rtl/bfa_peer_link_requester.sv
+rtl/bfa_peer_link_home.sv
+rtl/bfa_peer_link.sv
 rtl/bfa_top.sv

@@ -147,21 +147,83 @@ module bfa_top
   logic          lane_ready;
   bfa_sync_cmd_t lane_cmd;
 
-  bfa_arrival_arbiter #(
-      .NumInputs (NumPorts),
-      .payload_t (bfa_sync_cmd_t),
-      .StampWidth(StampWidth)
-  ) u_sync_lane (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .in_valid_i   (sync_valid),
-      .in_ready_o   (sync_ready),
-      .in_payload_i (sync_cmd),
-      .in_stamp_i   (sync_stamp),
-      .out_valid_o  (lane_valid),
-      .out_ready_i  (lane_ready),
-      .out_payload_o(lane_cmd)
-  );
+  // Link side of the lane on a dual die
+  logic          peer_down;
+  logic          fwd_credit;
+  logic          fwd_take;
+  logic          intake_valid;
+  logic          intake_ready;
+  bfa_sync_cmd_t intake_cmd;
+
+  if (Cfg.peer_threads == 0) begin : g_single_lane
+    bfa_arrival_arbiter #(
+        .NumInputs (NumPorts),
+        .payload_t (bfa_sync_cmd_t),
+        .StampWidth(StampWidth)
+    ) u_sync_lane (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .in_valid_i   (sync_valid),
+        .in_ready_o   (sync_ready),
+        .in_payload_i (sync_cmd),
+        .in_stamp_i   (sync_stamp),
+        .out_valid_o  (lane_valid),
+        .out_ready_i  (lane_ready),
+        .out_payload_o(lane_cmd)
+    );
+
+    logic unused_lane_link;
+    assign unused_lane_link = ^{fwd_credit, intake_valid, intake_cmd};
+    assign fwd_take = 1'b0;
+    assign intake_ready = 1'b0;
+  end else begin : g_dual_lane
+    localparam int unsigned NumLaneInputs = NumPorts + 1;
+
+    logic          [NumLaneInputs-1:0]                 lane_in_valid;
+    logic          [NumLaneInputs-1:0]                 lane_in_ready;
+    bfa_sync_cmd_t [NumLaneInputs-1:0]                 lane_in_cmd;
+    logic          [NumLaneInputs-1:0][StampWidth-1:0] lane_in_stamp;
+    logic          [     NumPorts-1:0]                 port_forward;
+    logic                                              lane_out_valid;
+    logic                                              lane_drop;
+
+    // A port whose head is a bit-15 command is no candidate while no forward-table entry is
+    // free, so the other sources pass it and the home's intake always drains.
+    for (genvar port = 0; port < NumPorts; port++) begin : g_lane_port
+      assign port_forward[port]  = sync_cmd[port].forward;
+      assign lane_in_valid[port] = sync_valid[port] && (!port_forward[port] || fwd_credit);
+      assign lane_in_cmd[port]   = sync_cmd[port];
+      assign lane_in_stamp[port] = sync_stamp[port];
+    end
+
+    assign lane_in_valid[NumPorts] = intake_valid;
+    assign lane_in_cmd[NumPorts] = intake_cmd;
+    assign lane_in_stamp[NumPorts] = intake_cmd.stamp;
+    assign sync_ready = lane_in_ready[NumPorts-1:0];
+    assign intake_ready = lane_in_ready[NumPorts];
+    assign fwd_take = |(lane_in_ready[NumPorts-1:0] & port_forward);
+
+    bfa_arrival_arbiter #(
+        .NumInputs (NumLaneInputs),
+        .payload_t (bfa_sync_cmd_t),
+        .StampWidth(StampWidth)
+    ) u_sync_lane (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .in_valid_i   (lane_in_valid),
+        .in_ready_o   (lane_in_ready),
+        .in_payload_i (lane_in_cmd),
+        .in_stamp_i   (lane_in_stamp),
+        .out_valid_o  (lane_out_valid),
+        .out_ready_i  (lane_ready || lane_drop),
+        .out_payload_o(lane_cmd)
+    );
+
+    // A forwarded command presented at S0 while the peer-down flag is set is removed there
+    // without acceptance, and the lane moves on as after an acceptance.
+    assign lane_drop  = lane_out_valid && lane_cmd.peer && peer_down;
+    assign lane_valid = lane_out_valid && !lane_drop;
+  end
 
   logic lane_to_barrier;
   logic lock_cmd_ready;
@@ -380,7 +442,6 @@ module bfa_top
 
   // THREAD STATUS
   logic        [          NumThreads-1:0]                    remote_wake;
-  logic                                                      peer_down;
   logic                                                      peer_reset;
   logic        [NumPeerStatusReaders-1:0][ThreadIdWidth-1:0] peer_status_read_thread;
   bfa_status_t [NumPeerStatusReaders-1:0]                    peer_status_read_word;
@@ -470,7 +531,7 @@ module bfa_top
     logic unused_link;
     assign unused_link = ^{fwd_req_ready_i, fwd_req_valid_i, fwd_req_i, fwd_rsp_ready_i,
                            fwd_rsp_valid_i, fwd_rsp_i, fwd_wake_i, link_alive_i, link_ready_i,
-                           peer_status_read_word[1]};
+                           peer_status_read_word[1], intake_ready, fwd_take};
 
     assign fwd_req_valid_o = 1'b0;
     assign fwd_req_o = '0;
@@ -491,6 +552,107 @@ module bfa_top
     assign link_cleanup = 1'b0;
     assign link_error_valid = 1'b0;
     assign link_error = '0;
+    assign fwd_credit = 1'b0;
+    assign intake_valid = 1'b0;
+    assign intake_cmd = '0;
+  end else begin : g_dual_die
+    // Bit-15 handshakes of the lock engine and the home clean-up
+    logic                                                   fwd_send_valid;
+    bfa_sync_cmd_t                                          fwd_send;
+    logic                                                   fwd_drop;
+    logic                                                   cleanup_start;
+    logic                                                   cleanup_done;
+    logic               [NumThreads-1:0]                    peer_busy;
+    logic                                                   home_done;
+
+    // Peer status reads of the ports
+    logic               [  NumPorts-1:0]                    fwd_read_valid;
+    logic               [  NumPorts-1:0]                    fwd_read_ready;
+    logic               [  NumPorts-1:0][ThreadIdWidth-1:0] fwd_read_thread;
+    logic               [  NumPorts-1:0][RespSlotWidth-1:0] fwd_read_slot;
+    logic                                                   fwd_read_done_valid;
+    bfa_fwd_read_done_t                                     fwd_read_done;
+    logic                                                   fwd_done_valid;
+    bfa_sync_done_t                                         fwd_done;
+
+    // The lock engine and the ports of this revision have no link handshakes, so the link
+    // sees no bit-15 command, clean-up or peer status read, and its answers go nowhere.
+    assign fwd_send_valid = 1'b0;
+    assign fwd_send = '0;
+    assign fwd_drop = 1'b0;
+    assign cleanup_start = 1'b0;
+    assign cleanup_done = 1'b0;
+    assign fwd_read_valid = '0;
+    assign fwd_read_thread = '0;
+    assign fwd_read_slot = '0;
+
+    logic unused_link_answers;
+    assign unused_link_answers = ^{peer_busy, home_done, fwd_read_ready, fwd_read_done_valid,
+                                   fwd_read_done, fwd_done_valid, fwd_done};
+
+    bfa_peer_link #(
+        .Cfg      (Cfg),
+        .fwd_req_t(fwd_req_t),
+        .fwd_rsp_t(fwd_rsp_t)
+    ) u_peer_link (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .arrival_stamp_i     (arrival_stamp_q),
+        .fwd_req_valid_o     (fwd_req_valid_o),
+        .fwd_req_ready_i     (fwd_req_ready_i),
+        .fwd_req_o           (fwd_req_o),
+        .fwd_req_valid_i     (fwd_req_valid_i),
+        .fwd_req_ready_o     (fwd_req_ready_o),
+        .fwd_req_i           (fwd_req_i),
+        .fwd_rsp_valid_o     (fwd_rsp_valid_o),
+        .fwd_rsp_ready_i     (fwd_rsp_ready_i),
+        .fwd_rsp_o           (fwd_rsp_o),
+        .fwd_rsp_valid_i     (fwd_rsp_valid_i),
+        .fwd_rsp_ready_o     (fwd_rsp_ready_o),
+        .fwd_rsp_i           (fwd_rsp_i),
+        .fwd_wake_i          (fwd_wake_i),
+        .link_alive_o        (link_alive_o),
+        .link_alive_i        (link_alive_i),
+        .link_ready_o        (link_ready_o),
+        .link_ready_i        (link_ready_i),
+        .credit_o            (fwd_credit),
+        .lane_take_i         (fwd_take),
+        .intake_valid_o      (intake_valid),
+        .intake_ready_i      (intake_ready),
+        .intake_cmd_o        (intake_cmd),
+        .send_valid_i        (fwd_send_valid),
+        .send_i              (fwd_send),
+        .drop_i              (fwd_drop),
+        .cleanup_start_i     (cleanup_start),
+        .cleanup_done_i      (cleanup_done),
+        .done_valid_i        (sync_done_valid[0]),
+        .done_i              (sync_done[0]),
+        .status_write_valid_i(lock_status_valid),
+        .status_write_node_i (NodeIdWidth'(lock_status_thread)),
+        .status_write_i      (lock_status),
+        .peer_busy_o         (peer_busy),
+        .link_up_o           (link_up),
+        .peer_down_o         (peer_down),
+        .home_done_o         (home_done),
+        .read_valid_i        (fwd_read_valid),
+        .read_ready_o        (fwd_read_ready),
+        .read_thread_i       (fwd_read_thread),
+        .read_slot_i         (fwd_read_slot),
+        .read_done_valid_o   (fwd_read_done_valid),
+        .read_done_o         (fwd_read_done),
+        .done_valid_o        (fwd_done_valid),
+        .done_o              (fwd_done),
+        .remote_wake_o       (remote_wake),
+        .status_read_thread_o(peer_status_read_thread[1]),
+        .status_read_word_i  (peer_status_read_word[1]),
+        .peer_alive_o        (peer_alive),
+        .peer_ready_o        (peer_ready),
+        .cleanup_o           (link_cleanup),
+        .error_valid_o       (link_error_valid),
+        .error_o             (link_error)
+    );
+
+    assign peer_reset = cleanup_start;
   end
 
   // ASSERTIONS
