@@ -175,7 +175,6 @@ module bfa_peer_link
   ) u_requester (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .arrival_stamp_i  (arrival_stamp_i),
       .link_up_i        (up_q),
       .link_up_next_i   (up_d),
       .cleanup_i        (cleanup_q),

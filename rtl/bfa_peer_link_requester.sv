@@ -9,9 +9,8 @@ module bfa_peer_link_requester
     localparam int unsigned NumEntries = Cfg.fwd_depth,
     localparam int unsigned CountWidth = $clog2(NumEntries + 1)
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic [StampWidth-1:0] arrival_stamp_i,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Link levels
     input logic link_up_i,
@@ -80,13 +79,6 @@ module bfa_peer_link_requester
     logic [1:0]               level;
   } entry_t;
 
-  function automatic logic stamp_before(input logic [StampWidth-1:0] first,
-                                        input logic [StampWidth-1:0] second);
-    logic [StampWidth-1:0] difference;
-    difference = second - first;
-    return difference != '0 && !difference[StampWidth-1];
-  endfunction
-
   function automatic entry_id_t next_entry(input entry_id_t entry);
     return entry == entry_id_t'(NumEntries - 1) ? '0 : entry + 1'b1;
   endfunction
@@ -140,22 +132,24 @@ module bfa_peer_link_requester
   assign credit_o = |free;
 
   // READ ORDER
-  // A read's age is the cycle it first showed at the link, ties in port order.
-  logic [NumPorts-1:0]                 read_seen_q;
-  logic [NumPorts-1:0][StampWidth-1:0] read_stamp_q;
-  logic [NumPorts-1:0][StampWidth-1:0] read_stamp;
-  logic [NumPorts-1:0][ RankWidth-1:0] read_rank;
+  // A read that shows at the link is younger than every read already waiting, and reads
+  // that show in one cycle go in port order. older_q[other][port] is set while the read of
+  // port other is older than the read of port.
+  logic [NumPorts-1:0]                read_seen_q;
+  logic [NumPorts-1:0][ NumPorts-1:0] older_q;
+  logic [NumPorts-1:0][ NumPorts-1:0] older;
+  logic [NumPorts-1:0][RankWidth-1:0] read_rank;
 
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      read_stamp[port] = read_seen_q[port] ? read_stamp_q[port] : arrival_stamp_i;
-    end
-    for (int port = 0; port < NumPorts; port++) begin
       read_rank[port] = '0;
       for (int other = 0; other < NumPorts; other++) begin
-        if (other != port && read_valid_i[other] && (stamp_before(
-                read_stamp[other], read_stamp[port]
-            ) || (read_stamp[other] == read_stamp[port] && other < port))) begin
+        if (read_seen_q[port]) begin
+          older[other][port] = read_seen_q[other] && older_q[other][port];
+        end else begin
+          older[other][port] = read_seen_q[other] || other < port;
+        end
+        if (other != port && read_valid_i[other] && older[other][port]) begin
           read_rank[port] = read_rank[port] + 1'b1;
         end
       end
@@ -165,13 +159,15 @@ module bfa_peer_link_requester
   // ENTRY CHOICE
   // The lane is served first and the waiting reads then take the next free entries in age
   // order, so each requester takes the free entry whose count of free entries before it
-  // equals its position.
-  logic      [NumPorts-1:0]                 read_take;
-  logic      [NumPorts-1:0][EntryWidth-1:0] read_take_entry;
-  entry_id_t                                lane_entry;
-  logic      [NumPorts-1:0]                 read_down;
-  logic                                     read_bus_busy;
-  logic      [NumPorts-1:0][   RankWidth:0] read_position;
+  // equals its position. Both cases of the lane's take are prepared, because the take comes
+  // late in the cycle from the lane's age pick.
+  logic      [NumPorts-1:0]                                 read_take;
+  logic      [NumPorts-1:0][EntryWidth-1:0]                 read_take_entry;
+  logic      [         1:0][  NumPorts-1:0]                 read_take_case;
+  logic      [         1:0][  NumPorts-1:0][EntryWidth-1:0] read_entry_case;
+  entry_id_t                                                lane_entry;
+  logic      [NumPorts-1:0]                                 read_down;
+  logic                                                     read_bus_busy;
 
   always_comb begin
     lane_entry = '0;
@@ -181,17 +177,21 @@ module bfa_peer_link_requester
       end
     end
 
-    for (int port = 0; port < NumPorts; port++) begin
-      read_position[port] = (RankWidth + 1)'(read_rank[port]) + (RankWidth + 1)'(lane_take_i);
-      read_take[port] = link_up_i && read_valid_i[port] &&
-                        32'(read_position[port]) < 32'(free_count);
-      read_take_entry[port] = '0;
-      for (int entry = 0; entry < NumEntries; entry++) begin
-        if (free[entry] && 32'(free_before[entry]) == 32'(read_position[port])) begin
-          read_take_entry[port] = entry_id_t'(entry);
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        read_take_case[lane][port] = link_up_i && read_valid_i[port] &&
+                                     32'(read_rank[port]) + lane < 32'(free_count);
+        read_entry_case[lane][port] = '0;
+        for (int entry = 0; entry < NumEntries; entry++) begin
+          if (free[entry] && 32'(free_before[entry]) == 32'(read_rank[port]) + lane) begin
+            read_entry_case[lane][port] = entry_id_t'(entry);
+          end
         end
       end
     end
+
+    read_take = read_take_case[lane_take_i];
+    read_take_entry = read_entry_case[lane_take_i];
   end
 
   // A read that finds the link down takes no entry and reads RESET, one per cycle
@@ -205,15 +205,11 @@ module bfa_peer_link_requester
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_seen_q  <= '0;
-      read_stamp_q <= '0;
+      read_seen_q <= '0;
+      older_q     <= '0;
     end else begin
-      for (int port = 0; port < NumPorts; port++) begin
-        read_seen_q[port] <= read_valid_i[port] && !read_ready_o[port];
-        if (!read_seen_q[port]) begin
-          read_stamp_q[port] <= arrival_stamp_i;
-        end
-      end
+      read_seen_q <= read_valid_i & ~read_ready_o;
+      older_q     <= older;
     end
   end
 
