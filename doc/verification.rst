@@ -667,6 +667,53 @@ We checked that the test fails on planted faults, each in a copy of the reposito
 
 No fault was planted in the RTL, because the test was written without reading it.
 
+Link unit bench
+===============
+
+The link unit has a bench of its own (``dv/unit/peer_link``), because the top-level dual-die
+tests reach its corner cases only rarely. Two units at ``BfaDualDieCfg`` face each other through
+an adapter model with one fixed latency L on every signal, and the bench plays both lock
+engines, the lanes, the ports and the thread status around them. ``peer_link`` runs with L = 3
+and ``peer_link_l9`` with L = 9, both under the configuration's ``link_latency`` of 16.
+
+The model is written from `Lock forwarding between dies` of the interface specification. It
+predicts in every cycle the two levels, the link-up state and the peer-down flag of each side,
+whether a forward-table entry is free, every peer-busy bit and every bit of the wake vector
+handed to the thread status, including the clean-up pulses in f + 2. It also checks:
+
+- that each answer taken on fwd rsp belongs to a message that its requester still has open, with
+  the tag it was sent with, and that it becomes the port's done or read answer in the next cycle
+- that forwarded commands leave in S1 order with their fields, and that a read takes an entry
+  exactly when the lane and older reads leave one free
+- the home's intake (presence, order, fields and stamp h + 1), the answer FIFO's contents and the
+  S1 order of command answers, and that both are emptied when the flag is set
+- one SLVERR answer for every entry open at a requester's clean-up, the RESET word for reads that
+  find the link down, and one PEER capture per setting of the flag with the count of those
+  answers
+- that no home runs a command that its requester has already answered or lost, except the ones
+  accepted before the home saw the requester's alive fall, and that no clean-up answers a
+  command that the home's current life has run.
+
+Each message carries a bench-side id through the adapter model, which is how the last two checks
+tell a stale message from a current one. The adapter drops what is in flight while either
+side's alive is low, and in two phases it learns of a reset only from the levels it carries, so
+messages then reach a unit whose link is down and are dropped there.
+
+The phases run random traffic both ways with backpressure on both channels, fwd rsp held low at
+one side for 300 cycles with many bit-15 commands (no free entry, early wakes, a full answer
+FIFO), a home reset and a requester reset shorter than L, two resets of one side within 2L,
+a reset longer than 12L, one-cycle resets under the late adapter and sixteen random rounds of
+resets of either side. The run fails unless it has seen no free entry, a peer wake before its
+answer, a WAITING answer before its wake, a clean-up with open entries, a read while the link is
+down, a full answer FIFO, a message dropped while the link is down and at least five link-ups
+after resets at each side.
+
+We checked by hand on copies of the RTL that the bench fails on a requester that forgets a
+wake before its answer, on the alive hold of the earlier specification (two cycles), and on an
+answer FIFO that the flag does not empty. A copy whose link-up rule counts the peer's low ready
+also before its own alive rose passes: with the alive hold, the peer's ready is always seen low
+again after alive rises, so we found no sequence that tells the two rules apart.
+
 Mutants
 =======
 
