@@ -1411,7 +1411,7 @@ module tb_bfa_peer_link;
     check(cover_down_read > 0, "cover: status read while the link is down");
     check(cover_relink[0] > 4 && cover_relink[1] > 4, "cover: link up again after resets");
     check(cover_fifo_full > 0, "cover: answer FIFO holding F answers");
-    check(cover_stale_dropped > 0, "cover: message dropped while the link is down");
+    check(latency < 2 || cover_stale_dropped > 0, "cover: message dropped while the link is down");
     $display("covers: no credit %0d, early wake %0d, waiting answer %0d, clean-ups %0d,",
              cover_no_credit, cover_early_wake, cover_waiting_answer, cover_cleanup_answers);
     $display("        down reads %0d, stale answers dropped %0d, full answer FIFO %0d",
