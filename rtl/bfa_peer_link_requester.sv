@@ -594,13 +594,15 @@ module bfa_peer_link_requester
         end
       end
 
+      // The clean-up wakes are taken before S1's own setting, which keeps the lock engine's
+      // S1 off the wake path. S1 passes nothing while the link is down, as it is in f + 1.
+      cleanup_wake[thread] = cleanup_i && busy_d[thread] && !remembered_d[thread];
+
       if (send_valid_i && send_sets_busy && send_i.thread == ThreadIdWidth'(thread)) begin
         busy_d[thread] = 1'b1;
         answered_d[thread] = 1'b0;
         remembered_d[thread] = 1'b0;
       end
-
-      cleanup_wake[thread] = cleanup_i && busy_d[thread] && !remembered_d[thread];
     end
   end
 
