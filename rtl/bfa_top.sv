@@ -353,6 +353,7 @@ module bfa_top
   logic [LockIdWidth-1:0] count_load_lock;
   logic [SemCountWidth-1:0] count_load_value;
 
+  logic lock_done_valid;
   logic lock_status_valid;
   logic [NodeIdWidth-1:0] lock_status_node;
   bfa_status_t lock_status;
@@ -372,7 +373,7 @@ module bfa_top
       .cmd_valid_i         (lane_valid && !lane_to_barrier),
       .cmd_ready_o         (lock_cmd_ready),
       .cmd_i               (lane_cmd),
-      .done_valid_o        (sync_done_valid[0]),
+      .done_valid_o        (lock_done_valid),
       .done_o              (sync_done[0]),
       .status_write_valid_o(lock_status_valid),
       .status_write_node_o (lock_status_node),
@@ -556,6 +557,7 @@ module bfa_top
     assign fwd_credit = 1'b0;
     assign intake_valid = 1'b0;
     assign intake_cmd = '0;
+    assign sync_done_valid[0] = lock_done_valid;
   end else begin : g_dual_die
     // Bit-15 handshakes of the lock engine and the home clean-up
     logic                                                   fwd_send_valid;
@@ -588,8 +590,11 @@ module bfa_top
     assign fwd_read_slot = '0;
 
     logic unused_link_answers;
-    assign unused_link_answers = ^{peer_busy, home_done, fwd_read_ready, fwd_read_done_valid,
-                                   fwd_read_done, fwd_done_valid, fwd_done};
+    assign unused_link_answers = ^{peer_busy, fwd_read_ready, fwd_read_done_valid, fwd_read_done,
+                                   fwd_done_valid, fwd_done};
+
+    // The lock engine's done of a forwarded command is the home's answer, never a port's B
+    assign sync_done_valid[0] = lock_done_valid && !home_done;
 
     bfa_peer_link #(
         .Cfg      (Cfg),
@@ -626,7 +631,7 @@ module bfa_top
         .drop_i              (fwd_drop),
         .cleanup_start_i     (cleanup_start),
         .cleanup_done_i      (cleanup_done),
-        .done_valid_i        (sync_done_valid[0]),
+        .done_valid_i        (lock_done_valid),
         .done_i              (sync_done[0]),
         .status_write_valid_i(lock_status_valid),
         .status_write_node_i (lock_status_node),
