@@ -176,6 +176,10 @@ module tb_top;
   assign sync_bus.barrier_ready = dut.u_barrier.cmd_ready_o;
   assign sync_bus.barrier_cmd = dut.u_barrier.cmd_i;
 `endif
+  assign sync_bus.revoke_valid = 1'b0;
+  assign sync_bus.revoke_ready = 1'b0;
+  assign sync_bus.revoke_lock  = '0;
+  assign sync_bus.revoke_node  = '0;
 
   bfa_tb_checker protocol_checker (
       .clk_i          (clk),
@@ -240,6 +244,7 @@ module tb_top;
     if (test == null) test = sync_cv_random_tests::create(name);
     if (test == null) test = sync_cv_edge_tests::create(name);
     if (test == null) test = sync_traffic_walk_tests::create(name);
+    if (test == null) test = sync_peer_bit_tests::create(name);
     if (test == null) begin
       $error("no test named %s", name);
       $finish;
