@@ -171,46 +171,49 @@ Mutants
 Lock forwarding between two dies
 --------------------------------
 
-The dual-die tests run two tops at ``BfaDualDieCfg``. Until the link unit is built, every one of
-them stops at the link checks, and the Verilator build stops at the undriven link ports.
+The dual-die tests run two tops at ``BfaDualDieCfg``, each with its link unit. The ports still
+refuse bit-15 commands (SLVERR) and answer bit-15 status reads from the local word, and the lock
+engine has no bit-15 path, no home clean-up and no link handshakes, which ``bfa_top`` holds
+inactive at the link unit. Every dual-die test therefore fails at its first bit-15 command or
+read. In ``dual_smoke`` no link check fails.
 
 - The lock engine has no revoke-slot observation point yet (``u_lock_engine.revoke_valid``,
   ``revoke_ready`` and ``revoke``), so ``tb_dual`` ties the probe's revocation inputs low. A home
   clean-up with a peer hold to revoke then fails the check that its next revocation is accepted
   within ``num_locks`` cycles, until the probe is connected.
-- The package has no ``link_latency`` field yet, so the package model takes 16, the value of the
-  dual-die configuration in the specification, for the hold of alive after a reset.
+- The package model takes 16 for the hold of alive after a reset, which is the ``link_latency``
+  of ``BfaDualDieCfg``, and does not read the field.
 
-- ``dual_smoke`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_smoke_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_handoff_chain`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_handoff_chain_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_peer_modes`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_peer_modes_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_timeout_peer`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_timeout_peer_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_one_wait`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_one_wait_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_arrive_refused`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_answer_state`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_requester_reset`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_short_reset`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_rsp_stall`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_revoke_broadcast`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_random`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_random_l9`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_long_reset`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_table_full_both`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_busy_answer_order`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_cleanup_remembered_wake`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_revoke_lane`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_peer_holds`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_thread_edges`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_cleanup_s1_edges`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_status_read_link_change`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_cleanup_unlinker`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_double_home_reset`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
-- ``dual_double_requester_reset`` (xfail): link unit not built yet, so the link outputs of a dual-die top are undriven and the link checks fail.
+- ``dual_smoke`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_smoke_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_handoff_chain`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_handoff_chain_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_peer_modes`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_peer_modes_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_timeout_peer`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_timeout_peer_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_one_wait`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_one_wait_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_arrive_refused`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_answer_state`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_requester_reset`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_short_reset`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_rsp_stall`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_revoke_broadcast`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_random`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_random_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_long_reset`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_table_full_both`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_busy_answer_order`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_cleanup_remembered_wake`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_revoke_lane`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_peer_holds`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_thread_edges`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_cleanup_s1_edges`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_status_read_link_change`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_cleanup_unlinker`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_double_home_reset`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_double_requester_reset`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
 
 Testbench
 ---------
