@@ -194,10 +194,14 @@ module bfa_peer_link_requester
     read_take_entry = read_entry_case[lane_take_i];
   end
 
-  // A read that finds the link down takes no entry and reads RESET, one per cycle
+  // A read that finds the link down takes no entry and reads RESET, one per cycle. Such reads
+  // have no order among themselves, so the lowest port goes first.
   always_comb begin
+    logic taken;
+    taken = read_bus_busy || link_up_i;
     for (int port = 0; port < NumPorts; port++) begin
-      read_down[port] = !link_up_i && read_valid_i[port] && read_rank[port] == '0 && !read_bus_busy;
+      read_down[port] = !taken && read_valid_i[port];
+      taken = taken || read_valid_i[port];
     end
   end
 

@@ -768,7 +768,8 @@ module tb_bfa_peer_link;
           check(read_ready[side][port] == (position < NumEntries - in_use[side]), $sformatf(
                 "side %0d port %0d read take %0b", side, port, read_ready[side][port]));
         end else begin
-          check(!read_ready[side][port] || rank[port] == 0, "down read taken out of order");
+          check(!read_ready[side][port] || read_ready[side] == (1 << port),
+                "one read taken while the link is down");
         end
         if (read_valid[side][port] && read_ready[side][port]) begin
           int id;
