@@ -32,6 +32,7 @@ module bfa_peer_link_requester
     output logic [Cfg.num_ports-1:0]                    read_ready_o,
     input  logic [Cfg.num_ports-1:0][ThreadIdWidth-1:0] read_thread_i,
     input  logic [Cfg.num_ports-1:0][RespSlotWidth-1:0] read_slot_i,
+    input  logic [Cfg.num_ports-1:0][   StampWidth-1:0] read_stamp_i,
 
     // Answers to the ports
     output logic               read_done_valid_o,
@@ -78,6 +79,14 @@ module bfa_peer_link_requester
     logic [TimeWidth-1:0]     deadline;
     logic [1:0]               level;
   } entry_t;
+
+  // Stamps wrap, so age is judged on the difference, as in the lane's age pick
+  function automatic logic stamp_before(input logic [StampWidth-1:0] first,
+                                        input logic [StampWidth-1:0] second);
+    logic [StampWidth-1:0] difference;
+    difference = second - first;
+    return difference != '0 && !difference[StampWidth-1];
+  endfunction
 
   function automatic entry_id_t next_entry(input entry_id_t entry);
     return entry == entry_id_t'(NumEntries - 1) ? '0 : entry + 1'b1;
@@ -132,24 +141,17 @@ module bfa_peer_link_requester
   assign credit_o = |free;
 
   // READ ORDER
-  // A read that shows at the link is younger than every read already waiting, and reads
-  // that show in one cycle go in port order. older_q[other][port] is set while the read of
-  // port other is older than the read of port.
-  logic [NumPorts-1:0]                read_seen_q;
-  logic [NumPorts-1:0][ NumPorts-1:0] older_q;
-  logic [NumPorts-1:0][ NumPorts-1:0] older;
+  // Each read carries the stamp of the cycle after its AR handshake, and equal stamps go in
+  // port order.
   logic [NumPorts-1:0][RankWidth-1:0] read_rank;
 
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
       read_rank[port] = '0;
       for (int other = 0; other < NumPorts; other++) begin
-        if (read_seen_q[port]) begin
-          older[other][port] = read_seen_q[other] && older_q[other][port];
-        end else begin
-          older[other][port] = read_seen_q[other] || other < port;
-        end
-        if (other != port && read_valid_i[other] && older[other][port]) begin
+        if (other != port && read_valid_i[other] && (stamp_before(
+                read_stamp_i[other], read_stamp_i[port]
+            ) || (read_stamp_i[other] == read_stamp_i[port] && other < port))) begin
           read_rank[port] = read_rank[port] + 1'b1;
         end
       end
@@ -206,16 +208,6 @@ module bfa_peer_link_requester
   end
 
   assign read_ready_o = read_take | read_down;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_seen_q <= '0;
-      older_q     <= '0;
-    end else begin
-      read_seen_q <= read_valid_i & ~read_ready_o;
-      older_q     <= older;
-    end
-  end
 
   // TAKEN ORDER
   // Bit-15 commands reach S1 in the order the lane took them, so S1 sends or drops the

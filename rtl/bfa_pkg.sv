@@ -528,6 +528,9 @@ package bfa_pkg;
     logic         error;
   } bfa_sync_done_t;
 
+  // Done sources of the ports: lock engine, barrier unit and link
+  localparam int unsigned SyncDoneSources = 3;
+
   // Sync aperture: offset[15] peer die, [14] area, [13:12] command, [11:4] index, [3:0] zero.
   // Command data: [63:0] deadline, [65:64] priority, [66] sense.
   localparam int unsigned SyncKindLsb = 12;

@@ -74,6 +74,7 @@ module tb_bfa_peer_link;
   logic               [1:0][     NumPorts-1:0]                    read_ready;
   logic               [1:0][     NumPorts-1:0][ThreadIdWidth-1:0] read_thread;
   logic               [1:0][     NumPorts-1:0][RespSlotWidth-1:0] read_slot;
+  logic               [1:0][     NumPorts-1:0][   StampWidth-1:0] read_stamp;
   logic               [1:0]                                       read_done_valid;
   bfa_fwd_read_done_t [1:0]                                       read_done;
   logic               [1:0]                                       done_valid_o;
@@ -134,6 +135,7 @@ module tb_bfa_peer_link;
         .read_ready_o        (read_ready[side]),
         .read_thread_i       (read_thread[side]),
         .read_slot_i         (read_slot[side]),
+        .read_stamp_i        (read_stamp[side]),
         .read_done_valid_o   (read_done_valid[side]),
         .read_done_o         (read_done[side]),
         .done_valid_o        (done_valid_o[side]),
@@ -239,6 +241,7 @@ module tb_bfa_peer_link;
   // Peer status reads at the ports
   int read_id[2][NumPorts];
   int read_shown[2][NumPorts];
+  logic [StampWidth-1:0] read_stamp_value[2][NumPorts];
 
   // MODEL STATE
   // Levels, and the value of each in the cycle before
@@ -1110,6 +1113,7 @@ module tb_bfa_peer_link;
 
   // TRAFFIC
   task automatic make_traffic(input int side);
+    int delay;
     if (!rst_n[side] || !traffic) return;
     if ($urandom_range(99) < command_percent[side] && command_queue[side].size() < 6) begin
       message_t message;
@@ -1152,7 +1156,10 @@ module tb_bfa_peer_link;
         if (message.thread >= 0) begin
           messages[next_id] = message;
           read_id[side][port] = next_id;
-          read_shown[side][port] = cycle + 1;
+          // A read that waited behind another at its port shows later than its stamp
+          delay = $urandom_range(3);
+          read_shown[side][port] = cycle + 1 - delay;
+          read_stamp_value[side][port] = stamp[side] + 1 - delay;
           next_id++;
         end
       end
@@ -1165,9 +1172,11 @@ module tb_bfa_peer_link;
       if (read_id[side][port] != 0) begin
         read_thread[side][port] = messages[read_id[side][port]].thread;
         read_slot[side][port]   = messages[read_id[side][port]].slot;
+        read_stamp[side][port]  = read_stamp_value[side][port];
       end else begin
         read_thread[side][port] = '0;
         read_slot[side][port]   = '0;
+        read_stamp[side][port]  = '0;
       end
     end
   endtask
