@@ -723,7 +723,9 @@ handed to the thread status, including the clean-up pulses in f + 2. It also che
 - that each answer taken on fwd rsp belongs to a message that its requester still has open, with
   the tag it was sent with, and that it becomes the port's done or read answer in the next cycle
 - that forwarded commands leave in S1 order with their fields, and that a read takes an entry
-  exactly when the lane and older reads leave one free
+  exactly when the lane and older reads leave one free. Reads are ordered by the stamp that the
+  port gives them, and some carry the stamp of an AR up to three cycles before they show, as a
+  read that waited behind another at its port does
 - the home's intake (presence, order, fields and stamp h + 1), the answer FIFO's contents and the
   S1 order of command answers, and that both are emptied when the flag is set
 - one SLVERR answer for every entry open at a requester's clean-up, the RESET word for reads that
