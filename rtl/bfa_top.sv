@@ -381,7 +381,7 @@ module bfa_top
   logic [NumNodes-1:0][LockIdWidth-1:0] wake_lock;
   logic [NumNodes-1:0] wake_shared;
 
-  // Bit-15 commands and the home clean-up, inert until the link joins them
+  // Bit-15 commands and the home clean-up, joined to the link on a dual die
   logic [NumThreads-1:0] fwd_peer_busy;
   logic fwd_link_up;
   logic fwd_peer_down;
@@ -390,13 +390,6 @@ module bfa_top
   logic fwd_drop;
   logic cleanup_start;
   logic cleanup_done;
-
-  assign fwd_peer_busy = '0;
-  assign fwd_link_up   = 1'b0;
-  assign fwd_peer_down = 1'b0;
-
-  logic unused_forwarding;
-  assign unused_forwarding = ^{fwd_send_valid, fwd_send, fwd_drop, cleanup_start, cleanup_done};
 
   bfa_lock_engine #(
       .Cfg(Cfg)
@@ -611,29 +604,20 @@ module bfa_top
     assign fwd_read_done = '0;
     assign sync_done_valid[2] = 1'b0;
     assign sync_done[2] = '0;
+
+    logic unused_forwarding;
+    assign unused_forwarding = ^{fwd_send_valid, fwd_send, fwd_drop, cleanup_start, cleanup_done};
+    assign fwd_peer_busy = '0;
+    assign fwd_link_up = 1'b0;
+    assign fwd_peer_down = 1'b0;
   end else begin : g_dual_die
-    // Bit-15 handshakes of the lock engine and the home clean-up
-    logic                           fwd_send_valid;
-    bfa_sync_cmd_t                  fwd_send;
-    logic                           fwd_drop;
-    logic                           cleanup_start;
-    logic                           cleanup_done;
-    logic          [NumThreads-1:0] peer_busy;
-    logic                           home_done;
+    logic home_done;
 
-    // The lock engine of this revision has no bit-15 path or clean-up handshakes, so the link
-    // sees no bit-15 command and no clean-up, and peer-busy goes nowhere.
-    assign fwd_send_valid = 1'b0;
-    assign fwd_send = '0;
-    assign fwd_drop = 1'b0;
-    assign cleanup_start = 1'b0;
-    assign cleanup_done = 1'b0;
-
-    logic unused_link_answers;
-    assign unused_link_answers = ^peer_busy;
+    assign fwd_link_up = link_up;
+    assign fwd_peer_down = peer_down;
 
     // The lock engine's done of a forwarded command is the home's answer, never a port's B
-    assign sync_done_valid[0]  = lock_done_valid && !home_done;
+    assign sync_done_valid[0] = lock_done_valid && !home_done;
 
     bfa_peer_link #(
         .Cfg      (Cfg),
@@ -675,7 +659,7 @@ module bfa_top
         .status_write_valid_i(lock_status_valid),
         .status_write_node_i (lock_status_node),
         .status_write_i      (lock_status),
-        .peer_busy_o         (peer_busy),
+        .peer_busy_o         (fwd_peer_busy),
         .link_up_o           (link_up),
         .peer_down_o         (peer_down),
         .home_done_o         (home_done),
