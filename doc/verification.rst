@@ -691,7 +691,7 @@ its simulator run.
      - Every directed case of ``lock_engine``, then peer and own threads of one number on one
        lock, hand-offs both ways between the sets, an expired peer node skipped ahead of an
        own waiter, random traffic over all 256 nodes, the bit-15 and clean-up cases below, and
-       random traffic with bit-15 commands and peer falls. 362,240 checks in 83,186 cycles, 256
+       random traffic with bit-15 commands and peer falls. 360,649 checks in 83,019 cycles, 256
        timeout wakes in one cycle.
    * - ``small_peer``
      - proof sizes with 8 peer threads (16 nodes, 4 locks)
@@ -753,6 +753,9 @@ We checked that ``lock_engine_peer`` fails on faults planted in copies of ``rtl/
   in exactly that cycle.
 - An unlinker that takes the lowest candidate during a clean-up, local or peer, fails
   ``a_peer_candidate_first`` and the busy bits at cycle 38,121 of ``small_peer``.
+- A revoke slot that ignores the walker guarantee takes S0 in the directed case that offers a
+  revocation beside three walks and fails on ``cmd_ready`` and ``revoke_take``. Before that case
+  was added, this fault survived the bench.
 
 ``barrier_peer`` runs the barrier bench at ``BfaDualDieCfg``. Its model adds the one-cycle hold
 of an ARRIVE behind a bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT of the same thread and the
