@@ -243,6 +243,14 @@ module bfa_lock_formal
   logic                                                error_valid;
   bfa_err_event_t                                      error;
   logic                                                requeue_take;
+  logic                                                revoke_take;
+  logic                                                fwd_send_valid;
+  bfa_sync_cmd_t                                       fwd_send;
+  logic                                                fwd_drop;
+`ifndef PEER_DOWN
+  logic                                                cleanup_start;
+  logic                                                cleanup_done;
+`endif
   /* verilator lint_on UNUSEDSIGNAL */
 
   bfa_lock_engine #(
@@ -271,11 +279,21 @@ module bfa_lock_formal
       .lock_count_o        (lock_count),
       .requeue_take_o      (requeue_take),
       .lock_busy_o         (lock_busy),
+      .revoke_take_o       (revoke_take),
+      .fwd_send_valid_o    (fwd_send_valid),
+      .fwd_send_o          (fwd_send),
+      .fwd_drop_o          (fwd_drop),
 `ifdef PEER_DOWN
       // No bit-15 commands are driven, so no local thread is peer-busy
       .peer_busy_i         ('0),
       .link_up_i           (!peer_down_q),
       .peer_down_i         (peer_down_q),
+      .cleanup_start_o     (cleanup_start),
+      .cleanup_done_o      (cleanup_done),
+`else
+      .peer_busy_i         ('0),
+      .link_up_i           (1'b0),
+      .peer_down_i         (1'b0),
       .cleanup_start_o     (cleanup_start),
       .cleanup_done_o      (cleanup_done),
 `endif

@@ -526,6 +526,7 @@ package bfa_pkg;
   typedef struct packed {
     bfa_mem_tag_t tag;
     logic         error;
+    logic         peer;   // a forwarded command at its home, answered over the link
   } bfa_sync_done_t;
 
   // Done sources of the ports: lock engine, barrier unit and link
