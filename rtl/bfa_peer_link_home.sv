@@ -143,16 +143,14 @@ module bfa_peer_link_home
   assign status_read_thread_o = read_thread_q;
 
   // S1 RESULTS
-  // A forwarded command always writes its node's word at S1, in the cycle of its done, and
-  // only a forwarded command writes a peer node's word together with a done. The pair is
+  // A forwarded command writes its node's word at S1 in the cycle of its done. The pair is
   // registered before it enters the FIFO to keep the S1 paths short.
   logic                          done_valid_q;
   logic        [FwdTagWidth-1:0] done_tag_q;
   logic                          done_error_q;
   bfa_status_t                   done_status_q;
 
-  assign home_done_o = done_valid_i && status_write_valid_i &&
-                       32'(status_write_node_i) >= NumThreads;
+  assign home_done_o = done_valid_i && done_i.peer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,7 +283,8 @@ module bfa_peer_link_home
 
   a_home_done_thread :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    home_done_o |-> 32'(status_write_node_i) < NumThreads + Cfg.peer_threads &&
+    home_done_o |-> status_write_valid_i && 32'(status_write_node_i) >= NumThreads &&
+                    32'(status_write_node_i) < NumThreads + Cfg.peer_threads &&
                     32'(done_i.tag.slot) < NumEntries && done_i.tag.port == '0);
 
   a_out_stable :

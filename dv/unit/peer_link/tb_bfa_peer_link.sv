@@ -480,6 +480,7 @@ module tb_bfa_peer_link;
       word = '0;
       word.index = message.index;
       done_valid_i[side] = 1'b1;
+      done_i[side].peer = 1'b1;
       done_i[side].tag.slot = message.tag;
       done_i[side].error = $urandom_range(9) == 0;
       if (done_i[side].error) begin
