@@ -161,12 +161,10 @@ module tb_dual;
     assign sync_bus.barrier_ready = dut.u_barrier.cmd_ready_o;
     assign sync_bus.barrier_cmd = dut.u_barrier.cmd_i;
 
-    // The lock engine has no revoke slot yet, so no revocation is seen and a clean-up that has
-    // holds to revoke fails its revocation check
-    assign sync_bus.revoke_valid = 1'b0;
-    assign sync_bus.revoke_ready = 1'b0;
-    assign sync_bus.revoke_lock = '0;
-    assign sync_bus.revoke_node = '0;
+    assign sync_bus.revoke_valid = dut.u_lock_engine.revoke_valid;
+    assign sync_bus.revoke_ready = dut.u_lock_engine.revoke_ready;
+    assign sync_bus.revoke_lock = dut.u_lock_engine.revoke.lock;
+    assign sync_bus.revoke_node = dut.u_lock_engine.revoke.node;
 
     bfa_tb_checker protocol_checker (
         .clk_i          (clk),
