@@ -1597,7 +1597,10 @@ class sync_model;
     end
     finished.push_back(command);
     if (keep_log) accepted_log.push_back(command);
-    if (command.forward) return;
+    if (command.forward) begin
+      s1_cmd = command;
+      return;
+    end
     if (command.index < int'(cfg.num_locks)) command.mode = lock_mode[command.index];
     if (command.kind == SyncWait && command.mutex >= 0)
       command.mutex_mode = lock_mode[command.mutex];
