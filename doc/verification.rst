@@ -1010,18 +1010,20 @@ compared while a WAIT is ready or when S0 accepted a command in the cycle before
 since, because a WAIT's second step and a SIGNAL or BROADCAST in S1 are its only readers. The
 proofs run at the formal sizes of the specification, and the response read path at 8 slots. A
 proof that fails or cannot run fails the target. As a check of the setup, the same script
-finds a counterexample for m036, m008, m038 and m045, which the tests kill, the third with the
+finds a counterexample for m036, m008 and m038, which the tests kill, the third with the
 registers of the response slots matched.
 
 Results
 -------
 
-The table holds 39 rows, and ``make mutants`` in CI runs all of them. The last full run, in a
-CI run (``.ci/run`` in a clean clone) on the final RTL, gave the figures in the table below.
-Rows m016 and m031 have since left the table, because the lock engine's split rewrote
-their lines, which leaves 28 of those rows. Row m043 left it after its run, because the S1
-timing change removed its line (the unlinker no longer masks S1's match with the S1 valid
-bits).
+The table holds 36 rows, and ``make mutants`` in CI runs all of them. The table below gives
+the last full run, ``JOBS=3 make mutants`` in a clean clone of the RTL with the lock engine in
+node space, its bit-15 path and home clean-up, the link unit and the ports' bit-15 path. Rows
+m016 and m031 left the table earlier, because the lock engine's split rewrote their lines.
+Row m043 left it because the S1 timing change removed its line (the unlinker no longer masks
+S1's match with the S1 valid bits). Row m029 left it because thread status now holds a word
+per node, m041 because a bit-15 command in S1 no longer counts as a change of lock state, and
+m045 because the lock intake's hold now also covers revocations, all three lines being gone. No rows have been drawn on the lines of lock forwarding yet.
 
 Rows m039 to m050 were drawn later, with ``-s 39 -c 482504a``, from the lines that semaphores
 and condition variables added or changed since release 1.0 in the lock engine's files, the
@@ -1042,7 +1044,7 @@ changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``, before the CI run above r
      - Rows
      - Rows by id
    * - Killed by its test
-     - 32
+     - 29
      - every row not listed below
    * - Proved equivalent
      - 5
