@@ -9,11 +9,13 @@ Testbench with the fault they show.
 Timing margins
 --------------
 
-- **Full design: 38.5 ps of margin by the estimate only.** ``make synth`` of the design with
-  semaphores and condition variables meets the clock at the slow corner with 38.5 ps (821,044
-  cells), by the synthesis estimate of the layout (wires, clock tree and port buffers), on a
-  memory-pipeline path from the line tracker's slot into the issue stage's R register. The lock
-  engine's worst path has 40.2 ps (the sync lane's command register into the S1 registers).
+- **Full design: 46.9 ps of margin by the estimate only.** ``make synth`` of the single-die
+  design with the link inert meets the clock at the slow corner with 46.9 ps (832,512 cells), by
+  the synthesis estimate of the layout (wires, clock tree and port buffers), on a walker's
+  ``walk_q`` into the waiter pool's node update. With semaphores and condition variables alone
+  it met with 38.5 ps (821,044 cells) on a memory-pipeline path from the line tracker's slot
+  into the issue stage's R register. Intermediate states of the forwarding work gave between
+  18.2 ps and 50.3 ps, so the margin moves by tens of picoseconds with small edits.
   Before the lock engine's S1 timing change the design missed by 11.0 ps (818,404 cells), and
   after it met with 35.0 ps (814,787 cells) on a walker's ``walk_q`` into the waiter pool's node
   update. Runs of similar logic move the estimate by about 30 ps, so the margin is small. The
@@ -176,49 +178,46 @@ Mutants
 Lock forwarding between two dies
 --------------------------------
 
-The dual-die tests run two tops at ``BfaDualDieCfg``, each with its link unit. The ports still
-refuse bit-15 commands (SLVERR) and answer bit-15 status reads from the local word, and the lock
-engine has no bit-15 path, no home clean-up and no link handshakes, which ``bfa_top`` holds
-inactive at the link unit. Every dual-die test therefore fails at its first bit-15 command or
-read. In ``dual_smoke`` no link check fails.
+Lock forwarding is specified, reviewed, model-checked and built, and the dual-die tests pass
+except the three marked below, but its timing, layout, mutant and coverage work is still open.
 
-- The lock engine has no revoke-slot observation point yet (``u_lock_engine.revoke_valid``,
-  ``revoke_ready`` and ``revoke``), so ``tb_dual`` ties the probe's revocation inputs low. A home
-  clean-up with a peer hold to revoke then fails the check that its next revocation is accepted
-  within ``num_locks`` cycles, until the probe is connected.
+- **Dual-die timing not measured.** ``make synth`` has not been run at ``BfaDualDieCfg``. A
+  synthesis of the lock engine alone at the dual-die sizes, with registered inputs and outside
+  the make targets, missed by up to 92.6 ps on the node-indexed reductions that grow from 128
+  to 256 inputs (command to ``s1_others_q``, an S1 level to a walker's ``insert_ahead_q``,
+  ``index_q`` to ``s1_alt_holder_q``, command to ``s1_reader_q``). The lock engine must be
+  re-pipelined there before the dual-die configuration meets 1,667 ps. The link unit alone meets
+  it with 14 ps (12,459 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
+  configuration). The paths from S1's send and drop into the link unit are unmeasured.
+- **Not laid out.** ``make pnr`` has no layout of the link unit or of a reduced dual-die lock
+  engine yet, so ``make equiv`` and ``make gates`` do not cover them either, and ``make gates``
+  runs only the single-die netlist.
+- **No mutant rows on the forwarding lines.** Rows have not yet been drawn on the link unit,
+  the lock engine's bit-15 path and clean-up, or the ports' bit-15 path.
+- **No forwarding covergroups.** Forwarded kinds by mode, the link states and the clean-up races
+  have no cover points, and the dual-die tests are not in the coverage figures' cover bins.
+- **Formal.** The lock properties other than ``a_peer_down_no_grant`` are not stated for a set
+  peer-down flag, and no proof sends a bit-15 command to the requester side (see Formal proofs).
+- ``bfa_lock_engine.sv`` holds about 667 lines of logic, past the split limit of the house
+  style.
+- A forwarded command presented at S0 while the peer-down flag is set is removed twice over, by
+  the lock engine and by the link unit's gating of the sync lane.
+- Found by reading the arrival pick, not run: a port whose bit-15 head is masked at the lane for
+  more than 32,768 cycles (fwd rsp held low with a full forward table) has a stamp that has
+  wrapped, so once the mask lifts its head can look younger than later commands of other ports.
+- The review-case tests sweep timing offsets around a reset rather than reaching cycles shown
+  to be reached, and ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every
+  walker to be busy when the revocations arrive.
+- A clean-up has no bound on its length, because local commands can delay it (see the
+  specification's home clean-up), and a bit-15 status read can wait as long as bit-15 commands
+  keep the forward table full.
 - The package model takes 16 for the hold of alive after a reset, which is the ``link_latency``
   of ``BfaDualDieCfg``, and does not read the field.
 
-- ``dual_smoke`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_smoke_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_handoff_chain`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_handoff_chain_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_peer_modes`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_peer_modes_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_timeout_peer`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_timeout_peer_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_one_wait`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_one_wait_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_arrive_refused`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_answer_state`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_requester_reset`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_short_reset`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_rsp_stall`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_revoke_broadcast`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_random`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_random_l9`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_long_reset`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_table_full_both`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_busy_answer_order`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_cleanup_remembered_wake`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_revoke_lane`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_peer_holds`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_thread_edges`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_cleanup_s1_edges`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_status_read_link_change`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_cleanup_unlinker`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_double_home_reset`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
-- ``dual_double_requester_reset`` (xfail): the ports and the lock engine have no bit-15 path yet, so forwarded commands and reads fail.
+- ``dual_revoke_lane`` (xfail), ``dual_double_home_reset`` (xfail) and
+  ``dual_double_requester_reset`` (xfail) pass in the simulator, but their Verilator runs had
+  not ended after several minutes, where the simulator takes seconds. The cause is not yet
+  found.
 
 Testbench
 ---------

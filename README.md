@@ -14,6 +14,7 @@ threads on hardware locks and barriers, and wakes them on cycles that software c
                                                    bfa_deadline_sched)                  <-- timebase_i
                                                    bfa_barrier                          <-- timebase_i
                                                    bfa_thread_status --> wake_o[127:0]
+                                                   bfa_peer_link <--> peer die (fwd req, fwd rsp, fwd wake, alive, ready)
  APB4 --> bfa_regs (lock modes, pages, barriers, status, error capture) --> irq_o
 ```
 
@@ -22,6 +23,11 @@ each unit in `syn/layouts.txt` placed, routed and proved equal to its RTL. Count
 and condition variables have been added since. They are tested at the top level, the full
 design with them meets the clock in `make synth`, and every layout of `syn/layouts.txt` is
 placed, routed and proved equal to its RTL again.
+
+Lock forwarding between two instances on a dual-die package is in the RTL and passes its
+dual-die tests, but it is not yet synthesized or laid out at the dual-die size, and its mutant
+rows and cover points are not written (see `doc/known_issues.rst`). The single-die
+configuration is unchanged, with the link inert.
 
 The specification is `doc/interface.rst`. Design-review findings and their tests are in
 `doc/design_review.rst`, and open items are in `doc/known_issues.rst`.
@@ -45,6 +51,11 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
   waiters onto the queue of an exclusive mutex and wake each one only once it holds the mutex.
 - APB4 registers with one wait state, per-thread status words and error capture, and a C header
   in `sw/bfa_regs.h`.
+- A die-to-die link for a dual-die package (`BfaDualDieCfg`, 128 threads on each die). Offset
+  bit 15 of the sync aperture sends a lock command or status read to the peer die's instance,
+  which queues the peer's threads on its own locks in every mode and returns their wakes over a
+  fixed-latency wake channel, L + 2 cycles after a local waiter would wake. A reset of either
+  die alone is cleaned up on both sides, and the link comes back up by itself.
 
 ## Measured results
 
@@ -59,13 +70,15 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Semaphore post to wake of the first live waiter | exactly 4 + k cycles, as a hand-off | every post on target, k from 0 to 5 without traffic, 40 of 40 under traffic on four ports with k up to 8 | `make test` (sync_post_timing, sync_traffic_walks) |
 | SIGNAL to wake of the moved waiter, free mutex | exactly 6 + k cycles | every SIGNAL on target, k from 0 to 3 without traffic, 21 of 21 under traffic on four ports with k up to 6 | `make test` (sync_post_timing, sync_traffic_walks) |
 | Timed and counting barriers | all participants in one cycle at max(R, a + 3) | 157 of 157 wakes on target, 128 in one cycle | `make test` (sync_barrier) |
+| Peer hand-off and timeout across two dies, link latency L of 3 and 9 | the local cycle of each rule + L + 2 | every wake on target in the dual-die tests, 157 of 157 hand-offs in one random run | `make test` (dual_handoff_chain, dual_timeout_peer, dual_peer_modes, dual_random) |
 | Progress while the home snoops in every cycle its rules allow | every operation within the bound of the specification | every operation executed, longest wait 172 cycles, at most 0.011 of its bound | `make test` (top_snoop_storm) |
-| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 38.5 ps by the layout estimate of synthesis (821,044 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
+| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 46.9 ps by the layout estimate of synthesis (832,512 cells); with semaphores and condition variables 38.5 ps (821,044 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
+| Clock, dual-die configuration | 1,667 ps | not run; the lock engine alone misses by up to 92.6 ps at the dual-die sizes | `make synth` at `BfaDualDieCfg` |
 | Clock after layout, WC and BC, ten unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all ten met, worst setup 33.2 ps (WC, `barrier_half`), worst hold 10.5 ps (BC, `issue`); the register block is laid out with 8 of its 64 barriers | `make pnr` |
 | Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
 | Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines (1,615 of 1,617), 100% of branches (979 of 979), all 407 cover bins hit | `make coverage` |
 | Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns, fresh queue nodes and no grant or second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 14 and 15 for condition-variable moves, 19 memory); 8 of 8 runs pass in about 5 minutes | `make formal` |
-| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 39 rows: 32 killed, 5 proved equivalent, 2 waived | `make mutants` |
+| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 36 rows: 29 killed, 5 proved equivalent, 2 waived; none yet on the forwarding lines | `make mutants` |
 | Equivalence of each routed netlist to its RTL | proved | all ten proved, 284 s, and `lock` again after the lock engine's last change, 45 s | `make equiv` |
 | Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 4 s | `make gates` |
 | Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 4 s | `make gates` |
@@ -88,8 +101,9 @@ and `doc/verification.rst` says what that leaves out. Open items are in `doc/kno
 
 `make lint test elab coverage formal mutants` is the check that CI runs (`.ci/run` installs what it
 needs and calls it). `make coverage` reads the Verilator runs that `make test` leaves behind, so it
-runs after it. `make model` runs the Murphi models of the coherence messages and the memory
-pipeline (43 minutes on a heavily loaded machine), `make synth` synthesizes the full design and
+runs after it. `make model` runs the Murphi models of the coherence messages, the memory
+pipeline and the lock forwarding protocol (43 minutes on a heavily loaded machine for the first
+two, and 184 s for the third with `make -C model fwd`), `make synth` synthesizes the full design and
 `make synth-unit UNIT=name` one unit. `make pnr` places and routes every layout of
 `syn/layouts.txt` and checks each from the router's reports (22 minutes on three cores), and
 `make pnr-unit LAYOUT=name` one of them. `make equiv` proves the routed netlists equal to their
