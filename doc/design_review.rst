@@ -646,8 +646,9 @@ more faults in the link levels, LF-06 and LF-07. A fresh reviewer who had read o
 and the specification then found the nine faults LF-08 to LF-16. That reviewer also named the
 unlinker's order during a home clean-up as a gap without working a case, and LF-17 records the case
 and its fix. The forwarding protocol model then found LF-18, a case of two short resets
-that the text's link levels let through. The tests named here are the directed dual-die tests that each case needs, and none of
-them is in the suite yet. Cases LF-02, LF-03, LF-06, LF-08 and LF-18 also belong in the forwarding
+that the text's link levels let through. The tests named here are the directed dual-die tests of each case. All of them
+pass in the simulator, and all but ``dual_revoke_lane``, ``dual_double_home_reset`` and
+``dual_double_requester_reset`` also in Verilator (see the known issues). Cases LF-02, LF-03, LF-06, LF-08 and LF-18 also belong in the forwarding
 protocol model.
 
 .. list-table:: Lock forwarding faults and fixes
