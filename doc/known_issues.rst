@@ -215,9 +215,9 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   of ``BfaDualDieCfg``, and does not read the field.
 
 - ``dual_revoke_lane`` (xfail), ``dual_double_home_reset`` (xfail) and
-  ``dual_double_requester_reset`` (xfail) pass in the simulator, but their Verilator runs had
-  not ended after several minutes, where the simulator takes seconds. The cause is not yet
-  found.
+  ``dual_double_requester_reset`` (xfail) pass in the simulator within seconds, but their
+  Verilator runs pass the 600 s limit of ``dv/run_test.sh`` and count as failures. The cause is
+  not yet found.
 
 Testbench
 ---------

@@ -820,7 +820,7 @@ The dual-die bench (``dv/dual``, top ``tb_dual``) runs two ``bfa_top`` instances
 four AXI managers and home model, and its own APB driver, and both see one timebase. Each die
 keeps the whole single-die environment, so its memory model, sync model and scoreboard run as in
 ``tb_top``. The dual-die tests pass in the simulator and in Verilator, except three whose
-Verilator runs do not end in time (see the known issues).
+Verilator runs pass their 600 s limit (see the known issues).
 
 The die-to-die adapter is a bench module. Each direction is in order with the latency L given
 by ``+link_latency`` (3 unless set), fwd req and fwd rsp carry seeded random backpressure toward
