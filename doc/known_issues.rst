@@ -213,6 +213,10 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   keep the forward table full.
 - The package model takes 16 for the hold of alive after a reset, which is the ``link_latency``
   of ``BfaDualDieCfg``, and does not read the field.
+- ``lock_engine_peer`` runs in the simulator only. Its Verilator run at the dual-die sizes
+  passed the 600 s limit of ``dv/run_test.sh`` in a loaded clean-clone CI run (the simulator run
+  took 4 minutes and passed), so its checks run but its line and branch coverage is not counted.
+  The bench should be split or shortened so that it can run in Verilator again.
 
 - ``dual_revoke_lane`` (xfail), ``dual_double_home_reset`` (xfail) and
   ``dual_double_requester_reset`` (xfail) pass in the simulator within seconds, but their
