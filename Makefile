@@ -30,7 +30,9 @@ endif
 
 # The layout wrappers hold reduced configurations and are linted as builds of their own.
 # A build's own waiver file, with a reason for each waiver, is read after the design's.
-BUILDS += layout_lock layout_issue layout_regs
+BUILDS += layout_lock layout_issue layout_regs dual_die
+dual_die_TOP := bfa_dual_die_top
+dual_die_FILES := $(DESIGN) syn/bfa_dual_die_top.sv
 layout_lock_TOP := bfa_layout_lock
 layout_lock_FILES := $(DESIGN) syn/bfa_layout_lock.sv
 layout_issue_TOP := bfa_layout_issue
@@ -64,7 +66,7 @@ SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 export SIM VERILATOR JOBS TEST_TIMEOUT BUILD_TIMEOUT
 
-.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-unit pnr pnr-unit $(LAYOUTS:%=pnr-%) equiv gates model formal mutants format format-check check-tools clean
+.PHONY: lint $(BUILDS:%=lint-%) test elab coverage synth synth-dual synth-unit pnr pnr-unit $(LAYOUTS:%=pnr-%) equiv gates model formal mutants format format-check check-tools clean
 
 lint: $(BUILDS:%=lint-%)
 
@@ -93,6 +95,13 @@ coverage:
 
 synth:
 	$(SYNTH) $(TOP) $(SYNTH_DIR)/$(TOP) "$(SLOW_LIBERTY)" "$(DESIGN)" $(SDC)
+
+# The dual-die configuration, with the link live, behind a wrapper of its own
+DUAL_TOP := bfa_dual_die_top
+
+synth-dual:
+	$(SYNTH) $(DUAL_TOP) $(SYNTH_DIR)/$(DUAL_TOP) "$(SLOW_LIBERTY)" \
+		"$(RTL_PACKAGES) syn/bfa_dual_die_top.sv $(addprefix -v ,$(RTL_MODULES))" $(SDC)
 
 synth-unit:
 	$(if $(UNIT),,$(error UNIT names the module to synthesize))
