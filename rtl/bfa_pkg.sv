@@ -177,6 +177,30 @@ package bfa_pkg;
       id_value: 32'hBFA0_0100
   };
 
+  // Dual-die lock engine layout: the lock layout's nodes, half of them for the peer die
+  localparam bfa_cfg_t BfaLayoutLockDualCfg = '{
+      num_ports: 4,
+      num_trackers: 32,
+      num_ops: 128,
+      num_lines: 64,
+      num_locks: 8,
+      num_threads: 12,
+      peer_threads: 12,
+      fwd_depth: 8,
+      link_latency: 16,
+      num_barriers: 64,
+      num_walkers: 4,
+      num_pages: 256,
+      resp_slots: 64,
+      write_clean_credits: 8,
+      ack_queue_depth: 8,
+      atomic_base: 44'h000_4000_0000,
+      atomic_size: 44'h000_0010_0000,
+      sync_base: 44'h000_4010_0000,
+      sync_size: 44'h000_0001_0000,
+      id_value: 32'hBFA0_0100
+  };
+
   // Issue stage layout: every tracker, with the operations and lines at the macro minimum
   localparam bfa_cfg_t BfaLayoutIssueCfg = '{
       num_ports: 4,
