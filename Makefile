@@ -30,13 +30,15 @@ endif
 
 # The layout wrappers hold reduced configurations and are linted as builds of their own.
 # A build's own waiver file, with a reason for each waiver, is read after the design's.
-BUILDS += layout_lock layout_lock_dual layout_issue layout_regs dual_die
+BUILDS += layout_lock layout_lock_dual layout_link layout_issue layout_regs dual_die
 dual_die_TOP := bfa_dual_die_top
 dual_die_FILES := $(DESIGN) syn/bfa_dual_die_top.sv
 layout_lock_TOP := bfa_layout_lock
 layout_lock_FILES := $(DESIGN) syn/bfa_layout_lock.sv
 layout_lock_dual_TOP := bfa_layout_lock_dual
 layout_lock_dual_FILES := $(DESIGN) syn/bfa_layout_lock_dual.sv
+layout_link_TOP := bfa_layout_link
+layout_link_FILES := $(DESIGN) syn/bfa_layout_link.sv
 layout_issue_TOP := bfa_layout_issue
 layout_issue_FILES := $(DESIGN) syn/bfa_layout_issue.sv
 layout_regs_TOP := bfa_layout_regs
