@@ -177,26 +177,41 @@ $(LAYOUTS:%=equiv-%): equiv-%:
 	exit $$status
 
 # GATE LEVEL
-# The netlist of make synth stands in for rtl/ in two benches that read only the
-# ports: a short top-level test with the scoreboard on, and the check that every
-# control output is known after a reset from unknown registers.
+# The netlists of make synth and make synth-dual stand in for rtl/ in benches that
+# read only the ports: a short test with the scoreboard on, and the check that every
+# control output is known after a reset from unknown registers. The dual-die test
+# builds two instances of its netlist.
 GATE_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
+DUAL_GATE_NETLIST ?= $(SYNTH_DIR)/$(DUAL_TOP)/$(DUAL_TOP).v
 GATE_DIR := build/gate
+DUAL_GATE_DIR := $(GATE_DIR)/dual
 GATE_TESTS := gate_smoke_ports reset_x
+DUAL_GATE_TESTS := dual_smoke_ports reset_x_dual
 CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
 	$(wildcard $(PLATFORM_DIR)/verilog/stdcell/empty.v)
 
-# A netlist older than any RTL file fails, so a result never stands for older RTL
+# Called as $(call gate_run,NETLIST,FOLDER,TESTS,SOURCES,SYNTH_TARGET,BENCH_FILES).
+# A netlist older than any of its sources fails, so a result never stands for older
+# RTL. The bench files join the netlist's file list.
+define gate_run
+( $(GATE_LIST) $(2)/rtl $(1) "$(RTL_PACKAGES)" "$(CELL_MODELS)" || exit 1; \
+  for file in $(6); do realpath $$file >> $(2)/rtl/bfa.f; done; \
+  newer=$$(find $(4) -name '*.sv' -newer $(1) | head -n 1); \
+  [ -z "$$newer" ] || { echo "$(1) is older than $$newer; run make $(5)" >&2; exit 1; }; \
+  status=0; \
+  for test in $(3); do \
+    start=$$(date +%s); \
+    dv/run_test.sh -r $(2)/rtl -o $(CURDIR)/$(2)/$$test sim $$test || status=1; \
+    echo "$$test: $$(cat $(2)/$$test/result) in $$(($$(date +%s) - start)) s"; \
+  done; \
+  exit $$status )
+endef
+
+# The dual-die netlist takes the RTL top's name and parameter in its benches
 gates:
-	$(GATE_LIST) $(GATE_DIR)/rtl $(GATE_NETLIST) "$(RTL_PACKAGES)" "$(CELL_MODELS)"
-	@newer=$$(find rtl -name '*.sv' -newer $(GATE_NETLIST) | head -n 1); \
-	[ -z "$$newer" ] || { echo "$(GATE_NETLIST) is older than $$newer; run make synth" >&2; exit 1; }
 	@status=0; \
-	for test in $(GATE_TESTS); do \
-		start=$$(date +%s); \
-		dv/run_test.sh -r $(GATE_DIR)/rtl -o $(CURDIR)/$(GATE_DIR)/$$test sim $$test || status=1; \
-		echo "$$test: $$(cat $(GATE_DIR)/$$test/result) in $$(($$(date +%s) - start)) s"; \
-	done; \
+	$(call gate_run,$(GATE_NETLIST),$(GATE_DIR),$(GATE_TESTS),rtl,synth,) || status=1; \
+	$(call gate_run,$(DUAL_GATE_NETLIST),$(DUAL_GATE_DIR),$(DUAL_GATE_TESTS),rtl syn/bfa_dual_die_top.sv,synth-dual,dv/gate/bfa_top_dual_netlist.sv) || status=1; \
 	exit $$status
 
 model:

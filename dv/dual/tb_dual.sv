@@ -138,6 +138,16 @@ module tb_dual;
     );
 
     // Observation points that the specification names
+`ifdef GATE_LEVEL
+    // A netlist keeps no internal names, so the probes rest and the models work from the ports
+    assign unit.accept = '0;
+    assign unit.accept_req = '{default: '0};
+    assign unit.offer = '0;
+    assign unit.ready = '0;
+    assign unit.executed = 1'b0;
+    assign unit.executed_tag = '0;
+    assign unit.snoop_taken = 1'b0;
+`else
     for (genvar port = 0; port < NumPorts; port++) begin : g_accept
       assign unit.accept[port] = dut.u_mem_pipe.req_valid_i[port] && dut.u_mem_pipe.req_ready_o[port];
       assign unit.accept_req[port] = dut.u_mem_pipe.req_i[port];
@@ -147,6 +157,7 @@ module tb_dual;
     assign unit.executed = dut.u_mem_pipe.resp_valid_o;
     assign unit.executed_tag = dut.u_mem_pipe.resp_o.tag;
     assign unit.snoop_taken = dut.u_mem_pipe.snoop_valid_i && dut.u_mem_pipe.snoop_ready_o;
+`endif
 
     assign sync_bus.rst_n = unit.rst_n;
     assign sync_bus.timebase = unit.timebase;
@@ -154,6 +165,18 @@ module tb_dual;
     assign sync_bus.irq = unit.irq;
     assign sync_bus.apb_req = apb.req;
     assign sync_bus.apb_rsp = apb.rsp;
+`ifdef GATE_LEVEL
+    assign sync_bus.lock_valid = 1'b0;
+    assign sync_bus.lock_ready = 1'b0;
+    assign sync_bus.lock_cmd = '0;
+    assign sync_bus.barrier_valid = 1'b0;
+    assign sync_bus.barrier_ready = 1'b0;
+    assign sync_bus.barrier_cmd = '0;
+    assign sync_bus.revoke_valid = 1'b0;
+    assign sync_bus.revoke_ready = 1'b0;
+    assign sync_bus.revoke_lock = '0;
+    assign sync_bus.revoke_node = '0;
+`else
     assign sync_bus.lock_valid = dut.u_lock_engine.cmd_valid_i;
     assign sync_bus.lock_ready = dut.u_lock_engine.cmd_ready_o;
     assign sync_bus.lock_cmd = dut.u_lock_engine.cmd_i;
@@ -165,6 +188,7 @@ module tb_dual;
     assign sync_bus.revoke_ready = dut.u_lock_engine.revoke_ready;
     assign sync_bus.revoke_lock = dut.u_lock_engine.revoke.lock;
     assign sync_bus.revoke_node = dut.u_lock_engine.revoke.node;
+`endif
 
     bfa_tb_checker protocol_checker (
         .clk_i          (clk),
@@ -254,6 +278,10 @@ module tb_dual;
     ports[1][2] = g_die[1].g_port[2].axi;
     ports[1][3] = g_die[1].g_port[3].axi;
     env = new(unit_buses, ports, cohs, apbs, probes, link);
+`ifdef GATE_LEVEL
+    env.die[0].ports_only();
+    env.die[1].ports_only();
+`endif
 
     test = dual_tests::create(name);
     if (test == null) begin

@@ -2,7 +2,14 @@
 module tb_reset_x;
   import bfa_pkg::*;
 
-  localparam int unsigned NumPorts = 4;
+`ifdef BFA_DUAL_DIE
+  localparam bfa_cfg_t Cfg = BfaDualDieCfg;
+`else
+  localparam bfa_cfg_t Cfg = BfaDefaultCfg;
+`endif
+  localparam int unsigned NumPorts = Cfg.num_ports;
+  localparam int unsigned NumThreads = Cfg.num_threads;
+  localparam int unsigned PeerWakes = peer_wake_width(Cfg.peer_threads);
   localparam int unsigned ResetCycles = 4;
   localparam int unsigned CheckCycles = 500;
 
@@ -24,15 +31,15 @@ module tb_reset_x;
   bfa_apb_rsp_t apb_rsp;
   bfa_fwd_req_t fwd_req;
   bfa_fwd_rsp_t fwd_rsp;
-  logic fwd_wake;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [PeerWakes-1:0] fwd_wake;
   logic fwd_req_valid;
   logic fwd_req_ready;
   logic fwd_rsp_valid;
   logic fwd_rsp_ready;
   logic link_alive;
   logic link_ready;
-  logic [127:0] wake;
+  logic [NumThreads-1:0] wake;
   logic irq;
 
   // IDLE INPUTS
@@ -49,48 +56,95 @@ module tb_reset_x;
   always @(posedge clk) timebase <= timebase + 1;
 
   // DEVICE UNDER TEST
-
-  bfa_top dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .axi_req_i      (axi_req),
-      .axi_rsp_o      (axi_rsp),
-      .coh_req_valid_o(coh_req_valid),
-      .coh_req_ready_i(1'b0),
-      .coh_req_o      (coh_req),
-      .coh_rsp_valid_i(1'b0),
-      .coh_rsp_ready_o(coh_rsp_ready),
-      .coh_rsp_i      ('0),
-      .coh_snp_valid_i(1'b0),
-      .coh_snp_ready_o(coh_snp_ready),
-      .coh_snp_i      ('0),
-      .coh_ack_valid_o(coh_ack_valid),
-      .coh_ack_ready_i(1'b0),
-      .coh_ack_o      (coh_ack),
-      .fwd_req_valid_o(fwd_req_valid),
-      .fwd_req_ready_i(1'b0),
-      .fwd_req_o      (fwd_req),
-      .fwd_req_valid_i(1'b0),
-      .fwd_req_ready_o(fwd_req_ready),
-      .fwd_req_i      ('0),
-      .fwd_rsp_valid_o(fwd_rsp_valid),
-      .fwd_rsp_ready_i(1'b0),
-      .fwd_rsp_o      (fwd_rsp),
-      .fwd_rsp_valid_i(1'b0),
-      .fwd_rsp_ready_o(fwd_rsp_ready),
-      .fwd_rsp_i      ('0),
-      .fwd_wake_o     (fwd_wake),
-      .fwd_wake_i     ('0),
-      .link_alive_o   (link_alive),
-      .link_alive_i   (1'b0),
-      .link_ready_o   (link_ready),
-      .link_ready_i   (1'b0),
-      .apb_req_i      (apb_req),
-      .apb_rsp_o      (apb_rsp),
-      .timebase_i     (timebase),
-      .wake_o         (wake),
-      .irq_o          (irq)
-  );
+  // A netlist has no parameters, so the single-die top is built without them as the
+  // dual-die one is built with them.
+  if (Cfg.peer_threads == 0) begin : g_single
+    bfa_top dut (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .axi_req_i      (axi_req),
+        .axi_rsp_o      (axi_rsp),
+        .coh_req_valid_o(coh_req_valid),
+        .coh_req_ready_i(1'b0),
+        .coh_req_o      (coh_req),
+        .coh_rsp_valid_i(1'b0),
+        .coh_rsp_ready_o(coh_rsp_ready),
+        .coh_rsp_i      ('0),
+        .coh_snp_valid_i(1'b0),
+        .coh_snp_ready_o(coh_snp_ready),
+        .coh_snp_i      ('0),
+        .coh_ack_valid_o(coh_ack_valid),
+        .coh_ack_ready_i(1'b0),
+        .coh_ack_o      (coh_ack),
+        .fwd_req_valid_o(fwd_req_valid),
+        .fwd_req_ready_i(1'b0),
+        .fwd_req_o      (fwd_req),
+        .fwd_req_valid_i(1'b0),
+        .fwd_req_ready_o(fwd_req_ready),
+        .fwd_req_i      ('0),
+        .fwd_rsp_valid_o(fwd_rsp_valid),
+        .fwd_rsp_ready_i(1'b0),
+        .fwd_rsp_o      (fwd_rsp),
+        .fwd_rsp_valid_i(1'b0),
+        .fwd_rsp_ready_o(fwd_rsp_ready),
+        .fwd_rsp_i      ('0),
+        .fwd_wake_o     (fwd_wake),
+        .fwd_wake_i     ('0),
+        .link_alive_o   (link_alive),
+        .link_alive_i   (1'b0),
+        .link_ready_o   (link_ready),
+        .link_ready_i   (1'b0),
+        .apb_req_i      (apb_req),
+        .apb_rsp_o      (apb_rsp),
+        .timebase_i     (timebase),
+        .wake_o         (wake),
+        .irq_o          (irq)
+    );
+  end else begin : g_dual
+    bfa_top #(
+        .Cfg(Cfg)
+    ) dut (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .axi_req_i      (axi_req),
+        .axi_rsp_o      (axi_rsp),
+        .coh_req_valid_o(coh_req_valid),
+        .coh_req_ready_i(1'b0),
+        .coh_req_o      (coh_req),
+        .coh_rsp_valid_i(1'b0),
+        .coh_rsp_ready_o(coh_rsp_ready),
+        .coh_rsp_i      ('0),
+        .coh_snp_valid_i(1'b0),
+        .coh_snp_ready_o(coh_snp_ready),
+        .coh_snp_i      ('0),
+        .coh_ack_valid_o(coh_ack_valid),
+        .coh_ack_ready_i(1'b0),
+        .coh_ack_o      (coh_ack),
+        .fwd_req_valid_o(fwd_req_valid),
+        .fwd_req_ready_i(1'b0),
+        .fwd_req_o      (fwd_req),
+        .fwd_req_valid_i(1'b0),
+        .fwd_req_ready_o(fwd_req_ready),
+        .fwd_req_i      ('0),
+        .fwd_rsp_valid_o(fwd_rsp_valid),
+        .fwd_rsp_ready_i(1'b0),
+        .fwd_rsp_o      (fwd_rsp),
+        .fwd_rsp_valid_i(1'b0),
+        .fwd_rsp_ready_o(fwd_rsp_ready),
+        .fwd_rsp_i      ('0),
+        .fwd_wake_o     (fwd_wake),
+        .fwd_wake_i     ('0),
+        .link_alive_o   (link_alive),
+        .link_alive_i   (1'b0),
+        .link_ready_o   (link_ready),
+        .link_ready_i   (1'b0),
+        .apb_req_i      (apb_req),
+        .apb_rsp_o      (apb_rsp),
+        .timebase_i     (timebase),
+        .wake_o         (wake),
+        .irq_o          (irq)
+    );
+  end
 
   // CONTROL OUTPUTS
 
@@ -115,6 +169,8 @@ module tb_reset_x;
     if ($isunknown(fwd_rsp_ready)) names = {names, " fwd_rsp_ready"};
     if ($isunknown(link_alive)) names = {names, " link_alive"};
     if ($isunknown(link_ready)) names = {names, " link_ready"};
+    if (Cfg.peer_threads != 0 && $isunknown(fwd_wake))
+      names = {names, $sformatf(" fwd_wake (%0d bits)", $countbits(fwd_wake, 'x, 'z))};
     if ($isunknown(apb_rsp.pready)) names = {names, " pready"};
     if ($isunknown(apb_rsp.pslverr)) names = {names, " pslverr"};
     if ($isunknown(wake)) names = {names, $sformatf(" wake (%0d bits)", $countbits(wake, 'x, 'z))};

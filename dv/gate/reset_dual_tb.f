@@ -1,0 +1,2 @@
++define+BFA_DUAL_DIE
+-f dv/gate/reset_tb.f
