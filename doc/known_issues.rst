@@ -189,9 +189,12 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   re-pipelined there before the dual-die configuration meets 1,667 ps. The link unit alone meets
   it with 14 ps (12,459 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
   configuration). The paths from S1's send and drop into the link unit are unmeasured.
-- **Not laid out.** ``make pnr`` has no layout of the link unit or of a reduced dual-die lock
-  engine yet, so ``make equiv`` and ``make gates`` do not cover them either, and ``make gates``
-  runs only the single-die netlist.
+- **Dual-die layouts at reduced depth.** ``make pnr`` lays out the link unit at full size and the
+  lock engine with 12 own and 12 peer threads (Layout, Dual-die lock engine). At that size the
+  node-indexed reductions that miss in the dual-die synthesis are three to five levels shallower,
+  so no layout confirms their timing, and no layout covers the paths between the link unit, the
+  lock engine and the ports. ``make gates`` has passed only on a dual-die netlist that misses
+  the clock.
 - **No mutant rows on the forwarding lines.** Rows have not yet been drawn on the link unit,
   the lock engine's bit-15 path and clean-up, or the ports' bit-15 path.
 - **No forwarding covergroups.** Forwarded kinds by mode, the link states and the clean-up races

@@ -97,6 +97,11 @@ ones over 40,000 cells, are covered by the reduced layouts of the lock engine an
 - ``bfa_resp_slots``, ``bfa_resp_order`` and ``bfa_axi_read_path`` meet at their ports too, but
   they are laid out inside ``bfa_axi_port``. We leave their own runs out to keep ``make pnr``
   short.
+- ``bfa_peer_link``, the link unit of the dual-die configuration, is laid out at full size
+  (``peer_link``, the wrapper ``bfa_layout_link`` at ``BfaDualDieCfg``). The wrapper registers
+  the ports' peer reads, because the unit alone misses at its ports (see Link unit).
+- The lock engine of the dual-die configuration is laid out with 12 own and 12 peer threads
+  (``lock_dual``, the wrapper ``bfa_layout_lock_dual``). See Dual-die lock engine.
 
 Results
 -------
@@ -105,8 +110,10 @@ Slacks are in picoseconds and area is the standard-cell area. Every row but ``lo
 one ``make -k pnr`` of all ten layouts, one after another on three cores, which took 22 minutes
 on a machine shared with other jobs. The ``lock`` row comes from ``make pnr-unit LAYOUT=lock``
 on two cores, after the S1 timing change of the lock engine and the move of its S1 registers
-into ``bfa_lock_s1_regs``. Every layout ends with every net routed, no DRC violation and no
-negative slack at either corner.
+into ``bfa_lock_s1_regs``. The ``peer_link`` and ``lock_dual`` rows come from ``make pnr-unit``
+of each, on three and two cores, on the RTL with lock forwarding joined to the top and before
+any re-pipelining of the lock engine for the dual-die configuration. Every layout ends with
+every net routed, no DRC violation and no negative slack at either corner.
 
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
 Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
@@ -121,10 +128,12 @@ Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold B
 ``barrier_half``             38,573        51,958      7,144     33.2    42.7    182.2    28.9   0        0     2.4
 ``lock``                     37,606        46,377      5,745     62.2    61.5    250.2    27.2   0        0     3.6
 ``issue``                    26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     2.5
+``peer_link``                12,694        15,800      2,016     78.6    28.5    210.1    34.9   0        0     3.5
+``lock_dual``                33,926        41,627      5,166     73.3    48.2    240.0    27.4   0        0     4.8
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
 The 40,000-cell limit is applied to the synthesized count. The layout adds port buffers, hold
-buffers, tie cells and taps, which take five of the layouts past 40,000 cells.
+buffers, tie cells and taps, which take six of the layouts past 40,000 cells.
 
 ``make -k equiv`` proved all ten routed netlists of this run equal to their RTL (Verification,
 Gate level and equivalence), and ``make equiv-lock`` proved the ``lock`` layout again after the
@@ -132,13 +141,19 @@ lock engine's last change. The routed slacks by endpoint in Lock engine and Issu
 come from earlier runs and were not read again from this one. The full-size register block was
 synthesized (``make synth-unit UNIT=bfa_regs``) but not taken through the flow again.
 
+``make equiv-peer_link`` and ``make equiv-lock_dual`` proved the two dual-die layouts equal to
+their RTL in 56 s and 83 s. Their routed netlists hold 15,099 and 40,127 cells and no register
+files. The reference of ``lock_dual`` holds one unknown constant, and the netlist was proved to
+match whatever it holds.
+
 Units not laid out
 ------------------
 
 The figures are from ``make synth-unit UNIT=NAME``, the synthesis estimate of the layout. The
 rows of the lock engine, its visitors, walker and waiter pool were measured after the lock
-engine's S1 timing change, and the others at release 1.0. Once a port path is out of reach,
-synthesis stops aiming at the clock for the rest of the unit, so other paths can miss as well.
+engine's S1 timing change, and the others at release 1.0, except the link unit's. Its row comes
+from the synthesis step of ``make pnr-unit LAYOUT=peer_link`` on the bare unit, before it had a
+wrapper. Once a port path is out of reach, synthesis stops aiming at the clock for the rest of the unit, so other paths can miss as well.
 In its own run the lock engine also misses by 108 ps between registers (a walker's ``walk_q`` to
 ``u_waiter_pool.node_q``), a path that ``make synth`` of the whole block meets outside its four
 worst paths, so with more than 44.1 ps.
@@ -159,6 +174,7 @@ Unit                        Cells Reason
 ``bfa_op_table``           18,525 ``read_entry_i`` to ``read_control_o`` (-150 ps).
 ``bfa_line_store``         16,261 ``inflight_i`` to ``victim_slot_o`` (-60 ps).
 ``bfa_lock_walker``        14,554 ``inserted_insert_i`` to ``next_walk_o`` (-320 ps).
+``bfa_peer_link``          12,409 ``read_stamp_i`` to ``read_ready_o`` (-150 ps). See ``peer_link``.
 ``bfa_line_tracker``       10,823 ``join_tracker_i`` to ``link_from_o`` (-10 ps).
 ``bfa_dispatch``            6,201 ``req_i`` to ``req_ready_o`` (-47 ps).
 ``bfa_resp_read_return``    4,329 ``done_i`` to ``read_pop_slot_o`` (-77 ps).
@@ -189,6 +205,10 @@ not read keep their default values.
      - ``syn/bfa_layout_lock.sv``
      - ``num_threads`` 24, ``num_locks`` 8
      - 37,606 (``make pnr-lock``)
+   * - ``BfaLayoutLockDualCfg``
+     - ``syn/bfa_layout_lock_dual.sv``
+     - ``num_threads`` 12, ``peer_threads`` 12, ``num_locks`` 8
+     - 33,926 (``make pnr-lock_dual``)
    * - ``BfaLayoutIssueCfg``
      - ``syn/bfa_layout_issue.sv``
      - ``num_ops`` 16, ``num_lines`` 16, ``num_pages`` 16
@@ -213,7 +233,9 @@ from registers of the neighbouring units (the sync lane's output register drives
 engine's command), and the wrapper's registers stand in for them. The outputs leave the unit
 directly, and the SDC's output delay stands in for the logic of the unit that receives them.
 Without the input registers the lock engine could not meet its port delays, because a command is
-held or taken in the cycle it arrives, so ``cmd_ready_o`` follows ``cmd_i`` through logic.
+held or taken in the cycle it arrives, so ``cmd_ready_o`` follows ``cmd_i`` through logic. The
+dual-die lock wrapper registers the link unit's peer-busy bits, link-up and peer-down flags as
+well, which are registers of the link unit in the top.
 
 Every input register costs more than a flop in layout. The SDC's minimum input delay (83 ps) is
 shorter than the clock tree's delay to the register, so each input bit gets a chain of hold
@@ -317,6 +339,109 @@ on the path from the sync lane's command register to ``u_lock_engine.s1_others_q
 by hand from the routed database of ``make pnr-lock`` with the slow-corner cells and the
 extracted parasitics, timed in the router from registers alone. On every path that both listed
 at that read, routing gave more slack than the synthesis estimate, by 40 ps to 210 ps.
+
+Dual-die lock engine
+--------------------
+
+At ``BfaDualDieCfg`` the lock engine has 256 waiter nodes, 128 for its own threads and 128 for
+the peer die's. Its size grows with the nodes as the single-die engine's grows with the threads,
+so ``lock_dual`` keeps the 24 nodes and 8 locks of ``lock`` and gives half of the nodes to the
+peer die (``BfaLayoutLockDualCfg``). All four walkers, the bit-15 path, the home clean-up and the
+peer flags are kept, and every input is registered as in ``bfa_layout_lock``. With 16 own and
+16 peer threads the wrapper gave 46,260 cells (the same script as ``make synth-unit``, with the
+configuration edited), over the limit.
+
+The four worst paths between registers in ``make synth-dual`` lie in the lock engine and start
+at the S1 command register. The layout keeps their logic but not their depth:
+
+- The S1 reader flags (``s1_others_q`` and ``s1_reader_q``) select the lock's row of reader bits
+  and reduce it over the nodes. The row select is 3 levels deep here against 8, and the reduction
+  5 against 8.
+- The S1 command's node decode drives the update of every waiter node and the walkers' insertion
+  checks. Its fan-out is 24 here against 256, which removes most of its buffer tree.
+- The deadline compare, the send or drop of a bit-15 command on the peer-busy bit and the
+  peer-down flag, and the clean-up's state do not depend on the node count and keep their depth.
+
+The dual-die column comes from ``make synth-dual`` of the same RTL (1,260,949 cells, 376.9 ps
+short of the clock). The routed slacks were timed in OpenSTA from the routed netlist of
+``make pnr-unit LAYOUT=lock_dual``, its final constraints and extracted parasitics, with the
+slow-corner cells. Its worst output path (``status_write_o``, 73.8 ps) agrees with the layout
+check within 0.5 ps.
+
+.. list-table:: Dual-die lock engine paths by endpoint (setup slack in ps, slow corner)
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Endpoint
+     - Dual-die top, ``make synth-dual`` estimate
+     - Reduced, synthesis estimate
+     - Reduced, routed
+   * - ``u_s1_regs.s1_others_q``
+     - -376.9, from ``s1_cmd_q``
+     - not among the four worst, so above 79.1
+     - 314.7 from a walker, 330.3 from ``s1_cmd_q``
+   * - ``u_s1_regs.s1_reader_q``
+     - -309.5, from ``s1_cmd_q``
+     - not among the four worst, so above 79.1
+     - 324.6 from a walker, 340.3 from ``s1_cmd_q``
+   * - A walker's ``walk_q``
+     - -142.4, from ``s1_cmd_q``
+     - not among the four worst, so above 79.1
+     - 226.4 from the command register, 234.5 from ``s1_cmd_q``
+   * - ``u_waiter_pool.node_q``
+     - -131.6, from ``s1_cmd_q``
+     - 50.3, from a walker
+     - 110.1 from a walker, 191.5 from ``s1_cmd_q``
+   * - ``fwd_send_valid_o`` and ``fwd_drop_o`` (outputs)
+     - inside the top
+     - not among the four worst, so above 44.6
+     - 208.3 and 159.1, from the peer-down flag
+
+Link unit
+---------
+
+The link unit is laid out whole at ``BfaDualDieCfg``, with its 8-entry forward table and the
+peer-busy bits, remembered wakes and status reads of all 128 threads, so every path inside it
+keeps its full depth.
+
+The requester ranks the waiting peer reads of the four ports by their stamps and gives each the
+free entry whose count of free entries before it equals its rank, so ``read_ready_o`` depends on
+the stamps through the age compares and the entry choice. In the top the ports drive these reads
+from their read queue registers. In the unit's own run the SDC leaves that path 333 ps between
+two ports, and it missed by 150.2 ps in synthesis and by 105.6 ps at WC after routing, with
+12,409 cells. The wrapper ``bfa_layout_link`` therefore registers ``read_valid_i``,
+``read_thread_i``, ``read_slot_i`` and ``read_stamp_i`` and passes every other port straight
+through. The lane's take (``lane_take_i``) still reaches ``read_ready_o`` inside the unit, because
+in the top it comes late in the cycle from the lane's age pick, and the input delay stands in for
+that.
+
+The routed slacks below were timed in OpenSTA in the same way as for the dual-die lock engine.
+Neither layout covers the paths between the link unit, the lock engine and the ports. In the
+synthesis of the dual-die top the worst of them runs from the link unit's peer-down flag to
+``fwd_wake_o`` (-61.4 ps).
+
+.. list-table:: Link unit paths by endpoint (setup slack in ps, slow corner)
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Endpoint
+     - Synthesis estimate
+     - Routed
+   * - ``read_ready_o`` (output)
+     - 28.1, from ``u_requester.state_q``
+     - 84.5, from ``lane_take_i``
+   * - ``remote_wake_o`` (output)
+     - 22.8 from ``u_requester.answer_q``, 23.2 from ``fwd_wake_i``
+     - 78.6, from ``fwd_wake_i``
+   * - ``read_done_o`` (output)
+     - 25.8, from ``u_requester.answer_q``
+     - 109.1, from ``u_requester.answer_q``
+   * - ``u_requester.state_q``
+     - 82.8, from the registered stamps
+     - 235.3, from the registered stamps
+   * - ``u_requester.entry_q``
+     - 88.2, from the registered stamps
+     - 220.1, from the registered stamps
 
 Issue stage
 -----------
@@ -439,3 +564,43 @@ synthesis estimates differ by up to 64 ps on paths that do not depend on the con
 
 The error record's worst routed path starts at a lock count, because the commit of a write also
 clears the record, and the count compare decides the commit.
+
+Dual-die netlist
+================
+
+``make gates`` runs the netlist of ``make synth-dual``
+(``build/synth/bfa_dual_die_top/bfa_dual_die_top.v``) after the single-die one, in two entries
+of ``dv/tests.txt``. It fails when that netlist is missing or older than a file in ``rtl/`` or
+``syn/bfa_dual_die_top.sv``, and either part failing fails the target. The netlist has no
+parameters, so ``dv/gate/bfa_top_dual_netlist.sv`` gives it the name and ``Cfg`` parameter of
+the RTL top and refuses any configuration but ``BfaDualDieCfg``. That file is read only with the
+netlist.
+
+- ``dual_smoke_ports`` builds the dual-die testbench with ``GATE_LEVEL`` defined, around two
+  instances of the netlist, and runs ``dual_smoke``. As in ``gate_smoke_ports``, the probes of
+  the memory pipeline, the sync lane and the revoke slot rest, and each die's sync model
+  predicts its own lane from the ports. The link adapter, the link checkers and the package
+  model run unchanged. Its file list (``dv/gate/dual_tb.f``) repeats the bench files of
+  ``dv/dual/tb.f`` without the sync lane's bound checker, which reaches into the RTL.
+- ``reset_x_dual`` is ``reset_x`` at ``BfaDualDieCfg``. It also requires the 128 peer wake lines
+  (``fwd_wake_o``) to be known in each of the 500 cycles.
+
+``make test`` runs both entries on the RTL in the simulator, in about 5 s each.
+
+The netlist below came from ``make synth-dual`` of the RTL with lock forwarding joined to the
+top, before any re-pipelining of the lock engine. It has 1,260,949 cells and misses the clock,
+which does not matter to these functional runs.
+
+==================== ========================================================== =======
+Test                 Result                                                     Seconds
+==================== ========================================================== =======
+``dual_smoke_ports`` passed, 2,437 checks, as on the RTL                            108
+``reset_x_dual``     passed, every control output known in all 500 cycles            18
+==================== ========================================================== =======
+
+As a check of the dual-die bench, a copy of the netlist with the inverter that drives
+``fwd_req_valid_o`` changed to a buffer failed ``dual_smoke_ports`` in reset, where the link
+checker found a link valid high. ``reset_x_dual`` passed on that copy, because the output stays
+known. We ran the single-die entries of ``make gates`` on the netlist of the same RTL by hand
+(the target refused that netlist as older than the files of ``rtl/`` in the working tree), and both
+passed with the present ``tb_reset_x``.
