@@ -363,10 +363,9 @@ at the S1 command register. The layout keeps their logic but not their depth:
   peer-down flag, and the clean-up's state do not depend on the node count and keep their depth.
 
 The dual-die column comes from ``make synth-dual`` of the same RTL (1,260,949 cells, 376.9 ps
-short of the clock). The routed slacks were timed in OpenSTA from the routed netlist of
-``make pnr-unit LAYOUT=lock_dual``, its final constraints and extracted parasitics, with the
-slow-corner cells. Its worst output path (``status_write_o``, 73.8 ps) agrees with the layout
-check within 0.5 ps.
+short of the clock). The routed slacks were timed in the router on the final database of
+``make pnr-unit LAYOUT=lock_dual``, with its final constraints, its extracted parasitics and the
+slow-corner cells, and its worst path (``status_write_o``, 73.3 ps) is the layout check's.
 
 .. list-table:: Dual-die lock engine paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -379,23 +378,23 @@ check within 0.5 ps.
    * - ``u_s1_regs.s1_others_q``
      - -376.9, from ``s1_cmd_q``
      - not among the four worst, so above 79.1
-     - 314.7 from a walker, 330.3 from ``s1_cmd_q``
+     - 313.8 from a walker, 329.8 from ``s1_cmd_q``
    * - ``u_s1_regs.s1_reader_q``
      - -309.5, from ``s1_cmd_q``
      - not among the four worst, so above 79.1
-     - 324.6 from a walker, 340.3 from ``s1_cmd_q``
+     - 319.1 from a walker, 335.2 from ``s1_cmd_q``
    * - A walker's ``walk_q``
      - -142.4, from ``s1_cmd_q``
      - not among the four worst, so above 79.1
-     - 226.4 from the command register, 234.5 from ``s1_cmd_q``
+     - 225.7 from the command register, 234.2 from ``s1_cmd_q``
    * - ``u_waiter_pool.node_q``
      - -131.6, from ``s1_cmd_q``
      - 50.3, from a walker
-     - 110.1 from a walker, 191.5 from ``s1_cmd_q``
+     - 110.2 from a walker, 190.4 from ``s1_cmd_q``
    * - ``fwd_send_valid_o`` and ``fwd_drop_o`` (outputs)
      - inside the top
      - not among the four worst, so above 44.6
-     - 208.3 and 159.1, from the peer-down flag
+     - 208.2 and 159.0, from the peer-down flag
 
 Link unit
 ---------
@@ -415,7 +414,7 @@ through. The lane's take (``lane_take_i``) still reaches ``read_ready_o`` inside
 in the top it comes late in the cycle from the lane's age pick, and the input delay stands in for
 that.
 
-The routed slacks below were timed in OpenSTA in the same way as for the dual-die lock engine.
+The routed slacks below were timed in the router in the same way as for the dual-die lock engine.
 Neither layout covers the paths between the link unit, the lock engine and the ports. In the
 synthesis of the dual-die top the worst of them runs from the link unit's peer-down flag to
 ``fwd_wake_o`` (-61.4 ps).
@@ -435,13 +434,13 @@ synthesis of the dual-die top the worst of them runs from the link unit's peer-d
      - 78.6, from ``fwd_wake_i``
    * - ``read_done_o`` (output)
      - 25.8, from ``u_requester.answer_q``
-     - 109.1, from ``u_requester.answer_q``
+     - 104.3, from ``u_requester.answer_q``
    * - ``u_requester.state_q``
      - 82.8, from the registered stamps
-     - 235.3, from the registered stamps
+     - 229.2, from the registered stamps
    * - ``u_requester.entry_q``
      - 88.2, from the registered stamps
-     - 220.1, from the registered stamps
+     - 207.9, from the registered stamps
 
 Issue stage
 -----------
