@@ -351,14 +351,18 @@ peer flags are kept, and every input is registered as in ``bfa_layout_lock``. Wi
 16 peer threads the wrapper gave 46,260 cells (the same script as ``make synth-unit``, with the
 configuration edited), over the limit.
 
-The four worst paths between registers in ``make synth-dual`` lie in the lock engine and start
-at the S1 command register. The layout keeps their logic but not their depth:
+The four worst paths between registers in ``make synth-dual`` lie in the lock engine. They start
+at the bit-15 flag of the S1 command (``s1_cmd_q.forward``), which keeps a command for a lock of
+the peer die off this die's lock state and therefore gates logic of every node. The layout keeps
+their logic but not their depth:
 
+- The flag drives 251 loads at full size, so most of its buffer tree is gone at 24 nodes.
 - The S1 reader flags (``s1_others_q`` and ``s1_reader_q``) select the lock's row of reader bits
   and reduce it over the nodes. The row select is 3 levels deep here against 8, and the reduction
   5 against 8.
-- The S1 command's node decode drives the update of every waiter node and the walkers' insertion
-  checks. Its fan-out is 24 here against 256, which removes most of its buffer tree.
+- The paths to a walker's ``walk_q`` and to ``u_waiter_pool.node_q`` carry the flag through
+  several fan-outs of 20 to 90 loads at full size. We did not trace which of their stages shrink
+  with the nodes.
 - The deadline compare, the send or drop of a bit-15 command on the peer-busy bit and the
   peer-down flag, and the clean-up's state do not depend on the node count and keep their depth.
 
