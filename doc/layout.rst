@@ -356,7 +356,8 @@ at the bit-15 flag of the S1 command (``s1_cmd_q.forward``), which keeps a comma
 the peer die off this die's lock state and therefore gates logic of every node. The layout keeps
 their logic but not their depth:
 
-- The flag drives 251 loads at full size, so most of its buffer tree is gone at 24 nodes.
+- The path to ``s1_others_q`` passes a net of 251 loads at full size, a fan-out over the nodes,
+  and most of its buffer tree is gone at 24 nodes.
 - The S1 reader flags (``s1_others_q`` and ``s1_reader_q``) select the lock's row of reader bits
   and reduce it over the nodes. The row select is 3 levels deep here against 8, and the reduction
   5 against 8.
