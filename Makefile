@@ -85,7 +85,8 @@ elab:
 # test must run first. A missing or failed run fails the target.
 COVERAGE_LEAST := 90
 COVER_GROUPS := access_cg operation_cg atomic_cg compare_cg snoop_cg memory_race_cg design_review_cg \
-	command_cg error_cg handoff_cg race_cg cv_race_cg sync_review_cg w_offer_cg
+	command_cg error_cg handoff_cg race_cg cv_race_cg sync_review_cg w_offer_cg \
+	forward_cg link_state_cg link_event_cg peer_race_cg
 
 coverage:
 	python3 dv/coverage/check.py --registry dv/tests.txt --runs build/test \

@@ -6,6 +6,7 @@ class dual_env;
   bfa_env die[NumDies];
   sync_env sync[NumDies];
   dual_model model;
+  dual_coverage coverage;
   virtual dual_link_if link;
   int settle_limit = 20000;
 
@@ -26,6 +27,7 @@ class dual_env;
       sides[index] = sync[index];
     end
     model = new(sides, link_bus);
+    coverage = new(model);
   endfunction
 
   // The package model takes a cycle after both dies' sync models have taken it
@@ -36,6 +38,7 @@ class dual_env;
       model.sample_link(sample);
       @(negedge link.clk);
       model.step(sample);
+      coverage.sample_cycle(sample);
     end
   endtask
 

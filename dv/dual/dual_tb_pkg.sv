@@ -9,6 +9,7 @@ package dual_tb_pkg;
   typedef class dual_model;
 
   `include "dual_model.svh"
+  `include "dual_coverage.svh"
   `include "dual_env.svh"
   `include "dual_tests.svh"
 
