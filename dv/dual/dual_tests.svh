@@ -1320,6 +1320,192 @@ class dual_revoke_lane extends dual_test;
   endtask
 endclass
 
+// Forwarded commands with each outcome that their lock mode has at the home, every kind and a
+// status read meeting a link that is down or answered by the requester's clean-up, and resets
+// that meet a revocation in the revoke slot, a peer wake on the link and a forwarded command at
+// the home's S0
+class dual_forward_cases extends dual_test;
+  bfa_sync_kind_e kinds[6] = '{
+      SyncAcquire,
+      SyncAcquireShared,
+      SyncRelease,
+      SyncWait,
+      SyncSignal,
+      SyncBroadcast
+  };
+
+  function new();
+    min_checks = 200;
+  endfunction
+
+  task automatic expect_responses(bfa_axi_txn txns[$], bit [1:0] expected, string what);
+    wait_txns(txns);
+    foreach (txns[index]) begin
+      bit [1:0] resp = txns[index].write ? txns[index].bresp : txns[index].rresp[0];
+      bfa_report::check(
+          resp == expected, $sformatf(
+          "%s: %s answered %0d, expected %0d", what, txns[index].describe(), resp, expected));
+    end
+  endtask
+
+  task automatic settle();
+    while (running != 0) @(posedge env.link.clk);
+    env.wait_settled();
+    env.wait_link_up();
+  endtask
+
+  // Outcomes at the home by lock mode
+  task automatic outcomes(int die);
+    int home = 1 - die;
+    int fifo = 230;
+    int priority_lock = 231;
+    int reader_lock = 232;
+    int semaphore = 233;
+    int condition = 234;
+    int mutex = 235;
+    set_lock_mode(home, priority_lock, LockPriority);
+    set_lock_mode(home, reader_lock, LockReaderWriter);
+    set_lock_mode(home, semaphore, LockSemaphore, 0, 0);
+    set_lock_mode(home, condition, LockCondition, mutex);
+
+    expect_acquire(die, 10, home, fifo, StatusGranted);
+    expect_command(die, 10, home, SyncAcquire, fifo, RespSlverr);
+    unlock(die, 10, home, fifo);
+
+    expect_acquire(home, 1, home, priority_lock, StatusGranted);
+    expect_acquire(die, 11, home, priority_lock, StatusTimeout, 0, now());
+    unlock(home, 1, home, priority_lock);
+
+    expect_acquire(home, 2, home, reader_lock, StatusGranted);
+    expect_acquire(die, 12, home, reader_lock, StatusTimeout, 1, now());
+    unlock(home, 2, home, reader_lock);
+    expect_acquire(die, 12, home, reader_lock, StatusGranted, 1);
+    unlock(die, 12, home, reader_lock);
+
+    expect_acquire(die, 13, home, semaphore, StatusTimeout, 0, now());
+    unlock(die, 13, home, semaphore);
+    expect_acquire(die, 13, home, semaphore, StatusGranted);
+
+    // A WAIT refused by its deadline leaves the thread holding the mutex
+    expect_command(die, 14, home, SyncAcquire, condition, RespSlverr);
+    expect_command(die, 14, home, SyncWait, condition, RespSlverr);
+    expect_acquire(die, 14, home, mutex, StatusGranted);
+    expect_command(die, 14, home, SyncWait, condition, RespOkay, now());
+    unlock(die, 14, home, mutex);
+    expect_command(die, 15, home, SyncSignal, condition, RespOkay);
+    expect_command(die, 15, home, SyncBroadcast, condition, RespOkay);
+  endtask
+
+  // Every kind and a read sent after the requester has seen its home reset
+  task automatic link_down(int die);
+    int home = 1 - die;
+    bfa_axi_txn txns[$];
+    bfa_axi_txn reads[$];
+    fork
+      reset_die(home, 3);
+    join_none
+    while (env.model.link_up_now[die]) @(negedge env.link.clk);
+    foreach (kinds[index])
+      txns.push_back(post(die, 20 + index, home, kinds[index], 236, index % 4));
+    reads.push_back(post_read(die, 26, 2));
+    expect_responses(txns, RespSlverr, "bit-15 command while the link is down");
+    expect_responses(reads, RespOkay, "bit-15 status read while the link is down");
+    settle();
+  endtask
+
+  // Every kind and a read whose answers wait at a home that resets
+  task automatic answers_lost(int die);
+    int home = 1 - die;
+    bfa_axi_txn txns[$];
+    stall_answers(home, 1);
+    foreach (kinds[index]) begin
+      txns.push_back(post(die, 20 + index, home, kinds[index], 237, index % 4));
+      @(negedge env.link.clk);
+    end
+    txns.push_back(post_read(die, 26, 0));
+    wait_cycles(2 * int'(env.link.latency) + 30);
+    reset_die(home, 3);
+    stall_answers(home, 0);
+    expect_responses(txns, RespSlverr, "bit-15 message open at a home reset");
+    settle();
+  endtask
+
+  // The requester resets with a reader hold and three exclusive holds at the home, and the home
+  // resets once the first two revocations have been accepted
+  task automatic revocation_pending();
+    int home = DieB;
+    int requester = DieA;
+    int locks[4] = '{100, 101, 250, 251};
+    int waited = 0;
+    set_lock_mode(home, 101, LockReaderWriter);
+    foreach (locks[index])
+      expect_acquire(requester, 30 + index, home, locks[index], StatusGranted, index == 1);
+    contender(home, 40, home, 100, 0, 0, 2);
+    wait_queued(home, home, 40);
+    contender(home, 41, home, 101, 0, 0, 2);
+    wait_queued(home, home, 41);
+    reset_die(requester, 3);
+    while (!env.model.flag_now[home] && waited < 4000) begin
+      @(negedge env.link.clk);
+      waited++;
+    end
+    while (!(env.model.cleanup_started[home] && sync[home].model.revokes.size() <= 2) &&
+           waited < 4000) begin
+      @(negedge env.link.clk);
+      waited++;
+    end
+    bfa_report::check(
+        env.model.cleanup_started[home], $sformatf(
+        "die %0d: clean-up not started %0d cycles after the peer's reset", home, waited));
+    reset_die(home, 3);
+    settle();
+  endtask
+
+  // A home's fwd_wake_o pulse still on the link when the home or its requester resets
+  task automatic wake_in_flight(bit home_resets);
+    int home = DieB;
+    int requester = DieA;
+    expect_acquire(home, 1, home, 248, StatusGranted);
+    contender(requester, 50, home, 248, 0, 0, 2);
+    wait_queued(home, requester, 50);
+    wait_asleep(requester, 50);
+    fork
+      unlock(home, 1, home, 248);
+    join_none
+    while (env.link.wake_out[home] == '0) @(posedge env.link.clk);
+    reset_die(home_resets ? home : requester, 2);
+    settle();
+  endtask
+
+  function bit request_handshake(int die);
+    return env.link.req_valid_out[die] === 1'b1 && env.link.req_ready_in[die] === 1'b1;
+  endfunction
+
+  // A requester reset that starts 1 to 4 cycles after the fwd req handshake of a bit-15 ACQUIRE.
+  // With L = 1 the home sees the fall while the command is at its S0 or in S1. The handshake is
+  // taken mid-cycle, so that the reset can start in the very next cycle.
+  task automatic reset_behind_command(int offset);
+    int home = DieB;
+    int requester = DieA;
+    void'(post(requester, 60, home, SyncAcquire, 249, 0));
+    @(negedge env.link.clk);
+    while (!request_handshake(requester)) @(negedge env.link.clk);
+    wait_cycles(offset);
+    reset_die(requester, 2);
+    settle();
+  endtask
+
+  virtual task body();
+    for (int die = 0; die < 2; die++) outcomes(die);
+    for (int die = 0; die < 2; die++) link_down(die);
+    for (int die = 0; die < 2; die++) answers_lost(die);
+    revocation_pending();
+    wake_in_flight(1);
+    wake_in_flight(0);
+    for (int offset = 0; offset < 4; offset++) reset_behind_command(offset);
+  endtask
+endclass
+
 class dual_tests;
   static function dual_test create(string name);
     case (name)
@@ -1405,6 +1591,10 @@ class dual_tests;
       end
       "dual_cleanup_unlinker": begin
         dual_cleanup_unlinker test = new();
+        return test;
+      end
+      "dual_forward_cases": begin
+        dual_forward_cases test = new();
         return test;
       end
       "dual_revoke_lane": begin
