@@ -194,8 +194,13 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   runs only the single-die netlist.
 - **No mutant rows on the forwarding lines.** Rows have not yet been drawn on the link unit,
   the lock engine's bit-15 path and clean-up, or the ports' bit-15 path.
-- **No forwarding covergroups.** Forwarded kinds by mode, the link states and the clean-up races
-  have no cover points, and the dual-die tests are not in the coverage figures' cover bins.
+- **Forwarding cover points not in a coverage figure.** The four forwarding covergroups of the
+  dual-die bench were checked from the Verilator runs of the dual-die tests alone. ``make
+  coverage`` has not been run since they were added, so its figures do not count them.
+- The bench's die-to-die adapter drops every message and wake in flight while either side's alive
+  is low, and in the dual-die runs no message or ``fwd_wake_i`` pulse reached a die whose link was
+  down, so the block's own drop of such messages is not covered. No test holds a home clean-up long enough for a second fall of the
+  peer's alive to join it.
 - **Formal.** The lock properties other than ``a_peer_down_no_grant`` are not stated for a set
   peer-down flag, and no proof sends a bit-15 command to the requester side (see Formal proofs).
 - ``bfa_lock_engine.sv`` holds about 667 lines of logic, past the split limit of the house

@@ -88,6 +88,8 @@ header added to that run's list.
      - 407 of 407 in 14 covergroups
      - ``make coverage``
 
+The four forwarding covergroups of the dual-die bench were added after these figures were
+measured, and ``make coverage`` has not been run with them (see `Forwarding cover points`_).
 The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The missed lines
 and branches are listed in ``build/coverage/missed.txt`` after each run.
 
@@ -114,7 +116,8 @@ Cover points
 ============
 
 The covergroups sit in the top-level testbench (``dv/top/bfa_tb_coverage.svh``,
-``dv/top/sync_coverage.svh`` and the protocol checker ``dv/top/bfa_tb_checker.sv``). Verilator
+``dv/top/sync_coverage.svh`` and the protocol checker ``dv/top/bfa_tb_checker.sv``), and the
+dual-die bench adds four of its own (see `Forwarding cover points`_). Verilator
 5.052 ignores ``binsof`` and returns 0 from ``get_coverage()``, so every bin is a legal case
 written out by name, and a cross is used only where all its combinations are legal. The check
 reads the bins from the merged data file.
@@ -958,6 +961,14 @@ Tests
    * - ``dual_double_home_reset``, ``dual_double_requester_reset``
      - Review case LF-18: two resets of one die within 2L cycles under bit-15 traffic, at
        L = 16
+   * - ``dual_forward_cases``
+     - Bit-15 commands with each outcome that their lock mode has at the home (an ACQUIRE of a
+       held lock, try-locks refused on priority, reader-writer and semaphore locks, a semaphore
+       post, a WAIT rejected and one refused with the mutex kept, SIGNAL and BROADCAST without
+       waiters), then every kind and a status read sent while the link is down after a home
+       reset, and again with their answers held at a home that resets. Then a home reset after
+       two of four revocations, a reset of the home and of the requester right after a peer
+       wake left the home, and requester resets starting one to four cycles after a fwd req handshake
    * - ``dual_random``
      - 48 threads of both dies working on the locks of both homes (FIFO, priority,
        reader-writer and a semaphore of two units) with memory traffic on all eight ports and
@@ -966,6 +977,55 @@ Tests
 ``dual_smoke``, ``dual_handoff_chain``, ``dual_peer_modes``, ``dual_timeout_peer``,
 ``dual_one_wait`` and ``dual_random`` run at L = 3 and again at L = 9 (the ``_l9`` entries). ``dual_requester_reset`` and
 ``dual_short_reset`` run at L = 9, so that resets shorter than L are reached, and the others at L = 3.
+``dual_forward_cases`` also runs at L = 1 (``dual_forward_cases_l1``).
+
+Forwarding cover points
+-----------------------
+
+The dual-die bench samples four covergroups (``dv/dual/dual_coverage.svh``) once per cycle, after
+the package model has taken the cycle. They read the link ports, the forward tables and answers
+that the package model matched to them, and each die's sync model. Every bin is a case that the
+specification allows, and its name says which. As in the top-level groups, each bin is written out
+by name and only the link-state cross is a ``cross``, because all its combinations are legal.
+
+.. list-table:: Forwarding covergroups
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Covergroup
+     - Bins
+   * - ``forward_cg``
+     - Each bit-15 command kind by the lock mode at its home and the outcome that its answer
+       carries (granted at once, queued, refused by its deadline, released or signalled, rejected
+       at the home), with only the combinations that the mode allows. Each kind rejected with
+       SyncErrPeerDown at the requester and each kind answered SLVERR by the requester's clean-up,
+       which the PEER capture counts under SyncErrPeerReset. ACQUIRE and RELEASE rejected at the
+       requester for a waiting or peer-busy thread. A bit-15 status read answered by the home,
+       returning RESET because the link was down, and answered SLVERR by the clean-up.
+   * - ``link_state_cg``
+     - Each die in reset, with alive still low after reset, alive without ready, with its
+       peer-down flag set, ready without the link up, and up, crossed with the die.
+   * - ``link_event_cg``
+     - The link coming up after the first reset, after the die's own reset and after the peer's
+       reset. A home reset seen by a requester with forward-table entries open, and a requester
+       reset seen by a home that holds peer nodes or holds. A reset shorter than L, a reset
+       that starts before the link is back up at both dies after the previous one, and a reset
+       of a die whose own peer-down flag is set.
+   * - ``peer_race_cg``
+     - The clean-up races: an entry answered by the clean-up, among them one whose S1 was in the
+       cycle f of the fall, and a command rejected with SyncErrPeerDown at S1 in f + 1. A
+       peer-busy thread woken by the clean-up, and a clean-up after a remembered peer wake. A
+       peer wake that came before its WAITING answer, and a WAITING answer that kept the bit. A
+       home's ``fwd_wake_o`` pulse still on the link when the home or its requester resets. A home
+       reset with a revocation waiting in the revoke slot. A forwarded command in S1 while the
+       flag is set, and one removed at S0. A fall that finds commands in the intake, answers not
+       yet sent or peer nodes queued. A revoked holder, a revoked reader and a revocation that
+       starts a hand-off. A bit-15 command waiting at its port for a forward-table entry.
+
+``dual_forward_cases`` was written for the bins that the other dual-die tests left unhit. Its run
+at L = 1 lets a forwarded command reach the home's S0 in the cycle in which the home sees its
+requester's alive fall, and its run at L = 3 keeps a peer wake on the link long enough for a reset
+to meet it.
 
 What is weak
 ------------
@@ -977,6 +1037,13 @@ What is weak
   around a reset is a sweep of offsets, not a set of cycles shown to be reached.
 - ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every walker to be busy
   when the revocations arrive.
+- The bench's adapter drops every message and wake in flight while either side's alive is low,
+  and in the dual-die runs no message or ``fwd_wake_i`` pulse reached a die whose link was down.
+  The block's own drop of such messages is therefore not reached, and ``peer_race_cg`` has no
+  bin for it.
+- A second fall of the peer's alive that joins a clean-up in progress has no bin. It needs a
+  clean-up that lasts until the peer has reset, come out of its alive hold and reset again, and
+  no test holds a clean-up that long.
 - Review cases LF-06 and LF-15 have no test of their own. ``dual_short_reset`` sends bit-15
   commands in every cycle around its resets, and ``dual_answer_state`` forwards from peer
   threads 0 and 127.
