@@ -1461,7 +1461,8 @@ class dual_forward_cases extends dual_test;
     settle();
   endtask
 
-  // A home's fwd_wake_o pulse still on the link when the home or its requester resets
+  // A home's fwd_wake_o pulse still on the link when the home or its requester resets. The pulse
+  // is seen mid-cycle, so that the reset starts in the next cycle.
   task automatic wake_in_flight(bit home_resets);
     int home = DieB;
     int requester = DieA;
@@ -1472,7 +1473,8 @@ class dual_forward_cases extends dual_test;
     fork
       unlock(home, 1, home, 248);
     join_none
-    while (env.link.wake_out[home] == '0) @(posedge env.link.clk);
+    @(negedge env.link.clk);
+    while (env.link.wake_out[home] == '0) @(negedge env.link.clk);
     reset_die(home_resets ? home : requester, 2);
     settle();
   endtask
