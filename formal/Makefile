@@ -1,7 +1,8 @@
 SBY ?= sby
 BUILD ?= ../build/formal
 RUNS := lock_bmc mem_bmc lock_cover mem_cover mem_prove
-RUNS += lock_prove lock_mutex lock_broadcast lock_peerdown lock_peerdowncover
+RUNS += lock_prove lock_mutex lock_broadcast lock_peerdowncover
+RUNS += lock_forward lock_forwardcover
 TRIALS := lock_induct
 TRIALS += lock_pdr
 LOCK_STEPS := base onewriter writeralone wakeowed queuefresh onewakekind countconserved grantsfirst \

@@ -32,6 +32,11 @@ module bfa_lock_formal
 `ifdef PEER_DOWN
     input logic                           peer_down_choice_i,
 `endif
+`ifdef FORWARD
+    input logic                           command_forward_i,
+    input logic                           link_up_choice_i,
+    input logic           [          3:0] busy_clear_i,        // one per local thread
+`endif
     input logic           [TimeWidth-1:0] timebase_choice_i
 );
 
@@ -139,9 +144,12 @@ module bfa_lock_formal
       next_cmd.kind = command_kind_i;
       default: next_cmd.kind = SyncAcquire;
     endcase
-    next_cmd.index = LockIdWidth'(command_lock_i);
+    next_cmd.index  = LockIdWidth'(command_lock_i);
     next_cmd.thread = ThreadIdWidth'(command_thread_i);
-    next_cmd.peer = command_peer_i;
+    next_cmd.peer   = command_peer_i;
+`ifdef FORWARD
+    next_cmd.forward = command_forward_i && !command_peer_i;
+`endif
     next_cmd.level = command_level_i;
     // Offsets from -8 to +55 put deadlines behind, at and ahead of the timebase
     next_cmd.deadline = command_timed_i ?
@@ -248,10 +256,26 @@ module bfa_lock_formal
   bfa_sync_cmd_t                                       fwd_send;
   logic                                                fwd_drop;
 `ifndef PEER_DOWN
-  logic                                                cleanup_start;
-  logic                                                cleanup_done;
+  logic cleanup_start;
+  logic cleanup_done;
 `endif
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                  link_up;
+  logic                  peer_down;
+  logic [NumThreads-1:0] forward_busy_q;
+
+`ifdef PEER_DOWN
+  assign peer_down = peer_down_q;
+`else
+  assign peer_down = 1'b0;
+`endif
+`ifdef FORWARD
+  assign link_up = link_up_choice_i;
+`elsif PEER_DOWN
+  assign link_up = !peer_down_q;
+`else
+  assign link_up = 1'b0;
+`endif
 
   bfa_lock_engine #(
       .Cfg(Cfg)
@@ -283,20 +307,11 @@ module bfa_lock_formal
       .fwd_send_valid_o    (fwd_send_valid),
       .fwd_send_o          (fwd_send),
       .fwd_drop_o          (fwd_drop),
-`ifdef PEER_DOWN
-      // No bit-15 commands are driven, so no local thread is peer-busy
-      .peer_busy_i         ('0),
-      .link_up_i           (!peer_down_q),
-      .peer_down_i         (peer_down_q),
+      .peer_busy_i         (forward_busy_q),
+      .link_up_i           (link_up),
+      .peer_down_i         (peer_down),
       .cleanup_start_o     (cleanup_start),
       .cleanup_done_o      (cleanup_done),
-`else
-      .peer_busy_i         ('0),
-      .link_up_i           (1'b0),
-      .peer_down_i         (1'b0),
-      .cleanup_start_o     (cleanup_start),
-      .cleanup_done_o      (cleanup_done),
-`endif
       .error_valid_o       (error_valid),
       .error_o             (error)
   );
@@ -313,6 +328,192 @@ module bfa_lock_formal
       s1_cmd_q <= cmd_q;
     end
   end
+
+`ifdef FORWARD
+  // BIT-15 COMMANDS
+  // A bit-15 command has one S1 cycle, in which the requester's checks run in the order
+  // BadThread, ThreadWaiting (waiting here or peer-busy), PeerDown.
+  logic            s1_forward_q;
+  logic            wait_second_q;
+  bfa_sync_error_e forward_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_forward_q  <= 1'b0;
+      wait_second_q <= 1'b0;
+    end else begin
+      s1_forward_q  <= cmd_valid_q && cmd_ready && cmd_q.forward;
+      wait_second_q <= cmd_valid_q && cmd_ready && !cmd_q.forward && cmd_q.kind == SyncWait;
+    end
+  end
+
+  always_comb begin
+    forward_error = SyncErrNone;
+    if (!link_up) forward_error = SyncErrPeerDown;
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      if (s1_cmd_q.thread == ThreadIdWidth'(thread) &&
+          (waiting_q[thread] || forward_busy_q[thread])) begin
+        forward_error = SyncErrThreadWaiting;
+      end
+    end
+    if (32'(s1_cmd_q.thread) >= NumThreads) forward_error = SyncErrBadThread;
+  end
+
+  // Peer-busy bits of the local threads. A bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT sent at S1 sets
+  // its thread's bit from the next cycle, and the answer or the wake that clears it comes at a
+  // free later time, which is all the engine may assume of the link.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_busy_q <= '0;
+    end else begin
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        if (fwd_send_valid && waits_for_answer(
+                fwd_send.kind
+            ) && fwd_send.thread == ThreadIdWidth'(thread)) begin
+          forward_busy_q[thread] <= 1'b1;
+        end else if (busy_clear_i[thread]) begin
+          forward_busy_q[thread] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // TWIN ENGINE
+  // The same commands with every bit-15 command taken out, so that each of its cycles at S0 is
+  // an idle one. Every output that local commands see must match in every cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                twin_ready;
+  logic                                                twin_done_valid;
+  bfa_sync_done_t                                      twin_done;
+  logic                                                twin_status_valid;
+  logic           [NodeIdWidth  -1:0]                  twin_status_node;
+  bfa_status_t                                         twin_status;
+  node_set_t                                           twin_grant_wake;
+  node_set_t                                           twin_timeout_wake;
+  logic           [     NumNodes-1:0][LockIdWidth-1:0] twin_wake_lock;
+  node_set_t                                           twin_wake_shared;
+  logic           [     NumLocks-1:0]                  twin_lock_busy;
+  count_t         [     NumLocks-1:0]                  twin_lock_count;
+  logic                                                twin_requeue_take;
+  logic                                                twin_revoke_take;
+  logic                                                twin_send_valid;
+  bfa_sync_cmd_t                                       twin_send;
+  logic                                                twin_drop;
+  logic                                                twin_cleanup_start;
+  logic                                                twin_cleanup_done;
+  logic                                                twin_error_valid;
+  bfa_err_event_t                                      twin_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The node count is passed as well, because with two identical instances Verilator 5.052
+  // reports loop variables of the waiter pool and the lock table as hidden names
+  bfa_lock_engine #(
+      .Cfg     (Cfg),
+      .NumNodes(NumNodes)
+  ) u_twin_engine (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .timebase_i          (timebase_q),
+      .cmd_valid_i         (cmd_valid_q && !cmd_q.forward),
+      .cmd_ready_o         (twin_ready),
+      .cmd_i               (cmd_q),
+      .done_valid_o        (twin_done_valid),
+      .done_o              (twin_done),
+      .status_write_valid_o(twin_status_valid),
+      .status_write_node_o (twin_status_node),
+      .status_write_o      (twin_status),
+      .thread_waiting_i    (waiting_q),
+      .grant_wake_o        (twin_grant_wake),
+      .timeout_wake_o      (twin_timeout_wake),
+      .wake_lock_o         (twin_wake_lock),
+      .wake_shared_o       (twin_wake_shared),
+      .lock_cfg_i          (config_q),
+      .count_load_valid_i  (config_take),
+      .count_load_lock_i   (LockIdWidth'(config_lock_i)),
+      .count_load_value_i  (config_next.initial_count),
+      .lock_count_o        (twin_lock_count),
+      .requeue_take_o      (twin_requeue_take),
+      .lock_busy_o         (twin_lock_busy),
+      .revoke_take_o       (twin_revoke_take),
+      .fwd_send_valid_o    (twin_send_valid),
+      .fwd_send_o          (twin_send),
+      .fwd_drop_o          (twin_drop),
+      .peer_busy_i         (forward_busy_q),
+      .link_up_i           (link_up),
+      .peer_down_i         (peer_down),
+      .cleanup_start_o     (twin_cleanup_start),
+      .cleanup_done_o      (twin_cleanup_done),
+      .error_valid_o       (twin_error_valid),
+      .error_o             (twin_error)
+  );
+
+  // Local outputs that differ between the engine and its twin. S1 of a bit-15 command answers
+  // only that command, so its done, status and error are left out here and checked below.
+  logic local_differs;
+  logic forward_answered;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic forward_sent_once;  // read by the proof only
+  logic forward_not_held;  // read by the proof only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    local_differs = grant_wake != twin_grant_wake || timeout_wake != twin_timeout_wake ||
+        lock_busy != twin_lock_busy || lock_count != twin_lock_count ||
+        requeue_take != twin_requeue_take || revoke_take != twin_revoke_take ||
+        cleanup_start != twin_cleanup_start || cleanup_done != twin_cleanup_done;
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      if (grant_wake[node] &&
+          (wake_lock[node] != twin_wake_lock[node] || wake_shared[node] != twin_wake_shared[node]))
+      begin
+        local_differs = 1'b1;
+      end
+    end
+    if (cmd_valid_q && !cmd_q.forward && cmd_ready != twin_ready) local_differs = 1'b1;
+    if (s1_forward_q) begin
+      if (twin_done_valid || twin_status_valid || twin_error_valid) local_differs = 1'b1;
+    end else begin
+      if (done_valid != twin_done_valid || (done_valid && done != twin_done)) local_differs = 1'b1;
+      if (status_valid != twin_status_valid ||
+          (status_valid && (status_thread != twin_status_node || status != twin_status))) begin
+        local_differs = 1'b1;
+      end
+      if (error_valid != twin_error_valid || (error_valid && error != twin_error)) begin
+        local_differs = 1'b1;
+      end
+    end
+
+    forward_sent_once = fwd_send_valid == (s1_forward_q && forward_error == SyncErrNone) &&
+        fwd_drop == (s1_forward_q && forward_error != SyncErrNone) &&
+        (!fwd_send_valid || fwd_send == s1_cmd_q);
+
+    // A rejection is a rejected command of this instance, with no status word for a bad thread
+    forward_answered = 1'b1;
+    if (s1_forward_q) begin
+      if (done_valid != (forward_error != SyncErrNone) ||
+          (done_valid && (!done.error || done.peer || done.tag != s1_cmd_q.tag))) begin
+        forward_answered = 1'b0;
+      end
+      if (status_valid != (forward_error != SyncErrNone && forward_error != SyncErrBadThread) ||
+          (status_valid && (32'(status_thread) != 32'(s1_cmd_q.thread) ||
+                            status.state != StatusError || status.error != forward_error ||
+                            status.index != s1_cmd_q.index))) begin
+        forward_answered = 1'b0;
+      end
+      if (error_valid != (forward_error != SyncErrNone) ||
+          (error_valid && (error.err_class != ErrClassSync || error.code != 4'(forward_error) ||
+                           32'(error.source) != 32'(s1_cmd_q.thread) ||
+                           32'(error.addr) != 32'(s1_cmd_q.index)))) begin
+        forward_answered = 1'b0;
+      end
+    end
+
+    // Held only in the second cycle of a local WAIT, by a requeue or by a revocation
+    forward_not_held = !cmd_valid_q || !cmd_q.forward || cmd_ready || wait_second_q ||
+        requeue_take || revoke_take;
+  end
+`else
+  assign forward_busy_q = '0;
+`endif
 
   // STATUS WRITES
   // A write with done comes from a command's own S1 (the first S1 cycle of a WAIT). A write
@@ -374,9 +575,23 @@ module bfa_lock_formal
     end
   end
 
+  // Every peer node counts as expired while the peer-down flag is set
+  node_set_t down_nodes;
+  /* verilator lint_off UNUSEDSIGNAL */
+  node_set_t down_before;  // read by the proof's checks only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifdef PEER_DOWN
+  assign down_nodes  = peer_down_q ? PeerNodes : '0;
+  assign down_before = peer_down_before_q ? PeerNodes : '0;
+`else
+  assign down_nodes  = '0;
+  assign down_before = '0;
+`endif
+
   always_comb begin
     for (int unsigned node = 0; node < NumNodes; node++) begin
-      live[node] = !timed_q[node] || timebase_q < deadline_q[node];
+      live[node] = (!timed_q[node] || timebase_q < deadline_q[node]) && !down_nodes[node];
     end
   end
 
@@ -417,10 +632,38 @@ module bfa_lock_formal
   node_set_t [NumLocks-1:0] writer_d;
   node_set_t [NumLocks-1:0] reader_d;
   logic      [NumLocks-1:0] owned;
+  logic                     revoke_s1_q;
+  logic                     revoke_found;
+
+  // A revocation writes no status word, so the monitor ends the hold that the clean-up order
+  // names (lowest lock, then its writer or lowest peer reader) in the revocation's S1 cycle,
+  // where a RELEASE would write IDLE.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      revoke_s1_q <= 1'b0;
+    end else begin
+      revoke_s1_q <= revoke_take;
+    end
+  end
 
   always_comb begin
     writer_d = writer_q;
     reader_d = reader_q;
+    revoke_found = 1'b0;
+    if (revoke_s1_q) begin
+      for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+        if (!revoke_found && (writer_q[lock] & PeerNodes) != '0) begin
+          writer_d[lock] = writer_q[lock] & ~PeerNodes;
+          revoke_found   = 1'b1;
+        end
+        for (int unsigned node = NumThreads; node < NumNodes; node++) begin
+          if (!revoke_found && reader_q[lock][node]) begin
+            reader_d[lock][node] = 1'b0;
+            revoke_found         = 1'b1;
+          end
+        end
+      end
+    end
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
       owned[lock] = mode_q[lock] == LockFifo || mode_q[lock] == LockPriority ||
           mode_q[lock] == LockReaderWriter;
@@ -460,6 +703,20 @@ module bfa_lock_formal
       reader_q <= reader_d;
     end
   end
+
+`ifdef PEER_DOWN
+  // PEER HOLDS AND WAITS
+  // What the clean-up must have removed by the cycle in which it ends. The start of the clean-up
+  // ends every peer wait, and it can fall in the same cycle as the end.
+  node_set_t peer_left;
+
+  always_comb begin
+    peer_left = cleanup_start ? '0 : waiting_q & PeerNodes;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      peer_left |= (writer_q[lock] | reader_q[lock]) & PeerNodes;
+    end
+  end
+`endif
 
   // HAND-OFF STALLS
   // Cycles in a row in which a lock has no holder while a thread waits on it. A hand-off leaves
@@ -578,9 +835,15 @@ module bfa_lock_formal
 
   always_comb begin
     post_checked = done_valid && s1_cmd_q.kind == SyncRelease && s1_cmd_q.index == SemaphoreLock &&
-        32'(node_of(s1_cmd_q)) < NumNodes;
+        32'(node_of(s1_cmd_q)) < NumNodes && !s1_cmd_q.forward;
     for (int unsigned node = 0; node < NumNodes; node++) begin
       if (node_of(s1_cmd_q) == NodeIdWidth'(node) && waiting_q[node]) post_checked = 1'b0;
+    end
+    // A local thread that is peer-busy is refused as a waiting one
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      if (!s1_cmd_q.peer && s1_cmd_q.thread == ThreadIdWidth'(thread) && forward_busy_q[thread]) begin
+        post_checked = 1'b0;
+      end
     end
     post_full = lock_count[SemaphoreLock] == SemCountMax;
     post_refused = status_valid && status.state == StatusError &&
@@ -1265,6 +1528,12 @@ module bfa_lock_formal
     assume (LockIdWidth'(start_mutex_i) != ConditionLock);
     // The deeper run keeps commands on the mutex and the condition variable, with no writes. Its
     // mutex is lock 1, because a free first mutex made step 13 run past the time-out.
+`ifdef FORWARD
+    // The bit-15 run keeps to local commands and the locks' reset modes, which the twin leaves
+    // as they are, so that its depth fits the time-out
+    assume (!command_peer_i);
+    assume (!config_write_i);
+`endif
     if (MutexOnly) begin
       assume (start_mutex_i == 2'd1);
       assume (LockIdWidth'(command_lock_i) == config_q[ConditionLock].mutex ||
@@ -1322,7 +1591,8 @@ module bfa_lock_formal
       if (timeout_wake[node] && !(timed_q[node] && timebase_q == deadline_q[node] + 1'b1)) begin
         timeout_on_time = 1'b0;
       end
-      if (waiting_q[node] && timed_q[node] && timebase_q > deadline_q[node] + 1'b1) begin
+      if (waiting_q[node] && timed_q[node] && timebase_q > deadline_q[node] + 1'b1 &&
+          !down_nodes[node]) begin
         wait_bounded = 1'b0;
       end
     end
@@ -1355,8 +1625,9 @@ module bfa_lock_formal
                                 status.index == config_q[ConditionLock].mutex)) begin
         requeue_on_time = 1'b0;
       end
-      if (requeue_due[node] && !(grant_wake[node] && !wake_shared[node] &&
-                                   wake_lock[node] == config_q[ConditionLock].mutex)) begin
+      if (requeue_due[node] && !down_before[node] &&
+          !(grant_wake[node] && !wake_shared[node] &&
+            wake_lock[node] == config_q[ConditionLock].mutex)) begin
         requeue_lands = 1'b0;
       end
     end
@@ -1420,6 +1691,27 @@ module bfa_lock_formal
   a_peer_down_no_grant :
   assert property (@(posedge clk_i) !rst_ni || !peer_down_before_q ||
                    ((grant_wake | granted_now) & PeerNodes) == '0);
+
+  a_peer_down_no_timeout :
+  assert property (@(posedge clk_i) !rst_ni || !peer_down_before_q ||
+                   (timeout_wake & PeerNodes) == '0);
+
+  a_peer_down_released :
+  assert property (@(posedge clk_i) !rst_ni || !cleanup_done || peer_left == '0);
+`endif
+
+`ifdef FORWARD
+  a_forward_no_local_effect :
+  assert property (@(posedge clk_i) !rst_ni || !local_differs);
+
+  a_forward_sent_once :
+  assert property (@(posedge clk_i) !rst_ni || forward_sent_once);
+
+  a_forward_answered :
+  assert property (@(posedge clk_i) !rst_ni || forward_answered);
+
+  a_forward_not_held :
+  assert property (@(posedge clk_i) !rst_ni || forward_not_held);
 `endif
 
 `ifdef LOCK_HELPERS
@@ -1610,12 +1902,30 @@ module bfa_lock_formal
   c_peer_broadcast_move :
   cover property (@(posedge clk_i) rst_ni && (broadcast_moved & PeerNodes) != '0);
 
+`ifdef FORWARD
+  c_forward_sent :
+  cover property (@(posedge clk_i) rst_ni && fwd_send_valid && fwd_send.kind == SyncAcquire);
+
+  c_forward_busy_refused :
+  cover property (@(posedge clk_i) rst_ni && fwd_drop && forward_error == SyncErrThreadWaiting &&
+                  forward_busy_q != '0);
+
+  c_forward_held :
+  cover property (@(posedge clk_i) rst_ni && cmd_valid_q && cmd_q.forward && !cmd_ready);
+
+  c_forward_beside_handoff :
+  cover property (@(posedge clk_i) rst_ni && s1_forward_q && grant_wake != '0);
+`endif
+
 `ifdef PEER_DOWN
   c_peer_down_waiting :
   cover property (@(posedge clk_i) rst_ni && peer_down_before_q && (waiting_q & PeerNodes) != '0);
 
   c_peer_down_ended :
   cover property (@(posedge clk_i) rst_ni && peer_down_before_q && !peer_down_q);
+
+  c_peer_down_revoke :
+  cover property (@(posedge clk_i) rst_ni && revoke_take);
 `endif
 `else
   // SIMULATION
@@ -1682,7 +1992,8 @@ module bfa_lock_formal
 
     a_wait_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      waiting_q[node] && timed_q[node] |-> timebase_q <= deadline_q[node] + 1'b1);
+      waiting_q[node] && timed_q[node] && !down_nodes[node] |->
+          timebase_q <= deadline_q[node] + 1'b1);
 
     a_grant_not_waiting :
     assert property (@(posedge clk_i) disable iff (!rst_ni) granted_now[node] |-> !waiting_q[node]);
@@ -1704,7 +2015,8 @@ module bfa_lock_formal
     // The move, S0 and S1 of the requeue, then the grant wake
     a_requeue_lands :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      moved_now[node] ##2 !requeued[node] |=> grant_wake[node] && !wake_shared[node] &&
+      moved_now[node] ##2 !requeued[node] && !down_nodes[node] |=>
+          grant_wake[node] && !wake_shared[node] &&
           wake_lock[node] == config_q[ConditionLock].mutex);
   end
 
@@ -1726,12 +2038,39 @@ module bfa_lock_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     post_checked |-> (post_full ? post_refused : status_valid && status.state == StatusIdle));
 
+`ifdef FORWARD
+  a_forward_no_local_effect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !local_differs);
+
+  a_forward_sent_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_forward_q |-> fwd_send_valid == (forward_error == SyncErrNone) &&
+        fwd_drop == (forward_error != SyncErrNone) && (!fwd_send_valid || fwd_send == s1_cmd_q));
+
+  a_forward_not_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !s1_forward_q |-> !fwd_send_valid && !fwd_drop);
+
+  a_forward_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_forward_q |-> forward_answered);
+
+  a_forward_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_q && cmd_q.forward && !cmd_ready |-> wait_second_q || requeue_take || revoke_take);
+`endif
+
 `ifdef PEER_DOWN
   for (genvar node = NumThreads; node < NumNodes; node++) begin : g_peer_check
     a_peer_down_no_grant :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       peer_down_q |=> !grant_wake[node] && !granted_now[node]);
+
+    a_peer_down_no_timeout :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) peer_down_q |=> !timeout_wake[node]);
   end
+
+  a_peer_down_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cleanup_done |-> peer_left == '0);
 `endif
 `endif
 

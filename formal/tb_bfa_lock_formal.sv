@@ -27,6 +27,11 @@ module tb_bfa_lock_formal;
 `ifdef PEER_DOWN
   logic peer_down;
 `endif
+`ifdef FORWARD
+  logic                  command_forward;
+  logic                  link_up;
+  logic [NumThreads-1:0] busy_clear;
+`endif
 
   bfa_lock_formal #(
       .BaseCfg(Cfg)
@@ -51,6 +56,11 @@ module tb_bfa_lock_formal;
 `ifdef PEER_DOWN
       .peer_down_choice_i(peer_down),
 `endif
+`ifdef FORWARD
+      .command_forward_i (command_forward),
+      .link_up_choice_i  (link_up),
+      .busy_clear_i      (busy_clear),
+`endif
       .timebase_choice_i (timebase_start)
   );
 
@@ -72,6 +82,17 @@ module tb_bfa_lock_formal;
   int unsigned peer_grants;
   int unsigned peer_timeouts;
   int unsigned peer_moves;
+  int unsigned peer_dropped;
+`ifdef PEER_DOWN
+  int unsigned cleanups;
+`endif
+`ifdef FORWARD
+  int unsigned forward_sent;
+  int unsigned forward_refused;
+  int unsigned forward_held;
+  int unsigned forward_requeue_held;
+  int unsigned forward_revoke_held;
+`endif
 
   // RANDOM STIMULUS
   // Mostly valid threads and locks, so most commands reach the queues. The condition-variable
@@ -136,6 +157,14 @@ module tb_bfa_lock_formal;
 `ifdef PEER_DOWN
     peer_down = $urandom_range(0, 999) == 0;
 `endif
+`ifdef FORWARD
+    // A quarter of the local commands carry bit 15, but none on the semaphore, because with them
+    // there no semaphore walk ended with a post in seeds 1 to 5. The link is down one cycle in
+    // eight.
+    command_forward = command_lock != 3'd2 && $urandom_range(0, 3) == 0;
+    link_up = $urandom_range(0, 7) != 0;
+    busy_clear = NumThreads'($urandom) & NumThreads'($urandom);
+`endif
     last_semaphore_acquire = command_valid && command_kind == SyncAcquire && command_lock == 3'd2;
     config_write = $urandom_range(0, 15) == 0;
     config_lock = 2'($urandom);
@@ -161,6 +190,24 @@ module tb_bfa_lock_formal;
       peer_moves <= peer_moves + $countones(u_monitor.moved_now[NumNodes-1:NumThreads]);
       broadcasts     <= broadcasts + 32'(u_monitor.broadcast_moves_q == 2'd1 &&
                                             u_monitor.broadcast_moved != '0);
+`ifdef PEER_DOWN
+      if (u_monitor.cleanup_start) begin
+        peer_dropped <= peer_dropped + $countones(
+            u_monitor.waiting_q[NumNodes-1:NumThreads] & ~u_monitor.wakes[NumNodes-1:NumThreads]
+        );
+        cleanups <= cleanups + 1;
+      end
+`endif
+`ifdef FORWARD
+      forward_sent <= forward_sent + 32'(u_monitor.fwd_send_valid);
+      forward_refused <= forward_refused + 32'(u_monitor.fwd_drop &&
+                                               u_monitor.forward_error == SyncErrThreadWaiting);
+      if (u_monitor.cmd_valid_q && u_monitor.cmd_q.forward && !u_monitor.cmd_ready) begin
+        forward_held <= forward_held + 1;
+        forward_requeue_held <= forward_requeue_held + 32'(u_monitor.requeue_take);
+        forward_revoke_held <= forward_revoke_held + 32'(u_monitor.revoke_take);
+      end
+`endif
     end
   end
 
@@ -176,6 +223,17 @@ module tb_bfa_lock_formal;
     peer_grants = 0;
     peer_timeouts = 0;
     peer_moves = 0;
+    peer_dropped = 0;
+`ifdef PEER_DOWN
+    cleanups = 0;
+`endif
+`ifdef FORWARD
+    forward_sent = 0;
+    forward_refused = 0;
+    forward_held = 0;
+    forward_requeue_held = 0;
+    forward_revoke_held = 0;
+`endif
     timebase_start = {32'($urandom), 32'($urandom)} >> 2;
     start_mutex = 2'($urandom_range(0, 1));
     drive();
@@ -193,7 +251,20 @@ module tb_bfa_lock_formal;
     $display("posts refused at a full count %0d", overflows);
     $display("peer grant wakes %0d, peer timeout wakes %0d, peer moves %0d", peer_grants,
              peer_timeouts, peer_moves);
-    if (grants == 0 || timeouts == 0 || queued != grants + timeouts + $countones(
+`ifdef PEER_DOWN
+    $display("clean-ups %0d, peer waits ended by a clean-up %0d", cleanups, peer_dropped);
+    if (cleanups == 0 || peer_dropped == 0) $fatal(1, "no clean-up met a waiting peer node");
+`endif
+`ifdef FORWARD
+    $display("bit-15 commands sent %0d, refused for a waiting or peer-busy thread %0d, held %0d",
+             forward_sent, forward_refused, forward_held);
+    $display("bit-15 commands held by a requeue %0d, by a revocation %0d", forward_requeue_held,
+             forward_revoke_held);
+    if (forward_sent == 0 || forward_refused == 0 || forward_held == 0) begin
+      $fatal(1, "bit-15 traffic too thin");
+    end
+`endif
+    if (grants == 0 || timeouts == 0 || queued != grants + timeouts + peer_dropped + $countones(
             u_monitor.waiting_q
         )) begin
       $fatal(1, "lock traffic too thin or wakes lost");
