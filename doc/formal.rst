@@ -41,7 +41,7 @@ Environment
 - A command can instead be a forwarded one (``cmd_i.peer`` set) from peer thread 0 to 3, because
   the requester refuses thread numbers at or above its own ``num_threads``. Its kind, lock,
   deadline and priority are as free as those of a local command. Bit 15 (``cmd_i.forward``) is
-  never set, so the engine's requester side is not exercised.
+  set only in the runs of Bit-15 commands below.
 - A peer thread sends nothing from the acceptance of its forwarded ACQUIRE, ACQUIRE_SHARED or
   WAIT until that command's S1 writes a status other than WAITING, or until its node's grant or
   timeout wake. This is the one-wait rule of the specification, under which the requester
@@ -186,20 +186,133 @@ The covers show that these are reached within the cover depth:
 Peer-down flag
 --------------
 
-``a_peer_down_no_grant`` states the home clean-up rule that no visit and no requeue grants a
-peer node while the peer-down flag is set. A grant wake of a peer node, or a GRANTED status written
-for one, must not follow a cycle in which ``peer_down_i`` was high. The S1 of a forwarded command
-accepted in the last cycle before the flag can still grant at once, and a visit in that cycle
-shows its wake one cycle later, so both are allowed. The monitor sets the flag at a free time,
-holds it until the cycle after ``cleanup_done_o``, offers no forwarded command while it is set,
-clears every peer-busy bit while it is set, and drops the peer nodes from its waiting set when
-``cleanup_start_o`` shows the start of the clean-up.
+With ``PEER_DOWN`` defined the monitor sets the peer-down flag at a free time and holds it until
+the cycle after ``cleanup_done_o``, as the link does after a fall of the peer's alive. While the
+flag is set the monitor offers no forwarded command and clears every peer-busy bit. When
+``cleanup_start_o`` shows the start of the clean-up it drops the peer nodes from its waiting set,
+because the peer status words return to RESET there.
 
-The check and its environment are compiled only with ``PEER_DOWN`` defined, because the other
-properties are not stated for a set flag. The ``lock_peerdown`` task (bounded, depth 11, this
-assertion alone) and the ``lock_peerdowncover`` task (depth 13), whose covers show the flag set
-while a peer node waits (``c_peer_down_waiting``) and cleared again (``c_peer_down_ended``), are
-part of ``make formal``.
+A revocation writes no status word. The monitor therefore ends the hold that the clean-up order
+names next (the lowest lock with a peer hold, then its writer or its lowest peer reader) in the
+cycle after ``revoke_take_o``. That is the revocation's S1, where a RELEASE would write IDLE, so
+the holder sets and the hand-off bound treat a revocation as a RELEASE.
+
+Under the specification's home clean-up rules most properties keep their form while the flag is
+set, and the flag is free in every run that defines ``PEER_DOWN``, so those runs also contain
+every trace in which it is never set. A peer node counts as expired while the flag is set, gets no
+grant and no timeout wake, and waits until the clean-up starts. This changes four properties,
+and three more check the flag itself:
+
+.. list-table:: Lock properties while the peer-down flag is set
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Rule under the flag
+   * - ``a_wait_bounded``
+     - Peer nodes are left out while the flag is set, because their deadline no longer bounds
+       their wait.
+   * - ``a_semaphore_no_idle_unit``, ``a_move_sound``
+     - A peer node is not live while the flag is set. A count above zero may therefore stand
+       beside a waiting peer node, and a move must not take one.
+   * - ``a_requeue_lands``
+     - A moved peer node whose requeue S1 falls in a cycle with the flag set is queued expired
+       and gets no grant wake, so it is left out.
+   * - ``a_peer_down_no_grant``
+     - No grant wake and no GRANTED status write of a peer node in a cycle that follows one with
+       the flag set. The S1 of a forwarded command accepted in the last cycle before the flag
+       can still grant at once, and a visit in that cycle shows its wake one cycle later, so
+       both are allowed.
+   * - ``a_peer_down_no_timeout``
+     - No timeout wake of a peer node in a cycle that follows one with the flag set.
+   * - ``a_peer_down_released``
+     - In the cycle of ``cleanup_done_o`` no lock has a peer holder or peer reader in the
+       monitor's view and no peer node waits, apart from those whose wait ends with
+       ``cleanup_start_o`` in the same cycle. So the clean-up ends only after every peer hold
+       has been revoked.
+
+The other properties hold unchanged. ``a_one_writer``, ``a_writer_alone`` and
+``a_handoff_bounded`` read the holder sets, which follow the revocations, and ``a_wake_owed``
+fails for a wake of a peer node whose wait the clean-up has ended.
+
+``lock_bmc`` checks every lock property in this environment (bounded, depth 11). It replaces
+the former ``lock_peerdown`` task, which checked ``a_peer_down_no_grant`` alone. Because the
+flag is free, it also contains every command trace of the former ``lock_bmc``, now with
+``link_up_i`` high while the flag is clear, as at a home whose link is up. ``lock_mutex``,
+``lock_cover``, ``lock_broadcast`` and ``lock_prove`` keep the flag clear. The
+``lock_peerdowncover`` task (depth 13) shows the flag set while a peer node waits
+(``c_peer_down_waiting``), cleared again (``c_peer_down_ended``) and a revocation accepted
+(``c_peer_down_revoke``). The ``formal_lock_peerdown`` test runs the same monitor in the
+simulator and in Verilator, with the flag set in one cycle in a thousand, and fails unless a
+clean-up ends the wait of a peer node.
+
+Bit-15 commands
+---------------
+
+With ``FORWARD`` defined a local command (``cmd_i.peer`` clear) can carry bit 15
+(``cmd_i.forward``). Its kind, lock number, deadline and priority are as free as those of any
+command, and its thread is 0 to 15, so the requester's BadThread check is reached. ``link_up_i``
+is free in every cycle. The monitor keeps a peer-busy bit for each local thread, which is set from
+the cycle after ``fwd_send_valid_o`` shows a bit-15 ACQUIRE, ACQUIRE_SHARED or WAIT of the thread
+and cleared in a free later cycle. That cycle stands for the answer or the wake, whose timing the
+engine must not rely on. ``peer_busy_i`` is this set.
+
+The monitor also holds a second engine, the twin, with the same inputs except that every bit-15
+command is taken out. In each cycle in which the engine is presented a bit-15 command the twin is
+presented nothing, and the command source waits for the engine alone. Because a bit-15 command
+changes no lock of this instance and holds no other command, the twin must show the same local
+outputs in every cycle. Expected values therefore come from the twin and from the requester's
+checks in the specification, never from the engine under test.
+
+.. list-table:: Bit-15 properties
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Rule
+   * - ``a_forward_no_local_effect``
+     - Grant and timeout wakes (with the lock and the shared flag of each grant),
+       ``lock_busy_o``, ``lock_count_o``, ``requeue_take_o``, ``revoke_take_o`` and the
+       clean-up outputs equal the twin's in every cycle, and so does ``cmd_ready_o`` while a
+       local command is presented. Done, status write and error capture equal the twin's, except
+       in the S1 cycle of a bit-15 command, where the twin must show none of them.
+   * - ``a_forward_sent_once``
+     - ``fwd_send_valid_o`` is high exactly in the S1 cycle of a bit-15 command that passes the
+       requester's checks, with ``fwd_send_o`` equal to the command, and ``fwd_drop_o`` exactly
+       in the S1 cycle of one that fails them. Each command has one S1 cycle, so it is handed on
+       once.
+   * - ``a_forward_answered``
+     - In the S1 cycle of a bit-15 command, done, an error capture and a status write come
+       exactly when the command is rejected, and BadThread writes no status word. The code
+       follows the order BadThread (thread at or above ``num_threads``), ThreadWaiting (waiting
+       here or peer-busy), PeerDown (``link_up_i`` low). The status word is ERROR with the code
+       and the lock number, for the thread's node. The capture has class SYNC, the code, the
+       thread as source and the lock number as address, and the done has the command's tag and
+       its error bit set.
+   * - ``a_forward_not_held``
+     - A presented bit-15 command is accepted, except in the cycle after the acceptance of a
+       WAIT that runs here (local or forwarded), in a cycle in which S0 takes a moved node (``requeue_take_o``) and in one in
+       which S0 accepts a revocation (``revoke_take_o``).
+
+The simulator build splits ``a_forward_sent_once`` into S1 cycles of bit-15 commands and
+``a_forward_not_sent`` for every other cycle.
+
+The ``lock_forward`` task checks the four assertions (bounded, depth 11). To fit its time-out it
+leaves out forwarded commands and LockMode writes, and the peer-down flag stays clear, so its holds
+are the second WAIT cycle and the requeue. The twin's commands are local commands with idle
+cycles between them, which ``lock_bmc`` also drives, so the other lock properties carry over to
+the engine to depth 11, with one gap. ``lock_bmc`` has no peer-busy thread, whose local commands
+S1 refuses with ThreadWaiting, so the properties are checked for such commands in simulation
+only. The ``lock_forwardcover`` task (depth 11) shows a bit-15 ACQUIRE sent, one
+refused for a peer-busy thread, one held at S0 and one in S1 beside a grant wake.
+
+The ``formal_lock_forward`` test defines both ``FORWARD`` and ``PEER_DOWN``, so every lock property
+and every bit-15 property runs in the simulator and in Verilator with bit-15 commands, forwarded
+commands, LockMode writes and clean-ups together. A quarter of the local commands carry bit 15,
+but none on the semaphore, because with bit-15 commands there no semaphore walk ended with a
+post in seeds 1 to 5 and the test's traffic check failed. The link is down in one cycle in
+eight. The test fails unless bit-15 commands are sent, refused for a waiting or peer-busy
+thread, and held at S0.
 
 Progress bound
 --------------
@@ -708,19 +821,19 @@ Results
      - bmc
      - ``smtbmc bitwuzla``
      - 11
-     - 166 s
-     - PASS
+     - 572 s
+     - PASS, with the peer-down flag free
    * - ``lock_mutex``
      - bmc
      - ``smtbmc bitwuzla``
      - 14
-     - 163 s
+     - 318 s
      - PASS
    * - ``lock_cover``
      - cover
      - ``smtbmc yices``
      - 13
-     - 53 s
+     - 113 s
      - PASS, a post refused at a full count at step 4, a WAIT refused, a timeout wake, a peer
        node's timeout wake and a semaphore walk ending with a post at step 6, a hand-off grant
        and one to a peer node at step 7, a peer node moved by a SIGNAL and one moved by a
@@ -730,52 +843,64 @@ Results
      - cover
      - ``smtbmc yices``
      - 15
-     - 32 s
+     - 43 s
      - PASS, the second node of a BROADCAST moved, at step 14
    * - ``lock_prove``
      - prove
      - ``smtbmc yices``
      - 1
-     - 11 s
+     - 18 s
      - PASS, ``a_queue_fresh`` and ``a_grant_not_waiting`` unbounded
-   * - ``lock_peerdown``
-     - bmc
-     - ``smtbmc bitwuzla``
-     - 11
-     - 14 s
-     - PASS, ``a_peer_down_no_grant`` alone
    * - ``lock_peerdowncover``
      - cover
      - ``smtbmc yices``
      - 13
-     - 9 s
-     - PASS, the flag cleared again at step 4 and set while a peer node waits at step 5
+     - 24 s
+     - PASS, the flag cleared again at step 4, set while a peer node waits at step 5, and a
+       revocation accepted at step 8
+   * - ``lock_forward``
+     - bmc
+     - ``smtbmc bitwuzla``
+     - 11
+     - 200 s
+     - PASS, the four bit-15 assertions
+   * - ``lock_forwardcover``
+     - cover
+     - ``smtbmc yices``
+     - 11
+     - 29 s
+     - PASS, a bit-15 ACQUIRE sent at step 4, a bit-15 command held at S0 and one refused for a
+       peer-busy thread at step 5, and one in S1 beside a grant wake at step 7
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
      - 19
-     - 57 s
+     - 231 s
      - PASS
    * - ``mem_cover``
      - cover
      - ``smtbmc yices``
      - 22
-     - 95 s
+     - 131 s
      - PASS, a snoop passing over the D queue's head at step 5, eight requests outstanding at
        step 11, second response on one line at step 19
    * - ``mem_prove``
      - prove
      - ``smtbmc yices``
      - 2
-     - 11 s
+     - 15 s
      - PASS, ``a_one_accept``, ``a_snoop_passes_once``, ``a_head_waits_once``,
        ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
 
-Every row comes from ``make formal`` on the final state of the monitors, with the lock engine at
-four local and four peer threads, except the two peer-down rows. Those come from
-``make -C formal lock_peerdown lock_peerdowncover``, run once the engine had its clean-up ports,
-on the shared machine beside synthesis and simulations. It took 5 minutes 54 seconds with two runs at a time on the
-shared 8-core machine under a load of about 19, and every run ended in PASS. An earlier run of the
+Every row comes from one ``make formal`` on the final state of the monitors, with the lock engine
+at four local and four peer threads. It took 14 minutes 22 seconds with two runs at a time on the
+shared 8-core machine under a load of 28 to 40, and every run ended in PASS. The runs took 784 s
+of processor time together (``lock_bmc`` 211 s, ``lock_mutex`` 184 s, ``lock_forward`` 126 s),
+which is about 6.5 minutes of two runs at a time on an idle machine. The peer-down flag in
+``lock_bmc`` and the new ``lock_forward`` and ``lock_forwardcover`` runs add about 180 s of
+processor time. Before these changes ``make formal`` took 5 minutes 54 seconds under a load of
+about 19, with ``lock_bmc`` at 166 s and the former ``lock_peerdown`` (``a_peer_down_no_grant``
+alone) at 14 s. An earlier run of the
 same lock proof models, before the peer-down covers and the formatting were added, took 4 minutes
 52 seconds under a load of about 12 and also passed. On the single-die monitor (eight local
 threads) ``make formal`` took 5 minutes 4 seconds under a load of 4 to 7 and passed, with
@@ -787,9 +912,11 @@ of 10 to 15 and passed as well (``lock_bmc`` 100 s, ``lock_mutex`` 125 s, ``lock
 near-full counts and lock 1 as the deeper run's mutex. The peer threads leave ``lock_mutex``
 where it was and make ``lock_cover`` about twice as long, mostly for the four new covers, and
 ``lock_bmc`` is about a third longer under more than twice the load. Each run has a time-out in
-its ``.sby`` file: 900 s for ``lock_bmc`` and ``lock_mutex``, 600 s for ``mem_bmc``, 300 s for
-``lock_cover`` and ``lock_broadcast``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s
-for ``mem_prove``.
+its ``.sby`` file: 900 s for ``lock_bmc``, ``lock_mutex`` and ``lock_forward``, 600 s for
+``mem_bmc``, 300 s for ``lock_cover``, ``lock_broadcast``, ``lock_peerdowncover`` and
+``lock_forwardcover``, 120 s for ``lock_prove``, 600 s for ``mem_cover`` and 120 s for
+``mem_prove``. The time-outs count wall time, and at this load ``lock_bmc`` used 572 s of its 900 s for
+211 s of processor time, so a heavier load can stop it with TIMEOUT, which fails the target.
 
 Deliberate test bugs were planted, each in a copy of the RTL and never in the design, to check that
 the properties can fail. They ran on the single-die monitor (eight local threads) and were not
@@ -845,6 +972,44 @@ before these changes and were not repeated.
      - ``h_walks_sound`` (its bit for nodes ahead of a walk among others), ``h_semaphore_sound``,
        ``a_one_writer``, ``a_writer_alone``, ``a_count_conserved`` and three other helpers
 
+.. list-table:: Planted faults for the peer-down flag and bit-15 commands (deliberate test bugs)
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Fault, at the engine's ports
+     - Run
+     - First failure
+   * - The engine sees the peer-down flag two cycles late
+     - ``PEER_DOWN``, ``a_peer_down_no_timeout`` alone
+     - step 6
+   * - ``cleanup_done_o`` is also raised with ``cleanup_start_o``
+     - ``PEER_DOWN``, ``a_peer_down_released`` alone
+     - step 5
+   * - Every timeout wake is dropped while the flag is set, local ones included
+     - ``PEER_DOWN``, ``a_wait_bounded`` alone
+     - step 7
+   * - A bit-15 command runs as a local command (bit 15 cleared at ``cmd_i``)
+     - ``FORWARD``, ``a_forward_no_local_effect`` alone
+     - step 3
+   * - S0 holds every command for one cycle after accepting a bit-15 command
+     - ``FORWARD``, ``a_forward_no_local_effect`` alone
+     - step 4
+   * - S0 holds a bit-15 command for one cycle after any acceptance
+     - ``FORWARD``, ``a_forward_not_held`` alone
+     - step 4
+   * - ``fwd_send_valid_o`` is repeated in the cycle after S1
+     - ``FORWARD``, ``a_forward_sent_once`` alone
+     - step 5
+   * - A bit-15 command rejected at S1 is not captured (``error_valid_o`` masked by ``fwd_drop_o``)
+     - ``FORWARD``, ``a_forward_answered`` alone
+     - step 4
+
+Each fault sits in a wrapper around a copy of the engine under ``build/``, so the design itself
+was not touched, and the monitor's internal names were moved to the wrapped engine in a copy of
+the monitor. Each run was bounded at depth 11 with every other assertion removed. Both engines
+of a ``FORWARD`` run carry the fault, and only the engine that sees bit-15 commands shows it.
+These faults were not run in the simulator.
+
 Depth
 -----
 
@@ -862,6 +1027,13 @@ Reset takes step 0, and the first command or request is accepted at step 2.
   run. Each further step costs two to four times the one before. Taken to depth 12 in an earlier
   run, step 11 alone ran for more than 10 minutes and was stopped, so depth 12 does not fit the
   900 s time-out.
+- With the peer-down flag free, ``lock_bmc`` reaches the flag over a waiting peer node at step
+  5, the end of a clean-up at step 4 and a revocation at step 8 (``lock_peerdowncover``).
+  Its step 10 took about 4 minutes of wall time under a load of about 35.
+- ``lock_forward`` at depth 11 reaches a bit-15 command sent at step 4 and one held at S0 at
+  step 5 (``lock_forwardcover``). As in ``lock_mutex``, a WAIT accepted at step 4 and a SIGNAL at
+  step 6 move a node at step 8 and S0 takes it at step 9, so the requeue hold of a bit-15
+  command is inside this depth, though no cover shows it. Step 10 took about a minute and a half of wall time under the same load.
 - ``lock_mutex`` runs the same checks with every command on the mutex or the condition variable
   and no LockMode writes, which lets it go to depth 14. Its mutex is lock 1. With a free first
   mutex (0 to 2) step 13 ran past the 900 s time-out, so this run names one mutex other than
@@ -947,7 +1119,10 @@ Not covered
 - Evictions never happen, because three lines fit in eight line slots.
 - Data values, write-through messages and snoop response data are not checked.
 - Barrier waits are not modelled, so ``thread_waiting_i`` never shows one.
-- Bit-15 commands, the link's latency, the forward table and the answers are outside the
-  engine's proof. Only ``lock_peerdown`` and ``lock_peerdowncover`` set the peer-down flag, and
-  only ``a_peer_down_no_grant`` is checked while it is set.
+- The link's latency, the forward table and the answers are outside the engine's proof. The
+  peer-busy bits of local threads are cleared at free times rather than by answers and wakes.
+- ``lock_forward`` has no forwarded commands, no LockMode writes and no peer-down flag, and
+  ``lock_mutex`` keeps the flag clear (see Bit-15 commands and Peer-down flag).
+- A clean-up is reached only as far as depth 11 allows, so a clean-up that revokes several
+  holds while local waiters pass expired peer nodes is left to the simulation runs.
 - Reset is applied only at the start of each trace.

@@ -130,11 +130,14 @@ Formal proofs
 - The progress bounds ``a_handoff_bounded`` (9 cycles) and ``a_response_in_time`` (431 cycles)
   lie beyond their proof depths, so only the simulation runs of ``formal_lock`` and
   ``formal_mem`` check them.
-- The lock properties other than ``a_peer_down_no_grant`` are not yet stated for a set
-  peer-down flag, under which peer nodes get no timeout wake, so ``lock_peerdown`` checks that
-  assertion alone.
-- The lock proofs drive forwarded commands at the home only. No proof sends a bit-15 command to
-  the engine's requester side.
+- The lock properties under a set peer-down flag are bounded to depth 11 (``lock_bmc``). A
+  clean-up with revocations is reached within that depth, but ``lock_mutex`` keeps the flag
+  clear, so a moved peer node's requeue during a clean-up is checked in simulation only
+  (``formal_lock_peerdown`` and ``formal_lock_forward``).
+- ``lock_forward`` leaves out forwarded commands and LockMode writes and keeps the peer-down
+  flag clear, so a bit-15 command held by a revocation, and bit-15 commands beside forwarded
+  ones, are checked in simulation only (``formal_lock_forward``). The other lock properties are
+  not proved with peer-busy local threads, whose commands S1 refuses, and rest on the same test.
 
 Models and coverage
 -------------------
@@ -196,8 +199,8 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   the lock engine's bit-15 path and clean-up, or the ports' bit-15 path.
 - **No forwarding covergroups.** Forwarded kinds by mode, the link states and the clean-up races
   have no cover points, and the dual-die tests are not in the coverage figures' cover bins.
-- **Formal.** The lock properties other than ``a_peer_down_no_grant`` are not stated for a set
-  peer-down flag, and no proof sends a bit-15 command to the requester side (see Formal proofs).
+- **Formal.** The peer-down and bit-15 proofs are bounded and leave some cases to simulation
+  (see Formal proofs).
 - ``bfa_lock_engine.sv`` holds about 667 lines of logic, past the split limit of the house
   style.
 - A forwarded command presented at S0 while the peer-down flag is set is removed twice over, by
