@@ -974,41 +974,44 @@ before these changes and were not repeated.
 
 .. list-table:: Planted faults for the peer-down flag and bit-15 commands (deliberate test bugs)
    :header-rows: 1
-   :widths: 44 28 28
+   :widths: 40 30 30
 
    * - Fault, at the engine's ports
-     - Run
-     - First failure
+     - Proof, the assertion alone
+     - Simulator
    * - The engine sees the peer-down flag two cycles late
-     - ``PEER_DOWN``, ``a_peer_down_no_timeout`` alone
-     - step 6
+     - ``a_peer_down_no_timeout`` at step 6
+     - ``a_peer_down_no_timeout``, ``a_peer_down_no_grant``
    * - ``cleanup_done_o`` is also raised with ``cleanup_start_o``
-     - ``PEER_DOWN``, ``a_peer_down_released`` alone
-     - step 5
+     - ``a_peer_down_released`` at step 5
+     - ``a_peer_down_released``, ``a_wake_owed``
    * - Every timeout wake is dropped while the flag is set, local ones included
-     - ``PEER_DOWN``, ``a_wait_bounded`` alone
-     - step 7
+     - ``a_wait_bounded`` at step 7
+     - ``a_wait_bounded``, ``a_handoff_bounded``
    * - A bit-15 command runs as a local command (bit 15 cleared at ``cmd_i``)
-     - ``FORWARD``, ``a_forward_no_local_effect`` alone
-     - step 3
+     - ``a_forward_no_local_effect`` at step 3
+     - all four bit-15 assertions
    * - S0 holds every command for one cycle after accepting a bit-15 command
-     - ``FORWARD``, ``a_forward_no_local_effect`` alone
-     - step 4
+     - ``a_forward_no_local_effect`` at step 4
+     - ``a_forward_no_local_effect``, ``a_forward_not_held``
    * - S0 holds a bit-15 command for one cycle after any acceptance
-     - ``FORWARD``, ``a_forward_not_held`` alone
-     - step 4
+     - ``a_forward_not_held`` at step 4
+     - ``a_forward_not_held``
    * - ``fwd_send_valid_o`` is repeated in the cycle after S1
-     - ``FORWARD``, ``a_forward_sent_once`` alone
-     - step 5
+     - ``a_forward_sent_once`` at step 5
+     - ``a_forward_not_sent``, ``a_forward_sent_once``
    * - A bit-15 command rejected at S1 is not captured (``error_valid_o`` masked by ``fwd_drop_o``)
-     - ``FORWARD``, ``a_forward_answered`` alone
-     - step 4
+     - ``a_forward_answered`` at step 4
+     - ``a_forward_answered``
 
 Each fault sits in a wrapper around a copy of the engine under ``build/``, so the design itself
-was not touched, and the monitor's internal names were moved to the wrapped engine in a copy of
-the monitor. Each run was bounded at depth 11 with every other assertion removed. Both engines
-of a ``FORWARD`` run carry the fault, and only the engine that sees bit-15 commands shows it.
-These faults were not run in the simulator.
+was not touched, and a copy of the monitor reads the wrapped engine's internal names. Each proof
+ran to depth 11 in the environment of ``lock_bmc`` (the first three) or ``lock_forward`` (the
+rest), with every other assertion removed. Both engines of a bit-15 run carry the fault, and only
+the engine that sees bit-15 commands shows it. The simulator column lists the monitor's
+assertions that failed in the simulator (seed 1) with ``PEER_DOWN``, and with ``FORWARD`` as well
+for the bit-15 faults, leaving out the engine's own assertions. Every one of these runs also
+failed as a test.
 
 Depth
 -----
