@@ -304,7 +304,8 @@ cycles between them, which ``lock_bmc`` also drives, so the other lock propertie
 the engine to depth 11, with one gap. ``lock_bmc`` has no peer-busy thread, whose local commands
 S1 refuses with ThreadWaiting, so the properties are checked for such commands in simulation
 only. The ``lock_forwardcover`` task (depth 11) shows a bit-15 ACQUIRE sent, one
-refused for a peer-busy thread, one held at S0 and one in S1 beside a grant wake.
+refused for a peer-busy thread, one held by the second cycle of a WAIT and one by a requeue, and
+one in S1 beside a grant wake.
 
 The ``formal_lock_forward`` test defines both ``FORWARD`` and ``PEER_DOWN``, so every lock property
 and every bit-15 property runs in the simulator and in Verilator with bit-15 commands, forwarded
@@ -868,9 +869,10 @@ Results
      - cover
      - ``smtbmc yices``
      - 11
-     - 29 s
-     - PASS, a bit-15 ACQUIRE sent at step 4, a bit-15 command held at S0 and one refused for a
-       peer-busy thread at step 5, and one in S1 beside a grant wake at step 7
+     - 21 s
+     - PASS, a bit-15 ACQUIRE sent at step 4, a bit-15 command held at S0 (by the second cycle of
+       a WAIT) and one refused for a peer-busy thread at step 5, one in S1 beside a grant wake at
+       step 7, and one held by a requeue at step 10
    * - ``mem_bmc``
      - bmc
      - ``smtbmc bitwuzla``
@@ -893,7 +895,9 @@ Results
        ``a_replay_passed_once`` and ``a_d_queue_sane`` unbounded
 
 Every row comes from one ``make formal`` on the final state of the monitors, with the lock engine
-at four local and four peer threads. It took 14 minutes 22 seconds with two runs at a time on the
+at four local and four peer threads. The one exception is ``lock_forwardcover``, which was run
+again alone after two covers of held bit-15 commands were added (29 s in ``make formal``). That
+``make formal`` took 14 minutes 22 seconds with two runs at a time on the
 shared 8-core machine under a load of 28 to 40, and every run ended in PASS. The runs took 784 s
 of processor time together (``lock_bmc`` 211 s, ``lock_mutex`` 184 s, ``lock_forward`` 126 s),
 which is about 6.5 minutes of two runs at a time on an idle machine. The peer-down flag in
@@ -1036,7 +1040,7 @@ Reset takes step 0, and the first command or request is accepted at step 2.
 - ``lock_forward`` at depth 11 reaches a bit-15 command sent at step 4 and one held at S0 at
   step 5 (``lock_forwardcover``). As in ``lock_mutex``, a WAIT accepted at step 4 and a SIGNAL at
   step 6 move a node at step 8 and S0 takes it at step 9, so the requeue hold of a bit-15
-  command is inside this depth, though no cover shows it. Step 10 took about a minute and a half of wall time under the same load.
+  command is inside this depth (``c_forward_requeue_held``, reported at step 10). Step 10 took about a minute and a half of wall time under the same load.
 - ``lock_mutex`` runs the same checks with every command on the mutex or the condition variable
   and no LockMode writes, which lets it go to depth 14. Its mutex is lock 1. With a free first
   mutex (0 to 2) step 13 ran past the 900 s time-out, so this run names one mutex other than

@@ -1913,6 +1913,12 @@ module bfa_lock_formal
   c_forward_held :
   cover property (@(posedge clk_i) rst_ni && cmd_valid_q && cmd_q.forward && !cmd_ready);
 
+  c_forward_requeue_held :
+  cover property (@(posedge clk_i) rst_ni && cmd_valid_q && cmd_q.forward && requeue_take);
+
+  c_forward_wait_held :
+  cover property (@(posedge clk_i) rst_ni && cmd_valid_q && cmd_q.forward && wait_second_q);
+
   c_forward_beside_handoff :
   cover property (@(posedge clk_i) rst_ni && s1_forward_q && grant_wake != '0);
 `endif
