@@ -202,9 +202,9 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   style.
 - A forwarded command presented at S0 while the peer-down flag is set is removed twice over, by
   the lock engine and by the link unit's gating of the sync lane.
-- Found by reading the arrival pick, not run: a port whose bit-15 head is masked at the lane for
-  more than 32,768 cycles (fwd rsp held low with a full forward table) has a stamp that has
-  wrapped, so once the mask lifts its head can look younger than later commands of other ports.
+- ``dual_lane_stamp_wrap`` (xfail): a port whose bit-15 head is masked at the lane for more than
+  32,768 cycles (fwd rsp held low with a full forward table) has a stamp that has wrapped, so once
+  the mask lifts the lane takes later commands of other ports ahead of it.
 - The review-case tests sweep timing offsets around a reset rather than reaching cycles shown
   to be reached, and ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every
   walker to be busy when the revocations arrive.

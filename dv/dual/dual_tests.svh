@@ -1320,6 +1320,51 @@ class dual_revoke_lane extends dual_test;
   endtask
 endclass
 
+// A bit-15 head waits at port 0 of die A for more than half the stamp range while die A's forward
+// table is full, and local commands of ports 1 to 3 queue at the lane when an entry frees. The
+// head is the oldest command presented and must be taken first.
+class dual_lane_stamp_wrap extends dual_test;
+  localparam int unsigned Entries = BfaDualDieCfg.fwd_depth;
+  localparam int unsigned HeadWait = 2 ** (StampWidth - 1) + 800;
+
+  function new();
+    min_checks = 40;
+  endfunction
+
+  virtual task body();
+    bfa_axi_txn txns[$];
+
+    // Table full, answers held at die B
+    stall_answers(DieB, 1);
+    for (int entry = 0; entry < int'(Entries); entry++) begin
+      txns.push_back(post(DieA, 10 + entry, DieB, SyncAcquire, 10 + entry, entry % 4));
+      @(negedge env.link.clk);
+    end
+    wait_cycles(2 * int'(env.link.latency) + 40);
+
+    // Masked head at port 0
+    txns.push_back(post(DieA, 30, DieB, SyncAcquire, 30, 0));
+    wait_cycles(HeadWait);
+
+    // Local backlog on ports 1 to 3, with the answers let through meanwhile
+    for (int round = 0; round < 6; round++) begin
+      for (int port = 1; port < 4; port++) begin
+        int thread = 40 + 3 * round + port - 1;
+        txns.push_back(post(DieA, thread, DieA, SyncAcquire, thread, port));
+      end
+      if (round == 1) env.link.rsp_stall[DieB] = 0;
+      @(negedge env.link.clk);
+    end
+    wait_txns(txns);
+    wait_cycles(2 * int'(env.link.latency) + 40);
+
+    // Locks released
+    for (int entry = 0; entry < int'(Entries); entry++) unlock(DieA, 10 + entry, DieB, 10 + entry);
+    unlock(DieA, 30, DieB, 30);
+    for (int thread = 40; thread < 58; thread++) unlock(DieA, thread, DieA, thread);
+  endtask
+endclass
+
 class dual_tests;
   static function dual_test create(string name);
     case (name)
@@ -1417,6 +1462,10 @@ class dual_tests;
       end
       "dual_double_requester_reset": begin
         dual_double_reset test = new(0);
+        return test;
+      end
+      "dual_lane_stamp_wrap": begin
+        dual_lane_stamp_wrap test = new();
         return test;
       end
       default: return null;
