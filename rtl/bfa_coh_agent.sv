@@ -279,6 +279,7 @@ module bfa_coh_agent
   ) u_acquire_data (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
       .push_valid_i(acquire_push),
       .push_ready_o(unused_acquire_space),
       .push_data_i (acquire_i.evict_data),
@@ -294,6 +295,7 @@ module bfa_coh_agent
   ) u_clean_data (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
       .push_valid_i(clean_push),
       .push_ready_o(unused_clean_space),
       .push_data_i (clean_data),

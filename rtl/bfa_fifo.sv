@@ -8,6 +8,7 @@ module bfa_fifo #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic flush_i, // empties the queue, a push in the same cycle included
 
     input  logic push_valid_i,
     output logic push_ready_o,
@@ -56,6 +57,10 @@ module bfa_fifo #(
       write_pointer_q <= '0;
       read_pointer_q  <= '0;
       count_q         <= '0;
+    end else if (flush_i) begin
+      write_pointer_q <= '0;
+      read_pointer_q  <= '0;
+      count_q         <= '0;
     end else begin
       if (push) begin
         write_pointer_q <= (write_pointer_q == LastSlot) ? '0 : write_pointer_q + 1'b1;
@@ -77,7 +82,9 @@ module bfa_fifo #(
   // Lint sees the disable below as a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
   ControlKnown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({push_valid_i, pop_ready_i}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {flush_i, push_valid_i, pop_ready_i}
+  ));
 
   NoPushWhenFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count_q != Full);
@@ -89,10 +96,12 @@ module bfa_fifo #(
   assign pop_stalled = pop_valid_o && !pop_ready_i;
 
   PopHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_stalled |=> pop_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_stalled && !flush_i |=> pop_valid_o);
 
   PopDataHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_stalled |=> $stable(pop_data_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_stalled && !flush_i |=> $stable(
+      pop_data_o
+  ));
 
   if (2 ** CountWidth > Depth + 1) begin : g_count_check
     CountInRange :

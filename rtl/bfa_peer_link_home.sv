@@ -60,18 +60,16 @@ module bfa_peer_link_home
   // INTAKE
   // The message is written into the queue at its handshake, so it is presented in the next
   // cycle. The queue holds F commands because the requester has at most F messages open.
-  bfa_sync_cmd_t [NumEntries-1:0] intake_q;
-  entry_id_t                      intake_head_q;
-  entry_id_t                      intake_tail_q;
-  logic          [CountWidth-1:0] intake_count_q;
   logic                           intake_push;
   logic                           intake_pop;
+  logic                           intake_room;
+  logic                           intake_waiting;
   bfa_sync_cmd_t                  intake_entry;
+  logic          [CountWidth-1:0] unused_intake_count;
 
   assign intake_push = request_take_i && !request_i.read;
   assign intake_pop = intake_valid_o && intake_ready_i;
-  assign intake_valid_o = intake_count_q != '0 && !peer_down_i;
-  assign intake_cmd_o = intake_q[intake_head_q];
+  assign intake_valid_o = intake_waiting && !peer_down_i;
 
   always_comb begin
     intake_entry          = '0;
@@ -85,31 +83,21 @@ module bfa_peer_link_home
     intake_entry.stamp    = arrival_stamp_i + 1'b1;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      intake_head_q  <= '0;
-      intake_tail_q  <= '0;
-      intake_count_q <= '0;
-    end else if (peer_down_next_i) begin
-      intake_head_q  <= '0;
-      intake_tail_q  <= '0;
-      intake_count_q <= '0;
-    end else begin
-      if (intake_push) begin
-        intake_tail_q <= next_entry(intake_tail_q);
-      end
-      if (intake_pop) begin
-        intake_head_q <= next_entry(intake_head_q);
-      end
-      intake_count_q <= intake_count_q + CountWidth'(intake_push) - CountWidth'(intake_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (intake_push) begin
-      intake_q[intake_tail_q] <= intake_entry;
-    end
-  end
+  bfa_fifo #(
+      .Depth(NumEntries),
+      .T    (bfa_sync_cmd_t)
+  ) u_intake (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (peer_down_next_i),
+      .push_valid_i(intake_push),
+      .push_ready_o(intake_room),
+      .push_data_i (intake_entry),
+      .pop_valid_o (intake_waiting),
+      .pop_ready_i (intake_pop),
+      .pop_data_o  (intake_cmd_o),
+      .count_o     (unused_intake_count)
+  );
 
   // STATUS READS
   // The thread is shown to the status unit one cycle after the handshake and the word comes
@@ -270,7 +258,7 @@ module bfa_peer_link_home
 `ifndef SYNTHESIS
   a_intake_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    intake_push && !peer_down_next_i |-> 32'(intake_count_q) < NumEntries || intake_pop);
+    intake_push && !peer_down_next_i |-> intake_room);
 
   // Each forward-table entry of the peer is a credit for one answer held here
   a_answer_fifo_no_overflow :

@@ -88,10 +88,6 @@ module bfa_peer_link_requester
     return difference != '0 && !difference[StampWidth-1];
   endfunction
 
-  function automatic entry_id_t next_entry(input entry_id_t entry);
-    return entry == entry_id_t'(NumEntries - 1) ? '0 : entry + 1'b1;
-  endfunction
-
   entry_state_e [NumEntries-1:0] state_q;
   entry_state_e [NumEntries-1:0] state_d;
   entry_t       [NumEntries-1:0] entry_q;
@@ -212,44 +208,36 @@ module bfa_peer_link_requester
   // TAKEN ORDER
   // Bit-15 commands reach S1 in the order the lane took them, so S1 sends or drops the
   // oldest taken entry.
-  entry_id_t [NumEntries-1:0] taken_q;
-  entry_id_t                  taken_head_q;
-  entry_id_t                  taken_tail_q;
-  logic      [CountWidth-1:0] taken_count_q;
   entry_id_t                  s1_entry;
   logic                       s1_pop;
+  logic                       taken_room;
+  logic                       taken_waiting;
+  logic      [CountWidth-1:0] unused_taken_count;
 
-  assign s1_entry = taken_q[taken_head_q];
-  assign s1_pop   = send_valid_i || drop_i;
+  assign s1_pop = send_valid_i || drop_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      taken_head_q  <= '0;
-      taken_tail_q  <= '0;
-      taken_count_q <= '0;
-    end else begin
-      if (lane_take_i) begin
-        taken_tail_q <= next_entry(taken_tail_q);
-      end
-      if (s1_pop) begin
-        taken_head_q <= next_entry(taken_head_q);
-      end
-      taken_count_q <= taken_count_q + CountWidth'(lane_take_i) - CountWidth'(s1_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lane_take_i) begin
-      taken_q[taken_tail_q] <= lane_entry;
-    end
-  end
+  bfa_fifo #(
+      .Depth(NumEntries),
+      .T    (entry_id_t)
+  ) u_taken (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(lane_take_i),
+      .push_ready_o(taken_room),
+      .push_data_i (lane_entry),
+      .pop_valid_o (taken_waiting),
+      .pop_ready_i (s1_pop),
+      .pop_data_o  (s1_entry),
+      .count_o     (unused_taken_count)
+  );
 
   // SEND ORDER
   // Commands leave in S1 order. Reads wait in a bit per entry and go when no command does.
-  entry_id_t [NumEntries-1:0] send_q;
-  entry_id_t                  send_head_q;
-  entry_id_t                  send_tail_q;
-  logic      [CountWidth-1:0] send_count_q;
+  entry_id_t                  send_entry;
+  logic                       send_room;
+  logic                       send_waiting;
+  logic      [CountWidth-1:0] unused_send_count;
   logic      [NumEntries-1:0] read_unsent_q;
   logic      [NumEntries-1:0] read_unsent_d;
 
@@ -274,38 +262,27 @@ module bfa_peer_link_requester
 
   assign out_fire = out_valid_q && fwd_req_ready_i;
   assign out_room = (!out_full_q || out_fire) && !cleanup_i;
-  assign load_command = out_room && send_count_q != '0;
-  assign load_read = out_room && send_count_q == '0 && |read_unsent_q;
-  assign load_entry = load_command ? send_q[send_head_q] : read_pick;
+  assign load_command = out_room && send_waiting;
+  assign load_read = out_room && !send_waiting && |read_unsent_q;
+  assign load_entry = load_command ? send_entry : read_pick;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      send_head_q  <= '0;
-      send_tail_q  <= '0;
-      send_count_q <= '0;
-    end else if (cleanup_i) begin
-      send_head_q  <= '0;
-      send_tail_q  <= '0;
-      send_count_q <= CountWidth'(send_valid_i);
-      if (send_valid_i) begin
-        send_tail_q <= next_entry(entry_id_t'(0));
-      end
-    end else begin
-      if (send_valid_i) begin
-        send_tail_q <= next_entry(send_tail_q);
-      end
-      if (load_command) begin
-        send_head_q <= next_entry(send_head_q);
-      end
-      send_count_q <= send_count_q + CountWidth'(send_valid_i) - CountWidth'(load_command);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (send_valid_i) begin
-      send_q[cleanup_i?entry_id_t'(0) : send_tail_q] <= s1_entry;
-    end
-  end
+  // S1 sends nothing in the clean-up cycle, because the link is down there, so the flush
+  // loses no command.
+  bfa_fifo #(
+      .Depth(NumEntries),
+      .T    (entry_id_t)
+  ) u_send (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (cleanup_i),
+      .push_valid_i(send_valid_i),
+      .push_ready_o(send_room),
+      .push_data_i (s1_entry),
+      .pop_valid_o (send_waiting),
+      .pop_ready_i (out_room),
+      .pop_data_o  (send_entry),
+      .count_o     (unused_send_count)
+  );
 
   // OUTGOING REGISTER
   // The message stays in the register while the link is down, and valid follows the link,
@@ -628,7 +605,16 @@ module bfa_peer_link_requester
 
   a_s1_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_pop |-> taken_count_q != '0 && state_q[s1_entry] == EntryTaken);
+    s1_pop |-> taken_waiting && state_q[s1_entry] == EntryTaken);
+
+  a_taken_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_take_i |-> taken_room);
+
+  a_send_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_valid_i |-> send_room);
+
+  a_no_send_in_cleanup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cleanup_i |-> !send_valid_i);
 
   a_send_or_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(send_valid_i && drop_i));
@@ -636,10 +622,6 @@ module bfa_peer_link_requester
   a_send_forward :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     send_valid_i |-> send_i.forward && 32'(send_i.thread) < NumThreads);
-
-  a_taken_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(taken_count_q) <= NumEntries && 32'(send_count_q) <= NumEntries);
 
   a_answer_to_open_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

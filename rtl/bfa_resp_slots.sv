@@ -322,6 +322,7 @@ module bfa_resp_slots
   ) u_atomic_reads (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
       .push_valid_i(write_alloc_i && write_alloc_read_i),
       .push_ready_o(atomic_read_space_o),
       .push_data_i ('{extra_beats: write_alloc_beats_i, slot: RespSlotWidth'(high_q)}),

@@ -14,6 +14,8 @@ module tb_bfa_fifo;
   localparam int unsigned ResetCycle = 1700;  // reset in mid-traffic
   localparam int unsigned ChecksMin = 3900;  // per configuration
   localparam int unsigned EdgesMin = 100;  // full and empty cycles per configuration
+  localparam int unsigned FlushOdds = 64;  // one cycle in this many flushes
+  localparam int unsigned FlushesMin = 20;  // flushes with entries queued, per configuration
   localparam int unsigned WatchdogCycles = 6000;
   localparam int unsigned ReportsMax = 10;
 
@@ -42,6 +44,7 @@ module tb_bfa_fifo;
   int unsigned               checks      [Configs];
   int unsigned               full_cycles [Configs];
   int unsigned               empty_cycles[Configs];
+  int unsigned               flushes     [Configs];
   int unsigned               errors      [Configs];
 
   // DEVICES UNDER TEST
@@ -52,6 +55,7 @@ module tb_bfa_fifo;
     localparam int unsigned CountWidth = $clog2(Depth + 1);
 
     logic                  rst_n;
+    logic                  flush;
     logic                  push_valid;
     logic                  push_ready;
     logic [     Width-1:0] push_data;
@@ -73,6 +77,7 @@ module tb_bfa_fifo;
       ) dut (
           .clk_i       (clk),
           .rst_ni      (rst_n),
+          .flush_i     (flush),
           .push_valid_i(push_valid),
           .push_ready_o(push_ready),
           .push_data_i (push_entry),
@@ -87,6 +92,7 @@ module tb_bfa_fifo;
       ) dut (
           .clk_i       (clk),
           .rst_ni      (rst_n),
+          .flush_i     (flush),
           .push_valid_i(push_valid),
           .push_ready_o(push_ready),
           .push_data_i (push_data),
@@ -102,6 +108,7 @@ module tb_bfa_fifo;
       ) dut (
           .clk_i       (clk),
           .rst_ni      (rst_n),
+          .flush_i     (flush),
           .push_valid_i(push_valid),
           .push_ready_o(push_ready),
           .push_data_i (push_data),
@@ -137,8 +144,10 @@ module tb_bfa_fifo;
       checks[index] = 0;
       full_cycles[index] = 0;
       empty_cycles[index] = 0;
+      flushes[index] = 0;
       errors[index] = 0;
       rst_n = 1'b0;
+      flush = 1'b0;
       push_valid = 1'b0;
       push_data = '0;
       pop_ready = 1'b0;
@@ -152,6 +161,7 @@ module tb_bfa_fifo;
         if (cycle == ResetCycle) begin
           push_valid = 1'b0;
           pop_ready = 1'b0;
+          flush = 1'b0;
           rst_n = 1'b0;
           reference.delete();
           @(negedge clk);
@@ -164,6 +174,7 @@ module tb_bfa_fifo;
         push_valid = ($urandom_range(0, 3) < (fill ? 3 : 1));
         pop_ready = ($urandom_range(0, 3) < (fill ? 1 : 3));
         push_data = random_word();
+        flush = ($urandom_range(0, FlushOdds - 1) == 0);
 
         // Outputs depend on the queue alone
         checks[index]++;
@@ -179,16 +190,23 @@ module tb_bfa_fifo;
         if (reference.size() == Depth) full_cycles[index]++;
         if (reference.size() == 0) empty_cycles[index]++;
 
+        // A flush empties the queue and drops a push of its own cycle
         push = push_valid && reference.size() < Depth;
         pop  = pop_ready && reference.size() != 0;
-        if (pop) void'(reference.pop_front());
-        if (push) reference.push_back(push_data);
+        if (flush) begin
+          if (reference.size() != 0) flushes[index]++;
+          reference.delete();
+        end else begin
+          if (pop) void'(reference.pop_front());
+          if (push) reference.push_back(push_data);
+        end
 
         @(negedge clk);
       end
 
       push_valid  = 1'b0;
       pop_ready   = 1'b0;
+      flush       = 1'b0;
       done[index] = 1'b1;
     end
   end
@@ -207,13 +225,14 @@ module tb_bfa_fifo;
     errors_total = 0;
     short = 1'b0;
     for (int unsigned index = 0; index < Configs; index++) begin
-      $display("config %0d: depth %0d width %0d, %0d checks, %0d full, %0d empty, %0d errors",
-               index, DepthTable[index], WidthTable[index], checks[index], full_cycles[index],
-               empty_cycles[index], errors[index]);
+      $display(
+          "config %0d: depth %0d width %0d, %0d checks, %0d full, %0d empty, %0d flushes, %0d errors",
+          index, DepthTable[index], WidthTable[index], checks[index], full_cycles[index],
+          empty_cycles[index], flushes[index], errors[index]);
       checks_total += checks[index];
       errors_total += errors[index];
       if (checks[index] < ChecksMin || full_cycles[index] < EdgesMin ||
-          empty_cycles[index] < EdgesMin) begin
+          empty_cycles[index] < EdgesMin || flushes[index] < FlushesMin) begin
         short = 1'b1;
       end
     end
@@ -221,9 +240,10 @@ module tb_bfa_fifo;
     if (errors_total != 0) begin
       $fatal(1, "%0d errors in %0d checks", errors_total, checks_total);
     end else if (short) begin
-      $fatal(1,
-             "too few checks, full or empty cycles (at least %0d, %0d and %0d per configuration)",
-             ChecksMin, EdgesMin, EdgesMin);
+      $fatal(
+          1,
+          "too few checks, full or empty cycles or flushes (at least %0d, %0d, %0d and %0d per configuration)",
+          ChecksMin, EdgesMin, EdgesMin, FlushesMin);
     end else begin
       $display("%0d checks", checks_total);
       $display("TEST PASSED");

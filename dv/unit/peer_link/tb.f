@@ -1,4 +1,5 @@
 rtl/bfa_pkg.sv
+rtl/bfa_fifo.sv
 rtl/bfa_peer_link_requester.sv
 rtl/bfa_peer_link_home.sv
 rtl/bfa_peer_link.sv
