@@ -90,7 +90,7 @@ module bfa_thread_status
   stored_status_t [        NumNodes-1:0] status_d;
   logic           [        NumNodes-1:0] waiting_q;
   logic           [        NumNodes-1:0] waiting_d;
-  logic           [        NumNodes-1:0] wake_taken;
+  logic           [        NumNodes-1:0] grant_taken;
   logic           [        NumNodes-1:0] grant_wake;
   logic           [        NumNodes-1:0] timeout_wake;
   logic           [        NumNodes-1:0] wake_any;
@@ -101,17 +101,20 @@ module bfa_thread_status
 
   assign lock_write_select = lock_write_node_i[WriteSelectWidth-1:0];
 
-  // WAKES TAKEN
-  // While the peer is down its nodes' wakes change no word and go nowhere. Their waiting
-  // bits stay set until the clean-up resets the peer's words.
-  if (HasPeer) begin : g_peer_wake_mask
-    assign wake_taken = {{PeerThreads{!peer_down_i}}, {NumThreads{1'b1}}};
-  end else begin : g_all_wakes
-    assign wake_taken = '1;
+  // GRANTS TAKEN
+  // A visit in the cycle before the peer-down flag rises can still grant a peer node, and its
+  // wake arrives in the flag's first cycle. It is removed here because no peer word may change
+  // from then on. The lock engine grants no peer node and sends no peer timeout while the flag
+  // is set, so timeouts need no mask. The waiting bits stay set until the clean-up resets the
+  // peer's words.
+  if (HasPeer) begin : g_peer_grant_mask
+    assign grant_taken = {{PeerThreads{!peer_down_i}}, {NumThreads{1'b1}}};
+  end else begin : g_all_grants
+    assign grant_taken = '1;
   end
 
-  assign grant_wake = grant_wake_i & wake_taken;
-  assign timeout_wake = timeout_wake_i & wake_taken;
+  assign grant_wake = grant_wake_i & grant_taken;
+  assign timeout_wake = timeout_wake_i;
 
   // NEXT STATUS
   // A wake outranks an immediate write to the same thread in the same cycle.
@@ -313,6 +316,10 @@ module bfa_thread_status
     a_remote_wake_alone :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (remote_wake_i & wake_any[NumThreads-1:0]) == '0);
+
+    a_no_peer_timeout_while_down :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      peer_down_i |-> timeout_wake_i[NumNodes-1:NumThreads] == '0);
   end
 `endif
 

@@ -155,7 +155,7 @@ module tb_bfa_thread_status;
 
     for (int node = 0; node < NumNodes; node++) begin
       taken[node] = node < NumThreads || !peer_down;
-      woken[node] = (taken[node] && (grant_wake[node] || timeout_wake[node]))
+      woken[node] = (taken[node] && grant_wake[node]) || timeout_wake[node]
           || (node < NumThreads && barrier_wake[node%NumThreads]);
     end
 
@@ -173,7 +173,7 @@ module tb_bfa_thread_status;
         model_word[node] =
             wake_word(StatusReleased, LockIdWidth'(wake_barrier[node%NumThreads]), 1'b0, 1'b1);
       end
-      if (taken[node] && timeout_wake[node]) begin
+      if (timeout_wake[node]) begin
         model_word[node] = wake_word(StatusTimeout, wake_lock[node], wake_shared[node], 1'b0);
       end
       if (taken[node] && grant_wake[node]) begin
@@ -287,6 +287,9 @@ module tb_bfa_thread_status;
       down_left = $urandom_range(19);
     end
 
+    // The lock engine sends no peer timeout while the flag is set
+    if (peer_down) timeout_wake[NumNodes-1:NumThreads] = '0;
+
     for (int reader = 0; reader < NumReaders; reader++) begin
       read_thread[reader] = ThreadIdWidth'($urandom_range(NumThreads - 1));
     end
@@ -353,8 +356,7 @@ module tb_bfa_thread_status;
     );
     peer_resets += 32'(peer_reset);
     if (peer_down) begin
-      dropped_wakes +=
-          $countones(grant_wake[NumNodes-1:NumThreads] | timeout_wake[NumNodes-1:NumThreads]);
+      dropped_wakes += $countones(grant_wake[NumNodes-1:NumThreads]);
     end
     waiting_peers += $countones(model_waiting[NumNodes-1:NumThreads]) != 0 ? 1 : 0;
     model_step();
