@@ -852,6 +852,13 @@ command behind it. On a dual-die configuration a port whose presented command is
 is not a candidate in a cycle in which no forward-table entry is free (see `Requester`_), and the
 lane then takes the oldest command of the other sources.
 
+Such a bit-15 command can wait for as long as fwd rsp is stalled, which is longer than the stamp can
+count. On a dual-die configuration the lane therefore never lets a port's command look older than
+16,384 cycles. In a cycle c in which a port presents a command with stamp s and c - s is 16,384 or
+more, the command takes part in the pick as if it had stamp c - 16,384. Two such commands have the
+same stamp and go in port order, and each is taken ahead of every command stamped after c - 16,384.
+No other command waits that long at the lane.
+
 Acceptance is the handshake at the input of the lock engine or barrier unit. It is the point from
 which every sync timing rule counts, and it is observable as
 ``u_lock_engine.cmd_valid_i && u_lock_engine.cmd_ready_o`` and
