@@ -202,9 +202,10 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   style.
 - A forwarded command presented at S0 while the peer-down flag is set is removed twice over, by
   the lock engine and by the link unit's gating of the sync lane.
-- ``dual_lane_stamp_wrap`` (xfail): a port whose bit-15 head is masked at the lane for more than
-  32,768 cycles (fwd rsp held low with a full forward table) has a stamp that has wrapped, so once
-  the mask lifts the lane takes later commands of other ports ahead of it.
+- Found by reading, not run: bit-15 status reads that wait for a forward-table entry are ordered
+  by their 16-bit stamps, and a port queues further reads behind the one it presents. Reads that
+  wait more than 32,768 cycles (fwd rsp held low with a full forward table) can therefore take
+  entries out of the order of their AR handshakes.
 - The review-case tests sweep timing offsets around a reset rather than reaching cycles shown
   to be reached, and ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every
   walker to be busy when the revocations arrive.

@@ -955,6 +955,10 @@ Tests
      - Review case LF-16: bit-15 status reads in every cycle around a reset of the peer
    * - ``dual_cleanup_unlinker``
      - Review case LF-17: a peer reset under a stream of expiring local nodes
+   * - ``dual_lane_stamp_wrap``
+     - Bit-15 heads at two ports of die A held for more than 32,768 cycles behind a full
+       forward table, then local commands queued on the other ports as the answers return. Both
+       heads count as 16,384 cycles old and go first, in port order.
    * - ``dual_double_home_reset``, ``dual_double_requester_reset``
      - Review case LF-18: two resets of one die within 2L cycles under bit-15 traffic, at
        L = 16

@@ -203,6 +203,28 @@ module bfa_top
     logic          [     NumPorts-1:0]                 port_forward;
     logic                                              lane_out_valid;
     logic                                              lane_drop;
+    logic          [     NumPorts-1:0][StampWidth-1:0] head_age;
+    logic          [     NumPorts-1:0]                 aged_q;
+    logic          [   StampWidth-1:0]                 floor_stamp;
+
+    // A masked bit-15 head can wait as long as fwd rsp stalls, and its stamp would wrap. A port
+    // head AgeLimit cycles old therefore enters the pick with the stamp of AgeLimit cycles ago,
+    // and such heads go in port order. A port stamps a sync command only once the one before has
+    // left, so every head is presented from age zero and the flag below follows it exactly.
+    localparam int unsigned AgeLimit = 2 ** (StampWidth - 2);
+
+    assign floor_stamp = arrival_stamp_q - StampWidth'(AgeLimit);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        aged_q <= '0;
+      end else begin
+        for (int port = 0; port < NumPorts; port++) begin
+          aged_q[port] <= sync_valid[port] && !sync_ready[port] &&
+                          (aged_q[port] || head_age[port] >= StampWidth'(AgeLimit - 1));
+        end
+      end
+    end
 
     // A port whose head is a bit-15 command is no candidate while no forward-table entry is
     // free, so the other sources pass it and the home's intake always drains.
@@ -210,7 +232,8 @@ module bfa_top
       assign port_forward[port]  = sync_cmd[port].forward;
       assign lane_in_valid[port] = sync_valid[port] && (!port_forward[port] || fwd_credit);
       assign lane_in_cmd[port]   = sync_cmd[port];
-      assign lane_in_stamp[port] = sync_stamp[port];
+      assign head_age[port]      = arrival_stamp_q - sync_stamp[port];
+      assign lane_in_stamp[port] = aged_q[port] ? floor_stamp : sync_stamp[port];
     end
 
     assign lane_in_valid[NumPorts] = intake_valid;
@@ -695,6 +718,24 @@ module bfa_top
 
   a_stamp_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(arrival_stamp_q));
+
+  // Only a bit-15 head waits long enough to age, and the age flag matches the stamp
+  if (Cfg.peer_threads != 0) begin : g_lane_age_checks
+    for (genvar port = 0; port < NumPorts; port++) begin : g_port
+      a_aged_forward :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_dual_lane.aged_q[port] |-> sync_valid[port] && sync_cmd[port].forward);
+
+      a_young_head :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sync_valid[port] && !g_dual_lane.aged_q[port] |->
+          32'(g_dual_lane.head_age[port]) < g_dual_lane.AgeLimit);
+    end
+
+    a_young_intake :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      intake_valid |-> 32'(arrival_stamp_q - intake_cmd.stamp) < g_dual_lane.AgeLimit);
+  end
 `endif
 
 endmodule

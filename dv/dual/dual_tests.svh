@@ -1320,9 +1320,10 @@ class dual_revoke_lane extends dual_test;
   endtask
 endclass
 
-// A bit-15 head waits at port 0 of die A for more than half the stamp range while die A's forward
-// table is full, and local commands of ports 1 to 3 queue at the lane when an entry frees. The
-// head is the oldest command presented and must be taken first.
+// Bit-15 heads wait at ports 2 and 0 of die A for more than half the stamp range while die A's
+// forward table is full, and local commands of ports 1 to 3 queue at the lane when entries free.
+// Both heads count as stamped at the age limit, so port 0 goes first and port 2 next, ahead of
+// every local command.
 class dual_lane_stamp_wrap extends dual_test;
   localparam int unsigned Entries = BfaDualDieCfg.fwd_depth;
   localparam int unsigned HeadWait = 2 ** (StampWidth - 1) + 800;
@@ -1342,7 +1343,9 @@ class dual_lane_stamp_wrap extends dual_test;
     end
     wait_cycles(2 * int'(env.link.latency) + 40);
 
-    // Masked head at port 0
+    // Masked heads at ports 2 and 0
+    txns.push_back(post(DieA, 31, DieB, SyncAcquire, 31, 2));
+    wait_cycles(100);
     txns.push_back(post(DieA, 30, DieB, SyncAcquire, 30, 0));
     wait_cycles(HeadWait);
 
@@ -1361,6 +1364,7 @@ class dual_lane_stamp_wrap extends dual_test;
     // Locks released
     for (int entry = 0; entry < int'(Entries); entry++) unlock(DieA, 10 + entry, DieB, 10 + entry);
     unlock(DieA, 30, DieB, 30);
+    unlock(DieA, 31, DieB, 31);
     for (int thread = 40; thread < 58; thread++) unlock(DieA, thread, DieA, thread);
   endtask
 endclass

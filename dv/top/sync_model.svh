@@ -226,6 +226,7 @@ class sync_model;
   localparam int unsigned NumBarriers = 64;
   localparam int unsigned NumPorts = 4;
   localparam int unsigned LinkSource = NumPorts;  // forwarded commands, after the ports
+  localparam sync_time_t LaneAgeLimit = 16384;  // oldest age a port head shows at the lane
   localparam int unsigned NumPageRegs = 8;
   localparam int unsigned HistoryDepth = 48;
 
@@ -1558,10 +1559,12 @@ class sync_model;
 
   function void arbitrate();
     sync_command best = null;
+    sync_time_t  best_since;
     lane_out = null;
     foreach (port_cmds[port]) begin
       sync_command head = null;
       sync_time_t  present;
+      sync_time_t  since;
       for (int index = 0; index < port_cmds[port].size(); index++) begin
         if (!port_cmds[port][index].in_lane) begin
           head = port_cmds[port][index];
@@ -1577,7 +1580,18 @@ class sync_model;
       present = head.data_time + 1;
       if (port_ready[port] > present) present = port_ready[port];
       if (present > now) continue;
-      if (best == null || head.data_time < best.data_time) best = head;
+
+      // On a dual die a port head LaneAgeLimit cycles old counts as stamped LaneAgeLimit
+      // cycles ago, so such heads go in port order
+      since = head.data_time;
+      if (cfg.peer_threads != 0 && port != int'(LinkSource) &&
+          now - head.data_time - 1 >= LaneAgeLimit) begin
+        since = now - LaneAgeLimit - 1;
+      end
+      if (best == null || since < best_since) begin
+        best = head;
+        best_since = since;
+      end
     end
     if (best == null) return;
     best.in_lane = 1;
