@@ -186,9 +186,11 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   the make targets, missed by up to 92.6 ps on the node-indexed reductions that grow from 128
   to 256 inputs (command to ``s1_others_q``, an S1 level to a walker's ``insert_ahead_q``,
   ``index_q`` to ``s1_alt_holder_q``, command to ``s1_reader_q``). The lock engine must be
-  re-pipelined there before the dual-die configuration meets 1,667 ps. The link unit alone meets
-  it with 14 ps (12,459 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
-  configuration). The paths from S1's send and drop into the link unit are unmeasured.
+  re-pipelined there before the dual-die configuration meets 1,667 ps. The link unit alone misses
+  it by 137.8 ps (12,445 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
+  configuration), on the path from a port's read stamp through the read order to
+  ``read_ready_o``, which its constraints time from input to output. The paths from S1's send
+  and drop into the link unit are unmeasured.
 - **Not laid out.** ``make pnr`` has no layout of the link unit or of a reduced dual-die lock
   engine yet, so ``make equiv`` and ``make gates`` do not cover them either, and ``make gates``
   runs only the single-die netlist.
