@@ -189,9 +189,11 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   the make targets, missed by up to 92.6 ps on the node-indexed reductions that grow from 128
   to 256 inputs (command to ``s1_others_q``, an S1 level to a walker's ``insert_ahead_q``,
   ``index_q`` to ``s1_alt_holder_q``, command to ``s1_reader_q``). The lock engine must be
-  re-pipelined there before the dual-die configuration meets 1,667 ps. The link unit alone meets
-  it with 14 ps (12,459 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
-  configuration). The paths from S1's send and drop into the link unit are unmeasured.
+  re-pipelined there before the dual-die configuration meets 1,667 ps. The link unit alone misses
+  it by 137.8 ps (12,445 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
+  configuration), on the path from a port's read stamp through the read order to
+  ``read_ready_o``, which its constraints time from input to output. The paths from S1's send
+  and drop into the link unit are unmeasured.
 - **Not laid out.** ``make pnr`` has no layout of the link unit or of a reduced dual-die lock
   engine yet, so ``make equiv`` and ``make gates`` do not cover them either, and ``make gates``
   runs only the single-die netlist.
@@ -210,9 +212,10 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   style.
 - A forwarded command presented at S0 while the peer-down flag is set is removed twice over, by
   the lock engine and by the link unit's gating of the sync lane.
-- Found by reading the arrival pick, not run: a port whose bit-15 head is masked at the lane for
-  more than 32,768 cycles (fwd rsp held low with a full forward table) has a stamp that has
-  wrapped, so once the mask lifts its head can look younger than later commands of other ports.
+- Found by reading, not run: bit-15 status reads that wait for a forward-table entry are ordered
+  by their 16-bit stamps, and a port queues further reads behind the one it presents. Reads that
+  wait more than 32,768 cycles (fwd rsp held low with a full forward table) can therefore take
+  entries out of the order of their AR handshakes.
 - The review-case tests sweep timing offsets around a reset rather than reaching cycles shown
   to be reached, and ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every
   walker to be busy when the revocations arrive.
