@@ -1505,6 +1505,8 @@ class dual_forward_cases extends dual_test;
     wake_in_flight(1);
     wake_in_flight(0);
     for (int offset = 0; offset < 4; offset++) reset_behind_command(offset);
+  endtask
+endclass
 
 // Bit-15 heads wait at ports 2 and 0 of die A for more than half the stamp range while die A's
 // forward table is full, and local commands of ports 1 to 3 queue at the lane when entries free.
