@@ -130,11 +130,14 @@ Formal proofs
 - The progress bounds ``a_handoff_bounded`` (9 cycles) and ``a_response_in_time`` (431 cycles)
   lie beyond their proof depths, so only the simulation runs of ``formal_lock`` and
   ``formal_mem`` check them.
-- The lock properties other than ``a_peer_down_no_grant`` are not yet stated for a set
-  peer-down flag, under which peer nodes get no timeout wake, so ``lock_peerdown`` checks that
-  assertion alone.
-- The lock proofs drive forwarded commands at the home only. No proof sends a bit-15 command to
-  the engine's requester side.
+- The lock properties under a set peer-down flag are bounded to depth 11 (``lock_bmc``). A
+  clean-up with revocations is reached within that depth, but ``lock_mutex`` keeps the flag
+  clear, so a moved peer node's requeue during a clean-up is checked in simulation only
+  (``formal_lock_peerdown`` and ``formal_lock_forward``).
+- ``lock_forward`` leaves out forwarded commands and LockMode writes and keeps the peer-down
+  flag clear, so a bit-15 command held by a revocation, and bit-15 commands beside forwarded
+  ones, are checked in simulation only (``formal_lock_forward``). The other lock properties are
+  not proved with peer-busy local threads, whose commands S1 refuses, and rest on the same test.
 
 Models and coverage
 -------------------
@@ -186,9 +189,11 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   the make targets, missed by up to 92.6 ps on the node-indexed reductions that grow from 128
   to 256 inputs (command to ``s1_others_q``, an S1 level to a walker's ``insert_ahead_q``,
   ``index_q`` to ``s1_alt_holder_q``, command to ``s1_reader_q``). The lock engine must be
-  re-pipelined there before the dual-die configuration meets 1,667 ps. The link unit alone meets
-  it with 14 ps (12,459 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
-  configuration). The paths from S1's send and drop into the link unit are unmeasured.
+  re-pipelined there before the dual-die configuration meets 1,667 ps. The link unit alone misses
+  it by 137.8 ps (12,445 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
+  configuration), on the path from a port's read stamp through the read order to
+  ``read_ready_o``, which its constraints time from input to output. The paths from S1's send
+  and drop into the link unit are unmeasured.
 - **Dual-die layouts at reduced depth.** ``make pnr`` lays out the link unit at full size and the
   lock engine with 12 own and 12 peer threads (Layout, Dual-die lock engine). At that size the
   node-indexed reductions that miss in the dual-die synthesis are three to five levels shallower,
@@ -197,17 +202,23 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   the clock.
 - **No mutant rows on the forwarding lines.** Rows have not yet been drawn on the link unit,
   the lock engine's bit-15 path and clean-up, or the ports' bit-15 path.
-- **No forwarding covergroups.** Forwarded kinds by mode, the link states and the clean-up races
-  have no cover points, and the dual-die tests are not in the coverage figures' cover bins.
-- **Formal.** The lock properties other than ``a_peer_down_no_grant`` are not stated for a set
-  peer-down flag, and no proof sends a bit-15 command to the requester side (see Formal proofs).
+- **Forwarding cover points not in a coverage figure.** The four forwarding covergroups of the
+  dual-die bench were checked from the Verilator runs of the dual-die tests alone. ``make
+  coverage`` has not been run since they were added, so its figures do not count them.
+- The bench's die-to-die adapter drops every message and wake in flight while either side's alive
+  is low, and in the dual-die runs no message or ``fwd_wake_i`` pulse reached a die whose link was
+  down, so the block's own drop of such messages is not covered. No test holds a home clean-up long enough for a second fall of the
+  peer's alive to join it.
+- **Formal.** The peer-down and bit-15 proofs are bounded and leave some cases to simulation
+  (see Formal proofs).
 - ``bfa_lock_engine.sv`` holds about 667 lines of logic, past the split limit of the house
   style.
 - A forwarded command presented at S0 while the peer-down flag is set is removed twice over, by
   the lock engine and by the link unit's gating of the sync lane.
-- Found by reading the arrival pick, not run: a port whose bit-15 head is masked at the lane for
-  more than 32,768 cycles (fwd rsp held low with a full forward table) has a stamp that has
-  wrapped, so once the mask lifts its head can look younger than later commands of other ports.
+- Found by reading, not run: bit-15 status reads that wait for a forward-table entry are ordered
+  by their 16-bit stamps, and a port queues further reads behind the one it presents. Reads that
+  wait more than 32,768 cycles (fwd rsp held low with a full forward table) can therefore take
+  entries out of the order of their AR handshakes.
 - The review-case tests sweep timing offsets around a reset rather than reaching cycles shown
   to be reached, and ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every
   walker to be busy when the revocations arrive.
