@@ -110,10 +110,11 @@ Slacks are in picoseconds and area is the standard-cell area. Every row but ``lo
 one ``make -k pnr`` of all ten layouts, one after another on three cores, which took 22 minutes
 on a machine shared with other jobs. The ``lock`` row comes from ``make pnr-unit LAYOUT=lock``
 on two cores, after the S1 timing change of the lock engine and the move of its S1 registers
-into ``bfa_lock_s1_regs``. The ``peer_link`` and ``lock_dual`` rows come from ``make pnr-unit``
-of each, on three and two cores, on the RTL with lock forwarding joined to the top and before
-any re-pipelining of the lock engine for the dual-die configuration. Every layout ends with
-every net routed, no DRC violation and no negative slack at either corner.
+into ``bfa_lock_s1_regs``. The ``peer_link`` row comes from ``make pnr-unit LAYOUT=peer_link``
+on three cores, with the link unit's queues on ``bfa_fifo``. The ``lock_dual`` row comes from
+``make pnr-unit LAYOUT=lock_dual`` on two cores, before any re-pipelining of the lock engine for
+the dual-die configuration. Every layout ends with every net routed, no DRC violation and no
+negative slack at either corner.
 
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
 Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold BC setup BC hold DRC Unrouted Minutes
@@ -128,7 +129,7 @@ Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold B
 ``barrier_half``             38,573        51,958      7,144     33.2    42.7    182.2    28.9   0        0     2.4
 ``lock``                     37,606        46,377      5,745     62.2    61.5    250.2    27.2   0        0     3.6
 ``issue``                    26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     2.5
-``peer_link``                12,694        15,800      2,016     78.6    28.5    210.1    34.9   0        0     3.5
+``peer_link``                12,771        15,969      2,027     78.2    31.6    209.5    36.4   0        0     1.7
 ``lock_dual``                33,926        41,627      5,166     73.3    48.2    240.0    27.4   0        0     4.8
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
@@ -142,18 +143,17 @@ come from earlier runs and were not read again from this one. The full-size regi
 synthesized (``make synth-unit UNIT=bfa_regs``) but not taken through the flow again.
 
 ``make equiv-peer_link`` and ``make equiv-lock_dual`` proved the two dual-die layouts equal to
-their RTL in 56 s and 83 s. Their routed netlists hold 15,099 and 40,127 cells and no register
-files. The reference of ``lock_dual`` holds one unknown constant, and the netlist was proved to
-match whatever it holds.
+their RTL in 14 s and 83 s. Their routed netlists hold 15,268 and 40,127 cells and no register
+files. Each reference holds one unknown constant, and each netlist was proved to match whatever
+it holds.
 
 Units not laid out
 ------------------
 
 The figures are from ``make synth-unit UNIT=NAME``, the synthesis estimate of the layout. The
 rows of the lock engine, its visitors, walker and waiter pool were measured after the lock
-engine's S1 timing change, and the others at release 1.0, except the link unit's. Its row comes
-from the synthesis step of ``make pnr-unit LAYOUT=peer_link`` on the bare unit, before it had a
-wrapper. Once a port path is out of reach, synthesis stops aiming at the clock for the rest of the unit, so other paths can miss as well.
+engine's S1 timing change, the link unit's with its queues on ``bfa_fifo``, and the others at
+release 1.0. Once a port path is out of reach, synthesis stops aiming at the clock for the rest of the unit, so other paths can miss as well.
 In its own run the lock engine also misses by 108 ps between registers (a walker's ``walk_q`` to
 ``u_waiter_pool.node_q``), a path that ``make synth`` of the whole block meets outside its four
 worst paths, so with more than 44.1 ps.
@@ -174,7 +174,7 @@ Unit                        Cells Reason
 ``bfa_op_table``           18,525 ``read_entry_i`` to ``read_control_o`` (-150 ps).
 ``bfa_line_store``         16,261 ``inflight_i`` to ``victim_slot_o`` (-60 ps).
 ``bfa_lock_walker``        14,554 ``inserted_insert_i`` to ``next_walk_o`` (-320 ps).
-``bfa_peer_link``          12,409 ``read_stamp_i`` to ``read_ready_o`` (-150 ps). See ``peer_link``.
+``bfa_peer_link``          12,445 ``read_stamp_i`` to ``read_ready_o`` (-138 ps). See ``peer_link``.
 ``bfa_line_tracker``       10,823 ``join_tracker_i`` to ``link_from_o`` (-10 ps).
 ``bfa_dispatch``            6,201 ``req_i`` to ``req_ready_o`` (-47 ps).
 ``bfa_resp_read_return``    4,329 ``done_i`` to ``read_pop_slot_o`` (-77 ps).
@@ -412,8 +412,9 @@ The requester ranks the waiting peer reads of the four ports by their stamps and
 free entry whose count of free entries before it equals its rank, so ``read_ready_o`` depends on
 the stamps through the age compares and the entry choice. In the top the ports drive these reads
 from their read queue registers. In the unit's own run the SDC leaves that path 333 ps between
-two ports, and it missed by 150.2 ps in synthesis and by 105.6 ps at WC after routing, with
-12,409 cells. The wrapper ``bfa_layout_link`` therefore registers ``read_valid_i``,
+two ports, and it misses by 137.8 ps in synthesis. Before the unit's queues moved onto
+``bfa_fifo``, the same path missed by 150.2 ps in synthesis and by 105.6 ps at WC after routing.
+The wrapper ``bfa_layout_link`` therefore registers ``read_valid_i``,
 ``read_thread_i``, ``read_slot_i`` and ``read_stamp_i`` and passes every other port straight
 through. The lane's take (``lane_take_i``) still reaches ``read_ready_o`` inside the unit, because
 in the top it comes late in the cycle from the lane's age pick, and the input delay stands in for
@@ -432,20 +433,20 @@ synthesis of the dual-die top the worst of them runs from the link unit's peer-d
      - Synthesis estimate
      - Routed
    * - ``read_ready_o`` (output)
-     - 28.1, from ``u_requester.state_q``
-     - 84.5, from ``lane_take_i``
+     - 21.1, from the registered stamps
+     - 84.0, from ``lane_take_i``
    * - ``remote_wake_o`` (output)
-     - 22.8 from ``u_requester.answer_q``, 23.2 from ``fwd_wake_i``
-     - 78.6, from ``fwd_wake_i``
+     - 18.0, from ``fwd_wake_i``
+     - 78.2, from ``fwd_wake_i``
    * - ``read_done_o`` (output)
-     - 25.8, from ``u_requester.answer_q``
-     - 104.3, from ``u_requester.answer_q``
+     - 20.4, from ``u_requester.answer_q``
+     - 127.5, from ``u_requester.answer_q``
    * - ``u_requester.state_q``
-     - 82.8, from the registered stamps
-     - 229.2, from the registered stamps
+     - not among the four worst, so above 52.9
+     - 224.4, from the registered stamps
    * - ``u_requester.entry_q``
-     - 88.2, from the registered stamps
-     - 207.9, from the registered stamps
+     - 52.6, from the registered stamps
+     - 123.6, from the registered stamps
 
 Issue stage
 -----------
