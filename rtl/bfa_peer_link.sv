@@ -50,6 +50,7 @@ module bfa_peer_link
     output logic           [Cfg.num_threads-1:0] peer_busy_o,
     output logic                                 link_up_o,
     output logic                                 peer_down_o,
+    output logic                                 peer_down_next_o,
     output logic                                 home_done_o,
 
     // Ports
@@ -159,6 +160,7 @@ module bfa_peer_link
 
   assign link_up_o    = up_q;
   assign peer_down_o  = flag_q;
+  assign peer_down_next_o = flag_d;
   assign peer_alive_o = peer_alive_q;
   assign peer_ready_o = peer_ready_q;
   assign cleanup_o    = cleanup_start_i || running_q;

@@ -30,6 +30,7 @@ module bfa_thread_status
 
     // Home clean-up after the peer die's reset
     input logic peer_down_i,
+    input logic peer_down_next_i,  // peer_down_i of the next cycle
     input logic peer_reset_i,
 
     // Status reads, each word one cycle after its thread
@@ -179,7 +180,7 @@ module bfa_thread_status
     assign own_wake_d = wake_any[NumThreads-1:0] | remote_wake_i;
   end else begin : g_local_wake
     logic unused_remote;
-    assign unused_remote = ^{remote_wake_i, peer_down_i, peer_reset_i};
+    assign unused_remote = ^{remote_wake_i, peer_down_i, peer_down_next_i, peer_reset_i};
     assign own_wake_d = wake_any;
   end
 
@@ -205,8 +206,8 @@ module bfa_thread_status
   // The peer half of the wake vector is registered like the own half and then once more onto
   // the link, one cycle behind wake_o. Both reset to zero: after a reset the peer's requester
   // wakes its own threads. While the peer is down, wakes already in the two stages are
-  // dropped, and the output is gated by the flag so that it is low from the flag's first
-  // cycle.
+  // dropped. The last stage also looks at the next cycle's flag, so that the output is low
+  // from the flag's first cycle without a gate between the register and the port.
   if (HasPeer) begin : g_peer_wake
     logic [PeerThreads-1:0] peer_wake_q;
     logic [PeerThreads-1:0] fwd_wake_q;
@@ -217,11 +218,11 @@ module bfa_thread_status
         fwd_wake_q  <= '0;
       end else begin
         peer_wake_q <= wake_any[NumNodes-1:NumThreads];
-        fwd_wake_q  <= peer_down_i ? '0 : peer_wake_q;
+        fwd_wake_q  <= peer_down_i || peer_down_next_i ? '0 : peer_wake_q;
       end
     end
 
-    assign fwd_wake_o = peer_down_i ? '0 : fwd_wake_q;
+    assign fwd_wake_o = fwd_wake_q;
   end else begin : g_no_peer_wake
     assign fwd_wake_o = '0;
   end
@@ -316,6 +317,13 @@ module bfa_thread_status
     a_remote_wake_alone :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (remote_wake_i & wake_any[NumThreads-1:0]) == '0);
+
+    a_peer_down_next :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        rst_ni
+    ) |-> peer_down_i == $past(
+        peer_down_next_i
+    ));
 
     a_no_peer_timeout_while_down :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -166,6 +166,7 @@ module bfa_top
 
   // Link side of the lane on a dual die
   logic          peer_down;
+  logic          peer_down_next;
   logic          fwd_credit;
   logic          fwd_take;
   logic          intake_valid;
@@ -530,6 +531,7 @@ module bfa_top
       .wake_barrier_i        (wake_barrier),
       .remote_wake_i         (remote_wake),
       .peer_down_i           (peer_down),
+      .peer_down_next_i      (peer_down_next),
       .peer_reset_i          (peer_reset),
       .read_thread_i         (status_read_thread),
       .read_word_o           (status_read_word),
@@ -612,6 +614,7 @@ module bfa_top
     assign peer_ready = 1'b0;
     assign link_up = 1'b0;
     assign peer_down = 1'b0;
+    assign peer_down_next = 1'b0;
     assign link_cleanup = 1'b0;
     assign link_error_valid = 1'b0;
     assign link_error = '0;
@@ -685,6 +688,7 @@ module bfa_top
         .peer_busy_o         (fwd_peer_busy),
         .link_up_o           (link_up),
         .peer_down_o         (peer_down),
+        .peer_down_next_o    (peer_down_next),
         .home_done_o         (home_done),
         .read_valid_i        (fwd_read_valid),
         .read_ready_o        (fwd_read_ready),

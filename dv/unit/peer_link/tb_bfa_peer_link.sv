@@ -69,6 +69,8 @@ module tb_bfa_peer_link;
   logic               [1:0][   NumThreads-1:0]                    peer_busy;
   logic               [1:0]                                       link_up;
   logic               [1:0]                                       peer_down;
+  logic               [1:0]                                       peer_down_next;
+  logic               [1:0]                                       p_down_next;
   logic               [1:0]                                       home_done;
   logic               [1:0][     NumPorts-1:0]                    read_valid;
   logic               [1:0][     NumPorts-1:0]                    read_ready;
@@ -130,6 +132,7 @@ module tb_bfa_peer_link;
         .peer_busy_o         (peer_busy[side]),
         .link_up_o           (link_up[side]),
         .peer_down_o         (peer_down[side]),
+        .peer_down_next_o    (peer_down_next[side]),
         .home_done_o         (home_done[side]),
         .read_valid_i        (read_valid[side]),
         .read_ready_o        (read_ready[side]),
@@ -579,6 +582,7 @@ module tb_bfa_peer_link;
       p_alive[side] = 0;
       p_ready[side] = 0;
       p_flag[side] = 0;
+      p_down_next[side] = 0;
       p_alive_in[side] = 0;
       p_ready_in[side] = 0;
       p_fall[side] = 0;
@@ -595,6 +599,13 @@ module tb_bfa_peer_link;
     check(link_up[side] == m_up[side], $sformatf("side %0d up %0b", side, link_up[side]));
     check(peer_down[side] == m_flag[side], $sformatf("side %0d peer-down %0b", side, peer_down[side]
           ));
+    check(peer_down[side] == p_down_next[side], $sformatf(
+          "side %0d peer-down %0b, its next value a cycle before %0b",
+          side,
+          peer_down[side],
+          p_down_next[side]
+          ));
+    p_down_next[side] = peer_down_next[side];
     check(req_ready_o[side] == (since_reset[side] > 1), "fwd req ready from the second cycle");
     check(rsp_ready_o[side] == (since_reset[side] > 1), "fwd rsp ready from the second cycle");
     check(peer_alive[side] == p_alive_in[side] && peer_ready[side] == p_ready_in[side],

@@ -49,6 +49,7 @@ module tb_bfa_thread_status;
   logic        [    NumThreads-1:0][BarrierIdWidth-1:0] wake_barrier;
   logic        [    NumThreads-1:0]                     remote_wake;
   logic                                                 peer_down;
+  logic                                                 peer_down_next;
   logic                                                 peer_reset;
   logic        [    NumReaders-1:0][ ThreadIdWidth-1:0] read_thread;
   bfa_status_t [    NumReaders-1:0]                     read_word;
@@ -79,6 +80,7 @@ module tb_bfa_thread_status;
       .wake_barrier_i        (wake_barrier),
       .remote_wake_i         (remote_wake),
       .peer_down_i           (peer_down),
+      .peer_down_next_i      (peer_down_next),
       .peer_reset_i          (peer_reset),
       .read_thread_i         (read_thread),
       .read_word_o           (read_word),
@@ -90,6 +92,12 @@ module tb_bfa_thread_status;
   );
 
   // REPORTS
+  // The flag of the link unit is a register, and its next value reaches the unit a cycle ahead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) peer_down <= 1'b0;
+    else peer_down <= peer_down_next;
+  end
+
   int unsigned errors = 0;
   int unsigned checks = 0;
 
@@ -222,7 +230,7 @@ module tb_bfa_thread_status;
     wake_barrier = '0;
     remote_wake = '0;
     peer_reset = 1'b0;
-    peer_down = 1'b0;
+    peer_down_next = 1'b0;
   endtask
 
   // One cycle of traffic that keeps to the unit's input rules: one immediate write, one
@@ -278,12 +286,13 @@ module tb_bfa_thread_status;
 
     peer_reset = $urandom_range(199) == 0;
 
-    // The peer-down flag is a level of 1 to 20 cycles
+    // The peer-down flag is a level of 1 to 20 cycles, chosen a cycle ahead as the link unit
+    // gives it
     if (down_left > 0) begin
-      peer_down = 1'b1;
+      peer_down_next = 1'b1;
       down_left--;
     end else if ($urandom_range(299) == 0) begin
-      peer_down = 1'b1;
+      peer_down_next = 1'b1;
       down_left = $urandom_range(19);
     end
 
@@ -419,12 +428,12 @@ module tb_bfa_thread_status;
     // A peer wake just before the peer goes down never reaches fwd_wake_o, even after the
     // flag falls, and a grant while the flag is set changes no word
     grant_wake[NumThreads+3] = 1'b1;
-    wake_lock[NumThreads+3]  = 8'd30;
+    wake_lock[NumThreads+3] = 8'd30;
+    peer_down_next = 1'b1;
     commit_inputs();
 
     next_cycle();
     clear_inputs();
-    peer_down = 1'b1;
     grant_wake[NumThreads+4] = 1'b1;
     wake_lock[NumThreads+4] = 8'd31;
     peer_read_thread[0] = 7'd4;
@@ -445,11 +454,11 @@ module tb_bfa_thread_status;
 
     next_cycle();
     clear_inputs();
+    peer_down_next = 1'b1;
     commit_inputs();
 
     next_cycle();
     clear_inputs();
-    peer_down = 1'b1;
     #1;
     check(fwd_wake == '0, "peer wake shown in the first cycle of the flag");
     commit_inputs();
