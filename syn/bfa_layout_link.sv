@@ -50,6 +50,7 @@ module bfa_layout_link
     output logic           [Cfg.num_threads-1:0] peer_busy_o,
     output logic                                 link_up_o,
     output logic                                 peer_down_o,
+    output logic                                 peer_down_next_o,
     output logic                                 home_done_o,
 
     // Ports
@@ -146,6 +147,7 @@ module bfa_layout_link
       .peer_busy_o         (peer_busy_o),
       .link_up_o           (link_up_o),
       .peer_down_o         (peer_down_o),
+      .peer_down_next_o    (peer_down_next_o),
       .home_done_o         (home_done_o),
       .read_valid_i        (read_valid_q),
       .read_ready_o        (read_ready_o),
