@@ -111,7 +111,8 @@ one ``make -k pnr`` of all ten layouts, one after another on three cores, which 
 on a machine shared with other jobs. The ``lock`` row comes from ``make pnr-unit LAYOUT=lock``
 on two cores, after the S1 timing change of the lock engine and the move of its S1 registers
 into ``bfa_lock_s1_regs``. The ``peer_link`` row comes from ``make pnr-unit LAYOUT=peer_link``
-on three cores, with the link unit's queues on ``bfa_fifo``. The ``lock_dual`` row comes from
+on three cores, with the link unit's queues on ``bfa_fifo`` and its next peer-down flag as an
+output. The ``lock_dual`` row comes from
 ``make pnr-unit LAYOUT=lock_dual`` on two cores, before any re-pipelining of the lock engine for
 the dual-die configuration. Every layout ends with every net routed, no DRC violation and no
 negative slack at either corner.
@@ -129,7 +130,7 @@ Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold B
 ``barrier_half``             38,573        51,958      7,144     33.2    42.7    182.2    28.9   0        0     2.4
 ``lock``                     37,606        46,377      5,745     62.2    61.5    250.2    27.2   0        0     3.6
 ``issue``                    26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     2.5
-``peer_link``                12,771        15,969      2,027     78.2    31.6    209.5    36.4   0        0     1.7
+``peer_link``                12,728        15,889      2,021     66.1    29.9    203.0    35.6   0        0     1.2
 ``lock_dual``                33,926        41,627      5,166     73.3    48.2    240.0    27.4   0        0     4.8
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
@@ -143,7 +144,7 @@ come from earlier runs and were not read again from this one. The full-size regi
 synthesized (``make synth-unit UNIT=bfa_regs``) but not taken through the flow again.
 
 ``make equiv-peer_link`` and ``make equiv-lock_dual`` proved the two dual-die layouts equal to
-their RTL in 14 s and 83 s. Their routed netlists hold 15,268 and 40,127 cells and no register
+their RTL in 10 s and 83 s. Their routed netlists hold 15,188 and 40,127 cells and no register
 files. Each reference holds one unknown constant, and each netlist was proved to match whatever
 it holds.
 
@@ -433,20 +434,23 @@ synthesis of the dual-die top the worst of them runs from the link unit's peer-d
      - Synthesis estimate
      - Routed
    * - ``read_ready_o`` (output)
-     - 21.1, from the registered stamps
-     - 84.0, from ``lane_take_i``
+     - 21.7, from the registered stamps
+     - 83.7, from ``lane_take_i``
    * - ``remote_wake_o`` (output)
-     - 18.0, from ``fwd_wake_i``
-     - 78.2, from ``fwd_wake_i``
+     - 9.3, from ``fwd_wake_i``
+     - 66.1, from ``fwd_wake_i``
    * - ``read_done_o`` (output)
-     - 20.4, from ``u_requester.answer_q``
-     - 127.5, from ``u_requester.answer_q``
+     - not among the eight worst, so above 26.3
+     - 115.7, from ``u_requester.answer_q``
+   * - ``peer_down_next_o`` (output)
+     - not among the eight worst, so above 26.3
+     - 97.5, from ``link_alive_i``
    * - ``u_requester.state_q``
-     - not among the four worst, so above 52.9
-     - 224.4, from the registered stamps
+     - not among the four worst, so above 47.2
+     - 164.7, from the registered stamps
    * - ``u_requester.entry_q``
-     - 52.6, from the registered stamps
-     - 123.6, from the registered stamps
+     - 46.5, from the registered stamps
+     - 164.4, from the registered stamps
 
 Issue stage
 -----------
