@@ -1241,13 +1241,16 @@ endclass
 class dual_double_reset extends dual_test;
   int target;  // the die that resets: the home of the traffic, or its requester
 
+  // The workers' stop flag is a member, not a local of body(). Verilator gives a forked process
+  // its own copy of a local that only the parent writes, and the workers then never stop.
+  bit stop;
+
   function new(int which);
     target = which;
     min_checks = 60;
   endfunction
 
   virtual task body();
-    bit stop = 0;
     int done = 0;
 
     // Die A sends bit-15 traffic to die B throughout
@@ -1282,6 +1285,8 @@ endclass
 // Review case LF-11: a peer reset with holds to revoke while local commands are presented in
 // every cycle, so every acceptance next to a revocation is checked
 class dual_revoke_lane extends dual_test;
+  bit stop;  // a member for the same reason as in dual_double_reset
+
   function new();
     min_checks = 100;
   endfunction
@@ -1289,7 +1294,6 @@ class dual_revoke_lane extends dual_test;
   virtual task body();
     int home = DieB;
     int peer = DieA;
-    bit stop = 0;
     int done = 0;
     for (int lock = 0; lock < 4; lock++) begin
       expect_acquire(peer, 90 + lock, home, 210 + lock, StatusGranted);
