@@ -178,8 +178,8 @@ Mutants
 Lock forwarding between two dies
 --------------------------------
 
-Lock forwarding is specified, reviewed, model-checked and built, and the dual-die tests pass
-except the three marked below, but its timing, layout, mutant and coverage work is still open.
+Lock forwarding is specified, reviewed, model-checked and built, and the dual-die tests pass,
+but its timing, layout, mutant and coverage work is still open.
 
 - **Dual-die timing not measured.** ``make synth`` has not been run at ``BfaDualDieCfg``. A
   synthesis of the lock engine alone at the dual-die sizes, with registered inputs and outside
@@ -217,11 +217,6 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   passed the 600 s limit of ``dv/run_test.sh`` in a loaded clean-clone CI run (the simulator run
   took 4 minutes and passed), so its checks run but its line and branch coverage is not counted.
   The bench should be split or shortened so that it can run in Verilator again.
-
-- ``dual_revoke_lane`` (xfail), ``dual_double_home_reset`` (xfail) and
-  ``dual_double_requester_reset`` (xfail) pass in the simulator within seconds, but their
-  Verilator runs pass the 600 s limit of ``dv/run_test.sh`` and count as failures. The cause is
-  not yet found.
 
 Testbench
 ---------

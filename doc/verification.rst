@@ -819,8 +819,15 @@ The dual-die bench (``dv/dual``, top ``tb_dual``) runs two ``bfa_top`` instances
 ``BfaDualDieCfg``. Each die has its own clock, in phase with the other, its own reset, its own
 four AXI managers and home model, and its own APB driver, and both see one timebase. Each die
 keeps the whole single-die environment, so its memory model, sync model and scoreboard run as in
-``tb_top``. The dual-die tests pass in the simulator and in Verilator, except three whose
-Verilator runs pass their 600 s limit (see the known issues).
+``tb_top``. The dual-die tests pass in the simulator and in Verilator.
+
+A flag that a test sets for workers it has forked must be a member of the test object, not a
+local variable of ``body()``. Verilator gives a forked process its own copy of a local that only
+the parent writes, so workers that poll such a local never see it change. Before the stop flags
+of ``dual_revoke_lane``, ``dual_double_home_reset`` and ``dual_double_requester_reset`` were made
+members, their workers never stopped in Verilator and each run passed the 600 s limit, while the
+simulator ran them in seconds. A pattern search of ``dv/`` for other locals read by a forked
+process and written later by its parent found none.
 
 The die-to-die adapter is a bench module. Each direction is in order with the latency L given
 by ``+link_latency`` (3 unless set), fwd req and fwd rsp carry seeded random backpressure toward
