@@ -213,10 +213,6 @@ but its timing, layout, mutant and coverage work is still open.
   keep the forward table full.
 - The package model takes 16 for the hold of alive after a reset, which is the ``link_latency``
   of ``BfaDualDieCfg``, and does not read the field.
-- ``lock_engine_peer`` runs in the simulator only. Its Verilator run at the dual-die sizes
-  passed the 600 s limit of ``dv/run_test.sh`` in a loaded clean-clone CI run (the simulator run
-  took 4 minutes and passed), so its checks run but its line and branch coverage is not counted.
-  The bench should be split or shortened so that it can run in Verilator again.
 
 Testbench
 ---------

@@ -676,33 +676,76 @@ same way, and the bench sends every node past the own threads as a command with 
 set, so peer nodes are checked exactly as own ones. At a single-die configuration the bench
 sends the same commands as before.
 
-``lock_engine_peer`` runs the bench at two configurations side by side. The figures are from
-its simulator run.
+``tb_bfa_lock_engine_peer`` runs the bench at two configurations side by side, the dual-die
+sizes (``dual``, 128 own and 128 peer threads, 256 locks) and the proof sizes with 8 peer
+threads (``small_peer``, 16 nodes, 4 locks). At the dual-die sizes one Verilator run of the
+whole sequence passed the 600 s limit of ``dv/run_test.sh`` on a loaded machine, so the
+sequence is split into seven tests of one build, each taking one part with ``+part``. A run
+without ``+part`` takes the whole sequence in its old order, as ``lock_engine`` does at the
+single-die sizes. In each part the other configuration is idle and says so in the log.
 
-.. list-table:: Builds of ``lock_engine_peer``
+.. list-table:: Parts of the peer lock engine bench (simulator runs of ``make test``)
    :header-rows: 1
-   :widths: 16 30 54
+   :widths: 26 12 44 18
 
-   * - Build
-     - Configuration
-     - Traffic and figures
-   * - ``dual``
-     - dual-die (128 own and 128 peer threads, 256 locks)
+   * - Test
+     - Build
+     - Traffic
+     - Checks and cycles
+   * - ``lock_engine_peer_directed``
+     - ``dual``
      - Every directed case of ``lock_engine``, then peer and own threads of one number on one
        lock, hand-offs both ways between the sets, an expired peer node skipped ahead of an
-       own waiter, random traffic over all 256 nodes, the bit-15 and clean-up cases below, and
-       random traffic with bit-15 commands and peer falls. 360,649 checks in 83,019 cycles, 256
-       timeout wakes in one cycle.
-   * - ``small_peer``
-     - proof sizes with 8 peer threads (16 nodes, 4 locks)
+       own waiter, and the bit-15 and clean-up cases below. 256 timeout wakes in one cycle.
+     - 37,627 in 9,213
+   * - ``lock_engine_peer_random_a``
+     - ``dual``
+     - Random phases 0 to 3 (24 threads on 4 locks)
+     - 72,492 in 16,416
+   * - ``lock_engine_peer_random_b``
+     - ``dual``
+     - Random phases 4 and 5 (24 threads on 4 locks) and 6 (128 threads on 2 locks)
+     - 58,024 in 12,801
+   * - ``lock_engine_peer_burst``
+     - ``dual``
+     - Random phases 7 to 10, with deadline bursts on 64 threads
+     - 54,878 in 12,475
+   * - ``lock_engine_peer_nodes``
+     - ``dual``
+     - Random phases 11 to 14 over all 256 nodes
+     - 60,467 in 14,121
+   * - ``lock_engine_peer_bit15``
+     - ``dual``
+     - Random traffic with bit-15 commands, peer-busy bits, link changes and peer falls
+     - 77,749 in 17,806
+   * - ``lock_engine_peer_small``
+     - ``small_peer``
      - Random traffic over both sets, with thread numbers out of range, then random traffic with
-       bit-15 commands and peer falls. 220,017 checks in 50,464 cycles.
+       bit-15 commands and peer falls
+     - 218,759 in 50,290
 
-We checked that the test fails on two faults planted in copies of ``rtl/``, with
-``dv/run_test.sh -r COPY sim lock_engine_peer``:
+The parts hold every case and phase of the whole sequence and run the same checks in every
+cycle. They differ from it in three ways:
+
+- Each random part starts from reset, not from the state that the cases before it left. Every
+  random phase already begins with fresh lock modes and ends with every lock released.
+- The events that the run must reach are checked in ``lock_engine_peer_directed`` alone, which
+  reaches every one of them. The random parts have no list of events. In Verilator
+  ``lock_engine_peer_bit15`` revoked 3 holders and no reader, where the simulator's run revoked
+  7 holders and 3 readers.
+- A part needs at least 20,000 checks, where the whole sequence needed 60,000.
+
+The whole sequence made 360,649 checks in 83,019 cycles at the dual-die sizes, and the six
+dual-die parts together make 361,237 checks in 82,832 cycles in the simulator.
+
+We checked that the whole sequence, before it was split, fails on two faults planted in copies
+of ``rtl/``, with ``dv/run_test.sh -r COPY sim lock_engine_peer``:
 
 - A peer command decoded to the own node of its thread number fails at cycle 27.
 - A status write that names the thread number in place of the node fails at cycle 11.
+
+Both cycles lie in the first directed case, which is now in ``lock_engine_peer_directed``. These
+faults and the four below were not planted again in the parts.
 
 Bit-15 commands and the home clean-up
 -------------------------------------
@@ -736,14 +779,16 @@ The directed cases are:
   clean-up.
 
 The random phases send bit-15 commands of any kind, flip peer-busy bits and the link, and
-raise a peer fall about every 250 cycles, so clean-ups meet every kind of traffic. The bench
-fails when one of these events is never reached: each requester check, a dropped forwarded
-command, a started and an ended clean-up, a holder and a reader revoked, a hand-off started by
-a revocation, a lane command held for a revocation, and a peer node unlinked ahead of a local
-one.
+raise a peer fall about every 250 cycles, so clean-ups meet every kind of traffic.
+``lock_engine_peer_directed`` fails when one of these events is never reached in its run, and
+``lock_engine_peer_small`` when one of them other than the last is missed: each requester check,
+a dropped forwarded command, a started and an ended clean-up, a holder and a reader revoked, a
+hand-off started by a revocation, a lane command held for a revocation, and a peer node unlinked
+ahead of a local one.
 
-We checked that ``lock_engine_peer`` fails on faults planted in copies of ``rtl/``, with
-``dv/run_test.sh -r COPY sim lock_engine_peer``:
+We checked that the whole sequence fails on faults planted in copies of ``rtl/``, with
+``dv/run_test.sh -r COPY sim lock_engine_peer``. The two directed cases named below are now in
+``lock_engine_peer_directed``, and ``small_peer`` runs in ``lock_engine_peer_small``.
 
 - A local command of a peer-busy thread let through the S1 checks fails at cycle 37,044 of
   ``small_peer``.

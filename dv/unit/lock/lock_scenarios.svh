@@ -998,24 +998,28 @@ task automatic reset_while_queued();
 endtask
 
 // EVENTS THE RUN MUST REACH
+// In a run of one part of the dual-die build only the directed part checks them, and it must
+// reach every event that the whole sequence must reach.
 task automatic coverage_check();
   string needed[$];
-  needed = '{
-      "expired node visited",
-      "walk found no live node",
-      "run granted",
-      "writer granted by a visit",
-      "try-lock refused",
-      "release held in S0",
-      "queued with deadline 1 cycles ahead",
-      "queued with deadline 2 cycles ahead",
-      "rejected SyncErrNotHolder",
-      "rejected SyncErrAlreadyHeld",
-      "rejected SyncErrThreadWaiting",
-      "unlinked",
-      "hand-off started by a release"
-  };
-  if (Directed) begin
+  bit every = !Directed || runs("directed");
+  if (every)
+    needed = '{
+        "expired node visited",
+        "walk found no live node",
+        "run granted",
+        "writer granted by a visit",
+        "try-lock refused",
+        "release held in S0",
+        "queued with deadline 1 cycles ahead",
+        "queued with deadline 2 cycles ahead",
+        "rejected SyncErrNotHolder",
+        "rejected SyncErrAlreadyHeld",
+        "rejected SyncErrThreadWaiting",
+        "unlinked",
+        "hand-off started by a release"
+    };
+  if (Directed && every) begin
     needed = {
       needed,
       "run of several readers granted",
@@ -1055,10 +1059,10 @@ task automatic coverage_check();
       "rejected SyncErrWrongMode",
       "rejected SyncErrCountOverflow"
     };
-  end else begin
+  end else if (!Directed) begin
     needed = {needed, "rejected SyncErrBadIndex", "rejected SyncErrBadThread"};
   end
-  if (PeerThreads != 0) begin
+  if (PeerThreads != 0 && every) begin
     needed = {
       needed,
       "bit-15 SyncAcquire passed",
@@ -1077,7 +1081,7 @@ task automatic coverage_check();
       "peer node unlinked during a clean-up",
       "command held for a revocation"
     };
-    if (Directed) begin
+    if (Directed && every) begin
       needed = {
         needed,
         "bit-15 SyncAcquireShared passed",
@@ -1088,7 +1092,7 @@ task automatic coverage_check();
         "peer node unlinked ahead of a local one",
         "revocation held by the walker guarantee"
       };
-    end else begin
+    end else if (!Directed) begin
       needed = {needed, "bit-15 rejected SyncErrBadThread"};
     end
   end
@@ -1096,7 +1100,7 @@ task automatic coverage_check();
     checks++;
     if (model.count(needed[i]) == 0) fail($sformatf("never reached: %s", needed[i]));
   end
-  if (Directed) begin
+  if (Directed && every) begin
     checks++;
     if (most_timeouts != NumNodes) fail("the timeouts of all nodes never fell in one cycle");
   end

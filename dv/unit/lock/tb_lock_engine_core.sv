@@ -23,6 +23,7 @@ module tb_lock_engine_core
   localparam int MaxNodes = 2 ** NodeIdWidth;
   localparam longint unsigned TimeStart = 64'h0000_0000_ffff_f000;  // crosses bit 32 early
   localparam int ChecksMin = Directed ? 60000 : 20000;
+  localparam int PartChecksMin = 20000;  // a run of one part of the sequence
   localparam int ReportsMax = 20;
   localparam int StallCycles = 2000;  // longest wait of a presented command
 
@@ -139,6 +140,7 @@ module tb_lock_engine_core
   bit [OwnThreads-1:0] peer_busy_next;
   bit link_up_next;
   bit peer_down_next;
+  string part = "all";
 
   // The run stops after the last report, so a broken design costs little time
   function automatic void fail(string message);
@@ -545,6 +547,8 @@ module tb_lock_engine_core
   endfunction
 
   // MAIN SEQUENCE
+  // A run can take one part of the sequence (+part=NAME), so that the dual-die build fits the
+  // time limit of a Verilator run. The parts run in the same order when all are taken.
   initial begin : main
     done_o   = 1'b0;
     passed_o = 1'b0;
@@ -552,10 +556,50 @@ module tb_lock_engine_core
       lock_mode[lock]  = LockFifo;
       lock_mutex[lock] = '0;
     end
+    void'($value$plusargs("part=%s", part));
+    if (!(part inside {"all", "directed", "random_a", "random_b", "burst", "nodes"} ||
+          part inside {"bit15", "small"})) begin
+      $fatal(1, "%s: no part named %s", Name, part);
+    end
     tick(4);
     reset_request = 1'b0;
 
-    if (Directed) begin
+    if (!takes_part()) begin
+      note($sformatf("nothing to run in part %s", part));
+      done_o   = 1'b1;
+      passed_o = 1'b1;
+    end else begin
+      run_sequence();
+      release_everything();
+      report();
+      done_o = 1'b1;
+    end
+  end
+
+  function automatic bit runs(string piece);
+    return part == "all" || part == piece;
+  endfunction
+
+  function automatic bit takes_part();
+    if (part == "all") return 1'b1;
+    if (!Directed) return part == "small";
+    return part != "small" && (PeerThreads != 0 || !(part inside {"nodes", "bit15"}));
+  endfunction
+
+  task automatic run_sequence();
+    if (!Directed) begin
+      for (int phase = 0; phase < 8; phase++) random_phase(phase, 3000, NumLocks, NumNodes);
+      for (int phase = 8; phase < 12; phase++) begin
+        random_phase(phase, 3000, NumLocks, NumNodes, 1'b1);
+      end
+      if (PeerThreads != 0) begin
+        for (int phase = 0; phase < 4; phase++) peer_traffic(3000, NumLocks, 1'b1);
+      end
+      reset_while_queued();
+      return;
+    end
+
+    if (runs("directed")) begin
       note("FIFO hand-off");
       fifo_handoff();
       note("expired nodes ahead");
@@ -602,42 +646,50 @@ module tb_lock_engine_core
       wait_errors();
       note("reset while queued");
       reset_while_queued();
+    end
+    if (runs("random_a")) begin
       note("random traffic");
-      for (int phase = 0; phase < 6; phase++) random_phase(phase, 4000, 4, 24);
+      for (int phase = 0; phase < 4; phase++) random_phase(phase, 4000, 4, 24);
+    end
+    if (runs("random_b")) begin
+      note("random traffic, second half");
+      for (int phase = 4; phase < 6; phase++) random_phase(phase, 4000, 4, 24);
       random_phase(6, 4000, 2, 128);
+    end
+    if (runs("burst")) begin
+      note("random traffic with deadline bursts");
       for (int phase = 7; phase < 11; phase++) random_phase(phase, 3000, 3, 64, 1'b1);
+    end
+    if (runs("directed")) begin
       note("acquire queued while two locks hand off");
       acquire_beside_other_grant();
-      if (PeerThreads != 0) begin
-        note("peer nodes");
-        peer_handoffs();
-        note("random traffic from both thread sets");
-        for (int phase = 11; phase < 15; phase++) random_phase(phase, 3000, 3, NumNodes, phase[0]);
-        note("bit-15 commands at S1");
-        forward_checks();
-        note("home clean-up");
-        home_cleanup();
-        note("random traffic with bit-15 commands and peer falls");
-        peer_traffic(4000, 4, 1'b0);
-        for (int phase = 0; phase < 3; phase++) peer_traffic(4000, 3, 1'b1);
-      end
-    end else begin
-      for (int phase = 0; phase < 8; phase++) random_phase(phase, 3000, NumLocks, NumNodes);
-      for (int phase = 8; phase < 12; phase++) begin
-        random_phase(phase, 3000, NumLocks, NumNodes, 1'b1);
-      end
-      if (PeerThreads != 0) begin
-        for (int phase = 0; phase < 4; phase++) peer_traffic(3000, NumLocks, 1'b1);
-      end
-      reset_while_queued();
     end
-    release_everything();
-    report();
-    done_o = 1'b1;
-  end
+    if (PeerThreads == 0) return;
+
+    if (runs("directed")) begin
+      note("peer nodes");
+      peer_handoffs();
+    end
+    if (runs("nodes")) begin
+      note("random traffic from both thread sets");
+      for (int phase = 11; phase < 15; phase++) random_phase(phase, 3000, 3, NumNodes, phase[0]);
+    end
+    if (runs("directed")) begin
+      note("bit-15 commands at S1");
+      forward_checks();
+      note("home clean-up");
+      home_cleanup();
+    end
+    if (runs("bit15")) begin
+      note("random traffic with bit-15 commands and peer falls");
+      peer_traffic(4000, 4, 1'b0);
+      for (int phase = 0; phase < 3; phase++) peer_traffic(4000, 3, 1'b1);
+    end
+  endtask
 
   task automatic report();
     string keys[$];
+    int least = part == "all" ? ChecksMin : PartChecksMin;
     foreach (model.stat[name]) keys.push_back(name);
     $display("%s: %0d checks, %0d errors, %0d cycles", Name, checks, errors, cycle);
     foreach (keys[i]) $display("%s:   %s: %0d", Name, keys[i], model.stat[keys[i]]);
@@ -649,9 +701,8 @@ module tb_lock_engine_core
              most_timeouts, largest_run);
     $display("%s:   longest wait of a presented command: %0d cycles", Name, longest_stall);
     coverage_check();
-    passed_o = errors == 0 && checks >= ChecksMin;
-    if (checks < ChecksMin)
-      $error("%s: only %0d checks, at least %0d needed", Name, checks, ChecksMin);
+    passed_o = errors == 0 && checks >= least;
+    if (checks < least) $error("%s: only %0d checks, at least %0d needed", Name, checks, least);
   endtask
 
 endmodule
