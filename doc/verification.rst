@@ -680,9 +680,13 @@ sends the same commands as before.
 sizes (``dual``, 128 own and 128 peer threads, 256 locks) and the proof sizes with 8 peer
 threads (``small_peer``, 16 nodes, 4 locks). At the dual-die sizes one Verilator run of the
 whole sequence passed the 600 s limit of ``dv/run_test.sh`` on a loaded machine, so the
-sequence is split into seven tests of one build, each taking one part with ``+part``. A run
-without ``+part`` takes the whole sequence in its old order, as ``lock_engine`` does at the
-single-die sizes. In each part the other configuration is idle and says so in the log.
+sequence is split into six tests of one build, each taking one part with ``+part``. A run
+without ``+part`` takes the whole sequence of both configurations in its old order, as
+``lock_engine`` does at the single-die sizes. In each part the small configuration is idle, and
+its clock and cycle loop are stopped. ``lock_engine_peer_small`` runs the small configuration
+alone in a top of its own (``tb_bfa_lock_engine_peer_small``), because Verilator evaluates the
+logic of an idle dual-die engine in every cycle, and beside it the small run took as long as a
+dual-die part.
 
 .. list-table:: Parts of the peer lock engine bench (simulator runs of ``make test``)
    :header-rows: 1
@@ -719,13 +723,13 @@ single-die sizes. In each part the other configuration is idle and says so in th
      - Random traffic with bit-15 commands, peer-busy bits, link changes and peer falls
      - 77,749 in 17,806
    * - ``lock_engine_peer_small``
-     - ``small_peer``
+     - ``small_peer`` alone
      - Random traffic over both sets, with thread numbers out of range, then random traffic with
        bit-15 commands and peer falls
      - 218,759 in 50,290
 
-The parts hold every case and phase of the whole sequence and run the same checks in every
-cycle. They differ from it in three ways:
+The seven tests hold every case and phase of the whole sequence and run the same checks in
+every cycle. The six dual-die parts differ from it in three ways:
 
 - Each random part starts from reset, not from the state that the cases before it left. Every
   random phase already begins with fresh lock modes and ends with every lock released.

@@ -30,6 +30,10 @@ module tb_lock_engine_core
   `include "lock_model.svh"
 
   // DEVICE UNDER TEST
+  // A build that the chosen part leaves out gets no clock and stops its cycle loop, so that its
+  // model does no work. Verilator still evaluates its logic in every cycle.
+  logic                                                  dut_clk;
+  bit                                                    idle;
   logic                                                  rst_n;
   logic           [    TimeWidth-1:0]                    timebase;
   logic                                                  cmd_valid;
@@ -74,10 +78,12 @@ module tb_lock_engine_core
   logic           error_valid;
   bfa_err_event_t error;
 
+  assign dut_clk = clk_i && !idle;
+
   bfa_lock_engine #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i               (clk_i),
+      .clk_i               (dut_clk),
       .rst_ni              (rst_n),
       .timebase_i          (timebase),
       .cmd_valid_i         (cmd_valid),
@@ -183,7 +189,9 @@ module tb_lock_engine_core
       grant_cycle[n]   = -1;
       timeout_cycle[n] = -1;
     end
-    forever begin
+    void'($value$plusargs("part=%s", part));
+    idle = !takes_part();
+    while (!idle) begin
       @(posedge clk_i);
       #1;
       cycle++;
