@@ -110,6 +110,64 @@ with coverage and 255 s without it (226 s and 193 s of wall time on two jobs of 
 and a run of ``mem_throughput`` took 30.3 s instead of 27.7 s. ``make coverage`` itself merges
 and checks in about 5 s.
 
+Test stage time
+===============
+
+``make test`` runs ``JOBS`` jobs at a time (every core unless set), one for each simulator run
+and one for each Verilator run. Tests of one bench and start-state option share one Verilator
+build, which the first of them makes while the others wait on a lock. The runner puts one
+Verilator run of each bench first, benches with the most tests ahead, so that every build starts
+at once. The simulator runs follow, and the other Verilator runs come last. Before, the jobs ran
+in registry order, so a Verilator run queued behind its bench's build held a job slot while it
+waited, and the dual-die build started only when the last tests were reached. In one such run of
+the top-level tests, ``sync_traffic_walks`` waited 820 s for the build and then ran for 116 s.
+
+Each run folder holds a file ``seconds`` with the wait for and time of the build, then the run's
+own time. The runner ends by printing the stage's wall time and its ten longest runs.
+
+.. list-table:: Verilator wall times of the dual-die runs (``dv/run_tests.sh`` on a shared 8-core machine)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Runs
+     - Before
+     - After
+   * - ``dual_revoke_lane``, ``dual_double_home_reset``, ``dual_double_requester_reset``
+     - out of time at 600 s each
+     - 7 s each (load about 30)
+   * - ``lock_engine_peer``, the whole sequence
+     - out of time at 600 s in CI, and unfinished after 22 minutes at a load of about 45
+     - split into the tests below
+   * - The six dual-die parts of ``lock_engine_peer``
+     - not run
+     - 74 s to 128 s each, 553 s in all (load 15 to 20)
+   * - ``lock_engine_peer_small``
+     - not run
+     - 4 s
+   * - Build of ``tb_bfa_lock_engine_peer``
+     - not built
+     - 822 s (load 15 to 20)
+   * - Build of ``tb_bfa_lock_engine_peer_small``
+     - not built
+     - 74 s
+
+Most of the build of ``tb_bfa_lock_engine_peer`` is one C++ function of about 150,000 lines,
+because Verilator inlines every task of the bench into the initial block that calls it. Built
+with ``-O0`` in place of Verilator's default ``-Os`` it took 121 s, but
+``lock_engine_peer_directed`` then ran for 440 s instead of 74 s. With ``-O1`` the build took
+687 s. The builds therefore keep Verilator's default flags. Verilator refuses to keep a task out
+of line when it reads variables of its module, as every task of this bench does.
+
+We did not run the whole of ``make test``, because other work shared the machine. As an
+estimate, we scheduled every job of the registry on eight slots in the runner's order, with the
+shortest time seen for each run in earlier runs (the median of its bench where none was seen)
+and builds of 400 s for the top level, 300 s for the dual-die bench, the measured times above
+for the two peer lock engine benches and 120 s for the other unit benches. For the registry and order before these changes the schedule takes 28 minutes, near
+the 31 minutes of the last CI run's test stage. After them it takes 16 minutes. In registry
+order the new registry would still take 28 minutes, because the Verilator runs of the peer lock
+engine would wait behind its build, so most of the gain comes from starting the builds first.
+
+
 Cover points
 ============
 

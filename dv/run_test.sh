@@ -58,8 +58,14 @@ for entry in "$root"/*/; do
   esac
 done
 
-# Exit status 0 passed, 1 failed, 2 not built, 3 out of time
+# Exit status 0 passed, 1 failed, 2 not built, 3 out of time. The seconds file
+# holds the wait for and time of the build, then the run's own time.
+started=$(date +%s)
+built_at=$started
 finish() {
+  local now
+  now=$(date +%s)
+  echo "$((built_at - started)) $((now - built_at))" > seconds
   echo "$2" > result
   exit "$1"
 }
@@ -118,6 +124,7 @@ mkdir -p "$shared"
 ) 9> "$shared/lock"
 status=$?
 cp "$shared/build.log" build.log 2>/dev/null
+built_at=$(date +%s)
 case $status in
   0) ;;
   124) finish 3 "out of time" ;;
