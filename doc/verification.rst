@@ -112,6 +112,64 @@ with coverage and 255 s without it (226 s and 193 s of wall time on two jobs of 
 and a run of ``mem_throughput`` took 30.3 s instead of 27.7 s. ``make coverage`` itself merges
 and checks in about 5 s.
 
+Test stage time
+===============
+
+``make test`` runs ``JOBS`` jobs at a time (every core unless set), one for each simulator run
+and one for each Verilator run. Tests of one bench and start-state option share one Verilator
+build, which the first of them makes while the others wait on a lock. The runner puts one
+Verilator run of each bench first, benches with the most tests ahead, so that every build starts
+at once. The simulator runs follow, and the other Verilator runs come last. Before, the jobs ran
+in registry order, so a Verilator run queued behind its bench's build held a job slot while it
+waited, and the dual-die build started only when the last tests were reached. In one such run of
+the top-level tests, ``sync_traffic_walks`` waited 820 s for the build and then ran for 116 s.
+
+Each run folder holds a file ``seconds`` with the wait for and time of the build, then the run's
+own time. The runner ends by printing the stage's wall time and its ten longest runs.
+
+.. list-table:: Verilator wall times of the dual-die runs (``dv/run_tests.sh`` on a shared 8-core machine)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Runs
+     - Before
+     - After
+   * - ``dual_revoke_lane``, ``dual_double_home_reset``, ``dual_double_requester_reset``
+     - out of time at 600 s each
+     - 7 s each (load about 30)
+   * - ``lock_engine_peer``, the whole sequence
+     - out of time at 600 s in CI, and unfinished after 22 minutes at a load of about 45
+     - split into the tests below
+   * - The six dual-die parts of ``lock_engine_peer``
+     - not run
+     - 74 s to 128 s each, 553 s in all (load 15 to 20)
+   * - ``lock_engine_peer_small``
+     - not run
+     - 4 s
+   * - Build of ``tb_bfa_lock_engine_peer``
+     - not built
+     - 822 s (load 15 to 20)
+   * - Build of ``tb_bfa_lock_engine_peer_small``
+     - not built
+     - 74 s
+
+Most of the build of ``tb_bfa_lock_engine_peer`` is one C++ function of about 150,000 lines,
+because Verilator inlines every task of the bench into the initial block that calls it. Built
+with ``-O0`` in place of Verilator's default ``-Os`` it took 121 s, but
+``lock_engine_peer_directed`` then ran for 440 s instead of 74 s. With ``-O1`` the build took
+687 s. The builds therefore keep Verilator's default flags. Verilator refuses to keep a task out
+of line when it reads variables of its module, as every task of this bench does.
+
+We did not run the whole of ``make test``, because other work shared the machine. As an
+estimate, we scheduled every job of the registry on eight slots in the runner's order, with the
+shortest time seen for each run in earlier runs (the median of its bench where none was seen)
+and builds of 400 s for the top level, 300 s for the dual-die bench, the measured times above
+for the two peer lock engine benches and 120 s for the other unit benches. For the registry and order before these changes the schedule takes 28 minutes, near
+the 31 minutes of the last CI run's test stage. After them it takes 16 minutes. In registry
+order the new registry would still take 28 minutes, because the Verilator runs of the peer lock
+engine would wait behind its build, so most of the gain comes from starting the builds first.
+
+
 Cover points
 ============
 
@@ -679,33 +737,80 @@ same way, and the bench sends every node past the own threads as a command with 
 set, so peer nodes are checked exactly as own ones. At a single-die configuration the bench
 sends the same commands as before.
 
-``lock_engine_peer`` runs the bench at two configurations side by side. The figures are from
-its simulator run.
+``tb_bfa_lock_engine_peer`` runs the bench at two configurations side by side, the dual-die
+sizes (``dual``, 128 own and 128 peer threads, 256 locks) and the proof sizes with 8 peer
+threads (``small_peer``, 16 nodes, 4 locks). At the dual-die sizes one Verilator run of the
+whole sequence passed the 600 s limit of ``dv/run_test.sh`` on a loaded machine, so the
+sequence is split into six tests of one build, each taking one part with ``+part``. A run
+without ``+part`` takes the whole sequence of both configurations in its old order, as
+``lock_engine`` does at the single-die sizes. In each part the small configuration is idle, and
+its clock and cycle loop are stopped. ``lock_engine_peer_small`` runs the small configuration
+alone in a top of its own (``tb_bfa_lock_engine_peer_small``), because Verilator evaluates the
+logic of an idle dual-die engine in every cycle, and beside it the small run took as long as a
+dual-die part.
 
-.. list-table:: Builds of ``lock_engine_peer``
+.. list-table:: Parts of the peer lock engine bench (simulator runs of ``make test``)
    :header-rows: 1
-   :widths: 16 30 54
+   :widths: 26 12 44 18
 
-   * - Build
-     - Configuration
-     - Traffic and figures
-   * - ``dual``
-     - dual-die (128 own and 128 peer threads, 256 locks)
+   * - Test
+     - Build
+     - Traffic
+     - Checks and cycles
+   * - ``lock_engine_peer_directed``
+     - ``dual``
      - Every directed case of ``lock_engine``, then peer and own threads of one number on one
        lock, hand-offs both ways between the sets, an expired peer node skipped ahead of an
-       own waiter, random traffic over all 256 nodes, the bit-15 and clean-up cases below, and
-       random traffic with bit-15 commands and peer falls. 360,649 checks in 83,019 cycles, 256
-       timeout wakes in one cycle.
-   * - ``small_peer``
-     - proof sizes with 8 peer threads (16 nodes, 4 locks)
+       own waiter, and the bit-15 and clean-up cases below. 256 timeout wakes in one cycle.
+     - 37,627 in 9,213
+   * - ``lock_engine_peer_random_a``
+     - ``dual``
+     - Random phases 0 to 3 (24 threads on 4 locks)
+     - 72,492 in 16,416
+   * - ``lock_engine_peer_random_b``
+     - ``dual``
+     - Random phases 4 and 5 (24 threads on 4 locks) and 6 (128 threads on 2 locks)
+     - 58,024 in 12,801
+   * - ``lock_engine_peer_burst``
+     - ``dual``
+     - Random phases 7 to 10, with deadline bursts on 64 threads
+     - 54,878 in 12,475
+   * - ``lock_engine_peer_nodes``
+     - ``dual``
+     - Random phases 11 to 14 over all 256 nodes
+     - 60,467 in 14,121
+   * - ``lock_engine_peer_bit15``
+     - ``dual``
+     - Random traffic with bit-15 commands, peer-busy bits, link changes and peer falls
+     - 77,749 in 17,806
+   * - ``lock_engine_peer_small``
+     - ``small_peer`` alone
      - Random traffic over both sets, with thread numbers out of range, then random traffic with
-       bit-15 commands and peer falls. 220,017 checks in 50,464 cycles.
+       bit-15 commands and peer falls
+     - 218,759 in 50,290
 
-We checked that the test fails on two faults planted in copies of ``rtl/``, with
-``dv/run_test.sh -r COPY sim lock_engine_peer``:
+The seven tests hold every case and phase of the whole sequence and run the same checks in
+every cycle. The six dual-die parts differ from it in three ways:
+
+- Each random part starts from reset, not from the state that the cases before it left. Every
+  random phase already begins with fresh lock modes and ends with every lock released.
+- The events that the run must reach are checked in ``lock_engine_peer_directed`` alone, which
+  reaches every one of them. The random parts have no list of events. In Verilator
+  ``lock_engine_peer_bit15`` revoked 3 holders and no reader, where the simulator's run revoked
+  7 holders and 3 readers.
+- A part needs at least 20,000 checks, where the whole sequence needed 60,000.
+
+The whole sequence made 360,649 checks in 83,019 cycles at the dual-die sizes, and the six
+dual-die parts together make 361,237 checks in 82,832 cycles in the simulator.
+
+We checked that the whole sequence, before it was split, fails on two faults planted in copies
+of ``rtl/``, with ``dv/run_test.sh -r COPY sim lock_engine_peer``:
 
 - A peer command decoded to the own node of its thread number fails at cycle 27.
 - A status write that names the thread number in place of the node fails at cycle 11.
+
+Both cycles lie in the first directed case, which is now in ``lock_engine_peer_directed``. These
+faults and the four below were not planted again in the parts.
 
 Bit-15 commands and the home clean-up
 -------------------------------------
@@ -739,14 +844,16 @@ The directed cases are:
   clean-up.
 
 The random phases send bit-15 commands of any kind, flip peer-busy bits and the link, and
-raise a peer fall about every 250 cycles, so clean-ups meet every kind of traffic. The bench
-fails when one of these events is never reached: each requester check, a dropped forwarded
-command, a started and an ended clean-up, a holder and a reader revoked, a hand-off started by
-a revocation, a lane command held for a revocation, and a peer node unlinked ahead of a local
-one.
+raise a peer fall about every 250 cycles, so clean-ups meet every kind of traffic.
+``lock_engine_peer_directed`` fails when one of these events is never reached in its run, and
+``lock_engine_peer_small`` when one of them other than the last is missed: each requester check,
+a dropped forwarded command, a started and an ended clean-up, a holder and a reader revoked, a
+hand-off started by a revocation, a lane command held for a revocation, and a peer node unlinked
+ahead of a local one.
 
-We checked that ``lock_engine_peer`` fails on faults planted in copies of ``rtl/``, with
-``dv/run_test.sh -r COPY sim lock_engine_peer``:
+We checked that the whole sequence fails on faults planted in copies of ``rtl/``, with
+``dv/run_test.sh -r COPY sim lock_engine_peer``. The two directed cases named below are now in
+``lock_engine_peer_directed``, and ``small_peer`` runs in ``lock_engine_peer_small``.
 
 - A local command of a peer-busy thread let through the S1 checks fails at cycle 37,044 of
   ``small_peer``.
@@ -822,8 +929,15 @@ The dual-die bench (``dv/dual``, top ``tb_dual``) runs two ``bfa_top`` instances
 ``BfaDualDieCfg``. Each die has its own clock, in phase with the other, its own reset, its own
 four AXI managers and home model, and its own APB driver, and both see one timebase. Each die
 keeps the whole single-die environment, so its memory model, sync model and scoreboard run as in
-``tb_top``. The dual-die tests pass in the simulator and in Verilator, except three whose
-Verilator runs pass their 600 s limit (see the known issues).
+``tb_top``. The dual-die tests pass in the simulator and in Verilator.
+
+A flag that a test sets for workers it has forked must be a member of the test object, not a
+local variable of ``body()``. Verilator gives a forked process its own copy of a local that only
+the parent writes, so workers that poll such a local never see it change. Before the stop flags
+of ``dual_revoke_lane``, ``dual_double_home_reset`` and ``dual_double_requester_reset`` were made
+members, their workers never stopped in Verilator and each run passed the 600 s limit, while the
+simulator ran them in seconds. A pattern search of ``dv/`` for other locals read by a forked
+process and written later by its parent found none.
 
 The die-to-die adapter is a bench module. Each direction is in order with the latency L given
 by ``+link_latency`` (3 unless set), fwd req and fwd rsp carry seeded random backpressure toward
