@@ -352,26 +352,26 @@ peer flags are kept, and every input is registered as in ``bfa_layout_lock``. Wi
 16 peer threads the wrapper gave 46,260 cells (the same script as ``make synth-unit``, with the
 configuration edited), over the limit.
 
-The four worst paths between registers in ``make synth-dual`` lie in the lock engine. They start
-at the bit-15 flag of the S1 command (``s1_cmd_q.forward``), which keeps a command for a lock of
-the peer die off this die's lock state and therefore gates logic of every node. The layout keeps
-their logic but not their depth:
+The four worst paths between registers in ``make synth-dual`` lie in the lock engine. The layout
+keeps their logic but not their depth:
 
-- The path to ``s1_others_q`` passes a net of 251 loads at full size, a fan-out over the nodes,
-  and most of its buffer tree is gone at 24 nodes.
 - The S1 reader flags (``s1_others_q`` and ``s1_reader_q``) select the lock's row of reader bits
   and reduce it over the nodes. The row select is 3 levels deep here against 8, and the reduction
   5 against 8.
-- The paths to a walker's ``walk_q`` and to ``u_waiter_pool.node_q`` carry the flag through
-  several fan-outs of 20 to 90 loads at full size. We did not trace which of their stages shrink
-  with the nodes.
-- The deadline compare, the send or drop of a bit-15 command on the peer-busy bit and the
-  peer-down flag, and the clean-up's state do not depend on the node count and keep their depth.
+- The clean-up reads the holder and the peer readers of its lock and picks the lowest peer
+  reader (``u_cleanup.node_q``). The lock select is 3 levels deep here against 8, and the pick
+  covers 12 peer threads against 128.
+- The path to ``u_waiter_pool.node_q`` starts at the bit-15 flag of the S1 command
+  (``s1_cmd_q.forward``), which keeps a command for a lock of the peer die off this die's lock
+  state and so gates the update of every node. We did not trace which of its stages shrink with
+  the nodes.
+- The deadline compare and the send or drop of a bit-15 command on the peer-busy bit and the
+  peer-down flag do not depend on the node count and keep their depth.
 
-The dual-die column comes from ``make synth-dual`` of the same RTL (1,260,949 cells, 376.9 ps
-short of the clock). The routed slacks were timed in the router on the final database of
-``make pnr-unit LAYOUT=lock_dual``, with its final constraints, its extracted parasitics and the
-slow-corner cells, and its worst path (``status_write_o``, 73.3 ps) is the layout check's.
+The dual-die column comes from ``make synth-dual`` of the same lock engine RTL (1,262,148 cells,
+365.2 ps short of the clock). The routed slacks were timed in the router on the final database
+of ``make pnr-unit LAYOUT=lock_dual``, with its final constraints, its extracted parasitics and
+the slow-corner cells, and its worst path (``status_write_o``, 73.3 ps) is the layout check's.
 
 .. list-table:: Dual-die lock engine paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -382,19 +382,19 @@ slow-corner cells, and its worst path (``status_write_o``, 73.3 ps) is the layou
      - Reduced, synthesis estimate
      - Reduced, routed
    * - ``u_s1_regs.s1_others_q``
-     - -376.9, from ``s1_cmd_q``
+     - -365.2, from ``s1_valid_q``
      - not among the four worst, so above 79.1
-     - 313.8 from a walker, 329.8 from ``s1_cmd_q``
+     - 313.8 from a walker, 348.0 from ``s1_valid_q``
    * - ``u_s1_regs.s1_reader_q``
-     - -309.5, from ``s1_cmd_q``
+     - -332.5, from ``s1_valid_q``
      - not among the four worst, so above 79.1
-     - 319.1 from a walker, 335.2 from ``s1_cmd_q``
-   * - A walker's ``walk_q``
-     - -142.4, from ``s1_cmd_q``
+     - 319.1 from a walker, 353.3 from ``s1_valid_q``
+   * - ``u_cleanup.node_q``
+     - -146.1, from ``u_cleanup.lock_q``
      - not among the four worst, so above 79.1
-     - 225.7 from the command register, 234.2 from ``s1_cmd_q``
+     - 672.5 from the intake, 849.2 from ``u_cleanup.lock_q``
    * - ``u_waiter_pool.node_q``
-     - -131.6, from ``s1_cmd_q``
+     - -142.8, from ``s1_cmd_q``
      - 50.3, from a walker
      - 110.2 from a walker, 190.4 from ``s1_cmd_q``
    * - ``fwd_send_valid_o`` and ``fwd_drop_o`` (outputs)
@@ -422,9 +422,9 @@ in the top it comes late in the cycle from the lane's age pick, and the input de
 that.
 
 The routed slacks below were timed in the router in the same way as for the dual-die lock engine.
-Neither layout covers the paths between the link unit, the lock engine and the ports. In the
-synthesis of the dual-die top the worst of them runs from the link unit's peer-down flag to
-``fwd_wake_o`` (-61.4 ps).
+The wrappers' input registers stand in for the registers of the neighbouring units, so neither
+layout covers the logic that a path between the link unit, the lock engine and the ports passes
+in the neighbour.
 
 .. list-table:: Link unit paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -596,20 +596,23 @@ netlist.
 
 ``make test`` runs both entries on the RTL in the simulator, in about 5 s each.
 
-The netlist below came from ``make synth-dual`` of the RTL with lock forwarding joined to the
-top, before any re-pipelining of the lock engine. It has 1,260,949 cells and misses the clock,
-which does not matter to these functional runs.
+The netlist below came from ``make synth-dual`` of the RTL with the link unit's queues on
+``bfa_fifo`` and ``fwd_wake_o`` driven from its register, before any re-pipelining of the lock
+engine. It has 1,262,148 cells and misses the clock by 365.2 ps, which does not matter to these
+functional runs. The single-die part of the same ``make gates`` failed, because no single-die
+netlist of that RTL had been synthesized.
 
 ==================== ========================================================== =======
 Test                 Result                                                     Seconds
 ==================== ========================================================== =======
-``dual_smoke_ports`` passed, 2,437 checks, as on the RTL                            108
-``reset_x_dual``     passed, every control output known in all 500 cycles            18
+``dual_smoke_ports`` passed, 2,425 checks, as on the RTL                             34
+``reset_x_dual``     passed, every control output known in all 500 cycles             6
 ==================== ========================================================== =======
 
-As a check of the dual-die bench, a copy of the netlist with the inverter that drives
-``fwd_req_valid_o`` changed to a buffer failed ``dual_smoke_ports`` in reset, where the link
-checker found a link valid high. ``reset_x_dual`` passed on that copy, because the output stays
-known. We ran the single-die entries of ``make gates`` on the netlist of the same RTL by hand
-(the target refused that netlist as older than the files of ``rtl/`` in the working tree), and both
-passed with the present ``tb_reset_x``.
+Both had passed on the netlist of an earlier form of the link unit (1,260,949 cells), in 108 s
+and 18 s on a busier machine. As a check of the dual-die bench, a copy of that netlist with the
+inverter that drives ``fwd_req_valid_o`` changed to a buffer failed ``dual_smoke_ports`` in
+reset, where the link checker found a link valid high. ``reset_x_dual`` passed on that copy,
+because the output stays known. We ran the single-die entries of ``make gates`` by hand on a single-die netlist of that
+earlier RTL (the target refused it as older than the files of ``rtl/`` in the working tree), and
+both passed with the present ``tb_reset_x``.
