@@ -251,6 +251,10 @@ module bfa_lock_engine
   logic                                                read_readers;
   logic                                                read_reader;
   logic                                                read_others;
+  logic                                                read_others_left;
+  logic                                                read_s1_lock;
+  logic                                                read_s1_node;
+  logic                                                second_s1_lock;
   logic           [SemCountWidth-1:0]                  s1_count;
   bfa_lock_mode_e                                      second_mode;
   logic                                                second_held;
@@ -285,10 +289,14 @@ module bfa_lock_engine
       .read_readers_o       (read_readers),
       .read_reader_o        (read_reader),
       .read_other_readers_o (read_others),
+      .read_others_left_o   (read_others_left),
+      .read_s1_lock_o       (read_s1_lock),
+      .read_s1_node_o       (read_s1_node),
       .second_lock_i        (second_lock),
       .second_mode_o        (second_mode),
       .second_held_o        (second_held),
       .second_holder_o      (second_holder),
+      .second_s1_lock_o     (second_s1_lock),
       .s1_write_i           (s1_changes),
       .s1_lock_i            (lock),
       .s1_node_i            (node),
@@ -328,52 +336,62 @@ module bfa_lock_engine
       .Cfg        (Cfg),
       .NumVisitors(NumVisitors)
   ) u_s1_regs (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .accept_i         (accept),
-      .revoke_take_i    (revoke_take),
-      .cmd_i            (s0_cmd),
-      .arriving_i       (s0_arriving),
-      .node_i           (s0_node),
-      .wait_ready_i     (wait_ready),
-      .presented_mutex_i(presented_mutex),
-      .visiting_i       (visiting),
-      .read_mode_i      (read_mode),
-      .read_held_i      (read_held),
-      .read_holder_i    (read_holder),
-      .read_readers_i   (read_readers),
-      .read_reader_i    (read_reader),
-      .read_others_i    (read_others),
-      .second_mode_i    (second_mode),
-      .second_held_i    (second_held),
-      .second_holder_i  (second_holder),
-      .requeue_valid_i  (requeue_valid),
-      .requeue_node_i   (requeue_node),
-      .requeue_mutex_i  (requeue_mutex),
-      .requeue_level_i  (requeue_level),
-      .wait_first_i     (wait_first),
-      .step_i           (step_next),
-      .s1_valid_o       (s1_valid_q),
-      .s1_second_o      (s1_second_q),
-      .s1_step_o        (s1_step_q),
-      .s1_requeue_o     (s1_requeue_q),
-      .s1_revoke_o      (s1_revoke_q),
-      .s1_alt_o         (s1_alt_q),
-      .s1_cmd_o         (s1_cmd_q),
-      .s1_lock_o        (s1_lock_q),
-      .s1_thread_o      (s1_thread_q),
-      .s1_node_o        (s1_node_q),
-      .s1_mode_o        (s1_mode_q),
-      .s1_held_o        (s1_held_q),
-      .s1_holder_o      (s1_holder_q),
-      .s1_readers_o     (s1_readers_q),
-      .s1_reader_o      (s1_reader_q),
-      .s1_others_o      (s1_others_q),
-      .s1_visited_o     (s1_visited_q),
-      .s1_alt_mode_o    (s1_alt_mode_q),
-      .s1_alt_held_o    (s1_alt_held_q),
-      .s1_alt_holder_o  (s1_alt_holder_q),
-      .s1_lookup_mode_o (s1_lookup_mode_q)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .accept_i          (accept),
+      .revoke_take_i     (revoke_take),
+      .cmd_i             (s0_cmd),
+      .arriving_i        (s0_arriving),
+      .node_i            (s0_node),
+      .wait_ready_i      (wait_ready),
+      .presented_mutex_i (presented_mutex),
+      .visiting_i        (visiting),
+      .read_mode_i       (read_mode),
+      .read_held_i       (read_held),
+      .read_holder_i     (read_holder),
+      .read_readers_i    (read_readers),
+      .read_reader_i     (read_reader),
+      .read_others_i     (read_others),
+      .read_others_left_i(read_others_left),
+      .read_s1_lock_i    (read_s1_lock),
+      .read_s1_node_i    (read_s1_node),
+      .second_mode_i     (second_mode),
+      .second_held_i     (second_held),
+      .second_holder_i   (second_holder),
+      .second_s1_lock_i  (second_s1_lock),
+      .s1_write_i        (s1_changes),
+      .grant_writer_i    (grant_writer),
+      .grant_reader_i    (grant_reader),
+      .release_writer_i  (release_writer),
+      .release_reader_i  (release_reader),
+      .readers_left_i    (readers_left),
+      .requeue_valid_i   (requeue_valid),
+      .requeue_node_i    (requeue_node),
+      .requeue_mutex_i   (requeue_mutex),
+      .requeue_level_i   (requeue_level),
+      .wait_first_i      (wait_first),
+      .step_i            (step_next),
+      .s1_valid_o        (s1_valid_q),
+      .s1_second_o       (s1_second_q),
+      .s1_step_o         (s1_step_q),
+      .s1_requeue_o      (s1_requeue_q),
+      .s1_revoke_o       (s1_revoke_q),
+      .s1_alt_o          (s1_alt_q),
+      .s1_cmd_o          (s1_cmd_q),
+      .s1_lock_o         (s1_lock_q),
+      .s1_thread_o       (s1_thread_q),
+      .s1_node_o         (s1_node_q),
+      .s1_mode_o         (s1_mode_q),
+      .s1_held_o         (s1_held_q),
+      .s1_holder_o       (s1_holder_q),
+      .s1_readers_o      (s1_readers_q),
+      .s1_reader_o       (s1_reader_q),
+      .s1_others_o       (s1_others_q),
+      .s1_visited_o      (s1_visited_q),
+      .s1_alt_mode_o     (s1_alt_mode_q),
+      .s1_alt_held_o     (s1_alt_held_q),
+      .s1_alt_holder_o   (s1_alt_holder_q),
+      .s1_lookup_mode_o  (s1_lookup_mode_q)
   );
 
   // S1 CHECKS
@@ -476,14 +494,18 @@ module bfa_lock_engine
   );
 
   // WAITER POOL
-  logic                               unlink_valid;
-  logic                               unlink_first;
-  node_set_t                          unlink_lowest;
-  logic             [NodeIdWidth-1:0] unlink_lowest_node;
-  node_set_t                          unlink_hit;
-  node_set_t                          s1_match;
-  node_set_t                          successor_hit;
-  bfa_waiter_node_t                   successor;
+  logic                        unlink_valid;
+  logic                        unlink_first;
+  node_set_t                   unlink_lowest;
+  logic      [NodeIdWidth-1:0] unlink_lowest_node;
+  node_set_t                   unlink_hit;
+  node_set_t                   s1_match;
+  node_set_t                   s1_busy;
+  logic                        s0_local;
+
+  assign s0_local = !(PeerThreads != 0 && s0_cmd.forward);
+  node_set_t        successor_hit;
+  bfa_waiter_node_t successor;
 
   bfa_waiter_pool #(
       .Cfg    (Cfg),
@@ -498,9 +520,11 @@ module bfa_lock_engine
       .second_lock_i       (second_lock),
       .second_select_i     (second_select),
       .advance_i           (advance),
+      .next_local_i        (s0_local),
       .lookup_i            (lookup),
       .lookup_hit_i        (s1_thread_q),
       .lookup_match_o      (s1_match),
+      .lookup_busy_o       (s1_busy),
       .insert_valid_i      (insert_valid),
       .head_valid_o        (pool_head_valid),
       .head_hit_o          (pool_head_hit),
@@ -574,7 +598,7 @@ module bfa_lock_engine
       .expired_o           (expired),
       .expiring_o          (expiring),
       .timeout_wake_o      (timeout_wake_o),
-      .busy_nodes_i        (node_walked_q | s1_match & {NumNodes{!s1_forward}}),
+      .busy_nodes_i        (node_walked_q | s1_busy),
       .pause_i             (pause_unlink),
       .first_valid_i       (own_first),
       .first_node_i        (arriving_node),

@@ -11,23 +11,27 @@ module bfa_lock_table
     input logic clk_i,
     input logic rst_ni,
 
-    // Read at acceptance, with the writes of this cycle applied
+    // Read at acceptance, with the visits of this cycle applied but not the S1 write
     input  logic           [  LockIdWidth-1:0] read_lock_i,
     input  logic           [  NodeIdWidth-1:0] read_node_i,
     input  logic           [     NumNodes-1:0] read_node_hit_i,
     input  bfa_lock_cfg_t  [Cfg.num_locks-1:0] lock_cfg_i,
     output bfa_lock_mode_e                     read_mode_o,
     output logic                               read_held_o,
-    output logic                               read_holder_o,        // the node holds it
+    output logic                               read_holder_o,         // the node holds it
     output logic                               read_readers_o,
-    output logic                               read_reader_o,        // the node reads it
+    output logic                               read_reader_o,         // the node reads it
     output logic                               read_other_readers_o,
+    output logic                               read_others_left_o,    // without the S1 node
+    output logic                               read_s1_lock_o,        // S1 writes this lock
+    output logic                               read_s1_node_o,        // S1 writes for this node
 
     // Second read, of a lock number that comes from flops (a WAIT's mutex or a requeue's)
     input  logic           [LockIdWidth-1:0] second_lock_i,
     output bfa_lock_mode_e                   second_mode_o,
     output logic                             second_held_o,
-    output logic                             second_holder_o, // read_node_i holds it
+    output logic                             second_holder_o,  // read_node_i holds it
+    output logic                             second_s1_lock_o,
 
     // Writes of S1
     input  logic                     s1_write_i,
@@ -129,8 +133,9 @@ module bfa_lock_table
   end
 
   // WRITER VIEW
-  // Mode, held and holder of a lock with the writer grants and releases of this cycle applied,
-  // for both reads. The S1 write comes last, because it settles late.
+  // Mode, held and holder of a lock with the writer grants of this cycle's visits applied, for
+  // both reads. The S1 write of this cycle settles late, so the S1 registers apply it in the
+  // next cycle from the compares below.
   typedef struct packed {
     bfa_lock_mode_e mode;
     logic           held;
@@ -167,23 +172,12 @@ module bfa_lock_table
     view.held = base_held || visitor_writer;
     view.holder = visitor_writer ? visitor_holder == read_node_i :
         base_held && base_holder == read_node_i;
-
-    if (s1_write_i && s1_lock_i == lock) begin
-      if (grant_writer_i) begin
-        view.held   = 1'b1;
-        view.holder = s1_node_i == read_node_i;
-      end
-      if (release_writer_i) begin
-        view.held   = 1'b0;
-        view.holder = 1'b0;
-      end
-    end
     return view;
   endfunction
 
   // READ AT ACCEPTANCE
   // Only what S1 checks leaves here: whether the thread holds or reads the lock and whether
-  // anyone else reads it. The S1 write of this cycle comes last, because it settles late.
+  // anyone else reads it, also without the thread of S1 for the case that S1 releases it now.
   writer_view_t                   read_view;
   node_set_t                      row;
   logic         [NumVisitors-1:0] visitor_here;  // a visitor grants readers of the lock
@@ -194,8 +188,6 @@ module bfa_lock_table
   logic                           row_reader;
   logic                           row_others;
   logic                           row_others_left;  // without the thread of S1
-  logic                           s1_here;
-  logic                           s1_same_node;
 
   always_comb begin
     read_view = writer_view(read_lock_i);
@@ -228,27 +220,14 @@ module bfa_lock_table
     row_others_left = |(row & ~read_node_hit_i & ~s1_node_hit_i) ||
         |(visitor_here & visitor_others_left);
 
-    // Visitor grants
     read_readers_o = base_readers || |visitor_here;
     read_reader_o = row_reader;
     read_other_readers_o = row_others;
-
-    // S1 write
-    s1_here = s1_write_i && s1_lock_i == read_lock_i;
-    s1_same_node = s1_node_i == read_node_i;
-    if (s1_here) begin
-      if (grant_reader_i) begin
-        read_readers_o = 1'b1;
-        if (s1_same_node) read_reader_o = 1'b1;
-        else read_other_readers_o = 1'b1;
-      end
-      if (release_reader_i) begin
-        read_readers_o = readers_left_i;
-        if (s1_same_node) read_reader_o = 1'b0;
-        else read_other_readers_o = row_others_left;
-      end
-    end
+    read_others_left_o = row_others_left;
   end
+
+  assign read_s1_lock_o = s1_lock_i == read_lock_i;
+  assign read_s1_node_o = s1_node_i == read_node_i;
 
   // SECOND READ
   // The lock number comes from flops, so this read runs beside the first one.
@@ -260,6 +239,8 @@ module bfa_lock_table
     second_held_o = second_view.held;
     second_holder_o = second_view.holder;
   end
+
+  assign second_s1_lock_o = s1_lock_i == second_lock_i;
 
   // S1 COUNT READ
   // Only S1 uses a count, so it is read there from the flops and needs no forwarding. A post of

@@ -20,9 +20,11 @@ module bfa_waiter_pool
     input  logic              [LockIdWidth-1:0] second_lock_i,
     input  logic                                second_select_i,
     input  logic                                advance_i,
+    input  logic                                next_local_i,     // S0's command reads this table
     input  bfa_queue_insert_t                   lookup_i,
     input  logic              [   NumNodes-1:0] lookup_hit_i,     // lookup_i.node, one-hot
     output logic              [   NumNodes-1:0] lookup_match_o,
+    output logic              [   NumNodes-1:0] lookup_busy_o,    // match of a local command
     input  logic                                insert_valid_i,
     output logic                                head_valid_o,
     output logic              [   NumNodes-1:0] head_hit_o,
@@ -166,6 +168,22 @@ module bfa_waiter_pool
   end
 
   assign lookup_match_o = match_q;
+
+  // The unlinker's copy of the match leaves out a bit-15 command, which works on no lock here.
+  // It has a register of its own, so that the command's kind adds no gate before the unlinker.
+  node_set_t busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else if (!advance_i) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= second_select_i ? second_match : match_d & {NumNodes{next_local_i}};
+    end
+  end
+
+  assign lookup_busy_o = busy_q;
 
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
@@ -561,6 +579,9 @@ module bfa_waiter_pool
 
   a_follow_removed_by_pointer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) follow_removed == |(follow_hit & removed));
+
+  a_busy_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q == '0 || busy_q == match_q);
 
   a_lookup_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !insert_valid_i || lookup_hit_i == node_sets::decode(
