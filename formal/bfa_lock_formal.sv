@@ -508,9 +508,9 @@ module bfa_lock_formal
   node_set_t                                 moved_now;
   node_set_t                                 broadcast_moved;
 
-  assign visits = u_lock_engine.u_visitors.walks_o;
-  assign moves  = u_lock_engine.u_visitors.moved_o;
-  assign posts  = u_lock_engine.u_visitors.posted_o;
+  assign visits = u_lock_engine.u_queues.u_visitors.walks_o;
+  assign moves  = u_lock_engine.u_queues.u_visitors.moved_o;
+  assign posts  = u_lock_engine.u_queues.u_visitors.posted_o;
 
   always_comb begin
     semaphore_walked = 1'b0;
@@ -708,9 +708,9 @@ module bfa_lock_formal
   assign requeue_source  = u_lock_engine.requeue_source;
   assign s1_source       = u_lock_engine.s1_source;
   assign s1_alt          = u_lock_engine.s1_alt_q;
-  assign s1_alt_mode     = u_lock_engine.s1_alt_mode_q;
-  assign s1_alt_held     = u_lock_engine.s1_alt_held_q;
-  assign s1_alt_holds    = u_lock_engine.s1_alt_holder_q;
+  assign s1_alt_mode     = u_lock_engine.u_s1.s1_alt_mode_q;
+  assign s1_alt_held     = u_lock_engine.u_s1.s1_alt_held_q;
+  assign s1_alt_holds    = u_lock_engine.u_s1.s1_alt_holder_q;
   assign presented_index = u_lock_engine.u_intake.index_q;
   assign requeue_node    = u_lock_engine.requeue_node;
   assign requeue_mutex   = u_lock_engine.requeue_mutex;
@@ -720,14 +720,14 @@ module bfa_lock_formal
   assign s1_lock         = u_lock_engine.s1_lock_q;
   assign s1_engine_cmd   = u_lock_engine.s1_cmd_q;
   assign s1_thread_hit   = u_lock_engine.s1_thread_q;
-  assign s1_mode         = u_lock_engine.s1_mode_q;
-  assign s1_held         = u_lock_engine.s1_held_q;
-  assign s1_holds        = u_lock_engine.s1_holder_q;
-  assign s1_readers      = u_lock_engine.s1_readers_q;
-  assign s1_reads        = u_lock_engine.s1_reader_q;
-  assign s1_others       = u_lock_engine.s1_others_q;
-  assign s1_visited      = u_lock_engine.s1_visited_q;
-  assign s1_match        = u_lock_engine.u_waiter_pool.match_q;
+  assign s1_mode         = u_lock_engine.u_s1.s1_mode_q;
+  assign s1_held         = u_lock_engine.u_s1.s1_held_q;
+  assign s1_holds        = u_lock_engine.u_s1.s1_holder_q;
+  assign s1_readers      = u_lock_engine.u_s1.s1_readers_q;
+  assign s1_reads        = u_lock_engine.u_s1.s1_reader_q;
+  assign s1_others       = u_lock_engine.u_s1.s1_others_q;
+  assign s1_visited      = u_lock_engine.u_s1.s1_visited_q;
+  assign s1_match        = u_lock_engine.u_queues.u_waiter_pool.match_q;
   assign s1_reached      = u_lock_engine.u_deadline_sched.reached_q;
   assign s1_close        = u_lock_engine.u_deadline_sched.close_q;
   assign node_readers    = u_lock_engine.node_readers_q;

@@ -98,24 +98,14 @@ module bfa_lock_engine
   logic [NumVisitors-1:0] posted;
   logic [NumVisitors-1:0][NumNodes-1:0] granted;
   node_set_t granted_all;
-  bfa_queue_cut_t [NumVisitors-1:0] cuts;
   logic [NumVisitors-1:0][NumNodes-1:0] cut_nodes;
-  bfa_waiter_node_t [NumVisitors-1:0] cut_priors;
   logic insert_valid;
   logic fresh_insert;  // a node that was not queued before
   bfa_queue_insert_t lookup;
-  node_set_t walk_prev_hit;
-  node_set_t walk_next_hit;
-  bfa_waiter_node_t walk_fresh;
   logic fresh_close;
   logic fresh_expired;
-  logic unlink_start;
   logic [NumVisitors-1:0] visiting;  // visitors on the lock being accepted
   logic [NumVisitors-1:0] readers_leave;  // S1 frees the visitor's lock of readers
-  // Only a few fields of the unlinked node are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  bfa_waiter_node_t gone;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // S1 STATE
   // S1 takes a command from the lane, the second cycle of a WAIT or a requeue. The second cycle
@@ -132,17 +122,6 @@ module bfa_lock_engine
   logic [LockIdWidth-1:0] s1_lock_q;  // the descriptor that S1 works on
   node_set_t s1_thread_q;  // node, one-hot
   logic [NodeIdWidth-1:0] s1_node_q;
-  bfa_lock_mode_e s1_mode_q;
-  logic s1_held_q;
-  logic s1_holder_q;  // the thread holds the lock
-  logic s1_readers_q;
-  logic s1_reader_q;  // the thread reads the lock
-  logic s1_others_q;  // other threads read it
-  logic [NumVisitors-1:0] s1_visited_q;  // visitors on the lock in S1
-  bfa_lock_mode_e s1_alt_mode_q;
-  logic s1_alt_held_q;
-  logic s1_alt_holder_q;
-  bfa_lock_mode_e s1_lookup_mode_q;  // of the queue that S1 may insert into
 
   logic [LockIdWidth-1:0] lock;
   logic [NodeIdWidth-1:0] node;
@@ -329,72 +308,7 @@ module bfa_lock_engine
       .count_o              (lock_count_o)
   );
 
-  // S1 REGISTERS
-  logic step_next;
-
-  bfa_lock_s1_regs #(
-      .Cfg        (Cfg),
-      .NumVisitors(NumVisitors)
-  ) u_s1_regs (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .accept_i          (accept),
-      .revoke_take_i     (revoke_take),
-      .cmd_i             (s0_cmd),
-      .arriving_i        (s0_arriving),
-      .node_i            (s0_node),
-      .wait_ready_i      (wait_ready),
-      .presented_mutex_i (presented_mutex),
-      .visiting_i        (visiting),
-      .read_mode_i       (read_mode),
-      .read_held_i       (read_held),
-      .read_holder_i     (read_holder),
-      .read_readers_i    (read_readers),
-      .read_reader_i     (read_reader),
-      .read_others_i     (read_others),
-      .read_others_left_i(read_others_left),
-      .read_s1_lock_i    (read_s1_lock),
-      .read_s1_node_i    (read_s1_node),
-      .second_mode_i     (second_mode),
-      .second_held_i     (second_held),
-      .second_holder_i   (second_holder),
-      .second_s1_lock_i  (second_s1_lock),
-      .s1_write_i        (s1_changes),
-      .grant_writer_i    (grant_writer),
-      .grant_reader_i    (grant_reader),
-      .release_writer_i  (release_writer),
-      .release_reader_i  (release_reader),
-      .readers_left_i    (readers_left),
-      .requeue_valid_i   (requeue_valid),
-      .requeue_node_i    (requeue_node),
-      .requeue_mutex_i   (requeue_mutex),
-      .requeue_level_i   (requeue_level),
-      .wait_first_i      (wait_first),
-      .step_i            (step_next),
-      .s1_valid_o        (s1_valid_q),
-      .s1_second_o       (s1_second_q),
-      .s1_step_o         (s1_step_q),
-      .s1_requeue_o      (s1_requeue_q),
-      .s1_revoke_o       (s1_revoke_q),
-      .s1_alt_o          (s1_alt_q),
-      .s1_cmd_o          (s1_cmd_q),
-      .s1_lock_o         (s1_lock_q),
-      .s1_thread_o       (s1_thread_q),
-      .s1_node_o         (s1_node_q),
-      .s1_mode_o         (s1_mode_q),
-      .s1_held_o         (s1_held_q),
-      .s1_holder_o       (s1_holder_q),
-      .s1_readers_o      (s1_readers_q),
-      .s1_reader_o       (s1_reader_q),
-      .s1_others_o       (s1_others_q),
-      .s1_visited_o      (s1_visited_q),
-      .s1_alt_mode_o     (s1_alt_mode_q),
-      .s1_alt_held_o     (s1_alt_held_q),
-      .s1_alt_holder_o   (s1_alt_holder_q),
-      .s1_lookup_mode_o  (s1_lookup_mode_q)
-  );
-
-  // S1 CHECKS
+  // S1
   logic             [NumVisitors-1:0] visited;
   logic                               reached;
   logic                               pool_head_valid;
@@ -410,33 +324,39 @@ module bfa_lock_engine
   bfa_walk_t                          release_walk;
   bfa_walk_t                          move_walk;
 
-  bfa_lock_checks #(
+  bfa_lock_s1 #(
       .Cfg        (Cfg),
       .NumVisitors(NumVisitors)
-  ) u_checks (
+  ) u_s1 (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .s1_valid_i          (s1_valid_q),
-      .s1_second_i         (s1_second_q),
-      .s1_step_i           (s1_step_q),
-      .s1_requeue_i        (s1_requeue_q),
-      .s1_revoke_i         (s1_revoke_q),
-      .s1_alt_i            (s1_alt_q),
-      .s1_cmd_i            (s1_cmd_q),
-      .s1_lock_i           (s1_lock_q),
-      .s1_thread_i         (s1_thread_q),
-      .s1_node_i           (s1_node_q),
-      .s1_mode_i           (s1_mode_q),
-      .s1_held_i           (s1_held_q),
-      .s1_holder_i         (s1_holder_q),
-      .s1_readers_i        (s1_readers_q),
-      .s1_reader_i         (s1_reader_q),
-      .s1_others_i         (s1_others_q),
-      .s1_visited_i        (s1_visited_q),
-      .s1_alt_mode_i       (s1_alt_mode_q),
-      .s1_alt_held_i       (s1_alt_held_q),
-      .s1_alt_holder_i     (s1_alt_holder_q),
-      .s1_lookup_mode_i    (s1_lookup_mode_q),
+      .accept_i            (accept),
+      .revoke_take_i       (revoke_take),
+      .cmd_i               (s0_cmd),
+      .arriving_i          (s0_arriving),
+      .node_i              (s0_node),
+      .wait_ready_i        (wait_ready),
+      .presented_mutex_i   (presented_mutex),
+      .visiting_i          (visiting),
+      .read_mode_i         (read_mode),
+      .read_held_i         (read_held),
+      .read_holder_i       (read_holder),
+      .read_readers_i      (read_readers),
+      .read_reader_i       (read_reader),
+      .read_others_i       (read_others),
+      .read_others_left_i  (read_others_left),
+      .read_s1_lock_i      (read_s1_lock),
+      .read_s1_node_i      (read_s1_node),
+      .second_mode_i       (second_mode),
+      .second_held_i       (second_held),
+      .second_holder_i     (second_holder),
+      .second_s1_lock_i    (second_s1_lock),
+      .count_i             (s1_count),
+      .requeue_valid_i     (requeue_valid),
+      .requeue_node_i      (requeue_node),
+      .requeue_mutex_i     (requeue_mutex),
+      .requeue_level_i     (requeue_level),
+      .wait_first_i        (wait_first),
       .walks_i             (walks),
       .writer_grant_i      (writer_grant),
       .reader_grant_i      (reader_grant),
@@ -451,7 +371,6 @@ module bfa_lock_engine
       .linked_i            (linked),
       .expired_i           (expired),
       .expiring_i          (expiring),
-      .count_i             (s1_count),
       .reached_i           (reached),
       .head_valid_i        (pool_head_valid),
       .head_hit_i          (pool_head_hit),
@@ -460,7 +379,16 @@ module bfa_lock_engine
       .linked_lock_i       (pool_linked),
       .live_i              (pool_live),
       .tail_i              (pool_tail),
-      .presented_mutex_i   (presented_mutex),
+      .s1_valid_o          (s1_valid_q),
+      .s1_second_o         (s1_second_q),
+      .s1_step_o           (s1_step_q),
+      .s1_requeue_o        (s1_requeue_q),
+      .s1_revoke_o         (s1_revoke_q),
+      .s1_alt_o            (s1_alt_q),
+      .s1_cmd_o            (s1_cmd_q),
+      .s1_lock_o           (s1_lock_q),
+      .s1_thread_o         (s1_thread_q),
+      .s1_node_o           (s1_node_q),
       .visited_o           (visited),
       .changes_o           (s1_changes),
       .grant_writer_o      (grant_writer),
@@ -471,7 +399,6 @@ module bfa_lock_engine
       .requeue_grant_o     (requeue_grant),
       .count_write_o       (s1_count_write),
       .count_o             (s1_count_new),
-      .step_o              (step_next),
       .fresh_insert_o      (fresh_insert),
       .insert_valid_o      (insert_valid),
       .lookup_o            (lookup),
@@ -493,72 +420,17 @@ module bfa_lock_engine
       .error_o             (error_o)
   );
 
-  // WAITER POOL
+  // DEADLINES AND UNLINKER
   logic                        unlink_valid;
   logic                        unlink_first;
   node_set_t                   unlink_lowest;
   logic      [NodeIdWidth-1:0] unlink_lowest_node;
   node_set_t                   unlink_hit;
-  node_set_t                   s1_match;
   node_set_t                   s1_busy;
-  logic                        s0_local;
-
-  assign s0_local = !(PeerThreads != 0 && s0_cmd.forward);
-  node_set_t        successor_hit;
-  bfa_waiter_node_t successor;
-
-  bfa_waiter_pool #(
-      .Cfg    (Cfg),
-      .NumCuts(NumVisitors)
-  ) u_waiter_pool (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .nodes_o             (nodes),
-      .queued_o            (queued),
-      .expired_i           (expired),
-      .next_lock_i         (s0_cmd.index),
-      .second_lock_i       (second_lock),
-      .second_select_i     (second_select),
-      .advance_i           (advance),
-      .next_local_i        (s0_local),
-      .lookup_i            (lookup),
-      .lookup_hit_i        (s1_thread_q),
-      .lookup_match_o      (s1_match),
-      .lookup_busy_o       (s1_busy),
-      .insert_valid_i      (insert_valid),
-      .head_valid_o        (pool_head_valid),
-      .head_hit_o          (pool_head_hit),
-      .head_o              (pool_head),
-      .head_node_o         (pool_head_node),
-      .linked_o            (pool_linked),
-      .live_o              (pool_live),
-      .tail_o              (pool_tail),
-      .walk_prev_hit_o     (walk_prev_hit),
-      .walk_next_hit_o     (walk_next_hit),
-      .walk_fresh_o        (walk_fresh),
-      .cut_i               (cuts),
-      .cut_nodes_i         (cut_nodes),
-      .cut_run_i           (reader_grant),
-      .cut_prior_i         (cut_priors),
-      .moved_i             (moved_nodes),
-      .moved_mutex_i       (moved_mutex),
-      .unlink_valid_i      (unlink_valid),
-      .unlink_first_i      (unlink_first),
-      .unlink_first_node_i (arriving_node),
-      .unlink_first_hit_i  (arriving),
-      .unlink_lowest_i     (unlink_lowest),
-      .unlink_lowest_node_i(unlink_lowest_node),
-      .unlink_hit_i        (unlink_hit),
-      .gone_o              (gone),
-      .successor_hit_o     (successor_hit),
-      .successor_o         (successor)
-  );
-
-  // DEADLINES AND UNLINKER
-  node_set_t node_walked_q;  // the node's lock has a walk in this cycle
-  node_set_t transit;  // moved nodes in the requeue slot or its S1
-  node_set_t requeue_granted;
-  logic      pause_unlink;
+  node_set_t                   node_walked_q;  // the node's lock has a walk in this cycle
+  node_set_t                   transit;  // moved nodes in the requeue slot or its S1
+  node_set_t                   requeue_granted;
+  logic                        pause_unlink;
 
   // The unlinker stops while every walker is committed, because its removal may start a
   // hand-off that needs one.
@@ -613,95 +485,76 @@ module bfa_lock_engine
   // A requeued node carries its own expiry into the walker that meets it
   assign fresh_expired = s1_requeue_q ? |(s1_thread_q & (expired | expiring)) : fresh_close;
 
-  // NODE FLAGS
+  // QUEUES AND WALKS
   node_set_t node_readers_q;
-  bfa_walk_t unlink_walk;
+  logic      s0_local;
 
-  bfa_lock_node_flags #(
+  assign s0_local = !(PeerThreads != 0 && s0_cmd.forward);
+
+  bfa_lock_queues #(
       .Cfg        (Cfg),
       .NumVisitors(NumVisitors)
-  ) u_node_flags (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .nodes_i           (nodes),
-      .expired_i         (expired),
-      .expiring_i        (expiring),
-      .walks_i           (walks),
-      .reader_grant_i    (reader_grant),
-      .continues_i       (continues),
-      .s1_match_i        (s1_match),
-      .s1_thread_i       (s1_thread_q),
-      .s1_visited_i      (visited),
-      .s1_refresh_i      (s1_local && !s1_alt_q),
-      .s1_readers_i      (readers_after),
-      .s1_clear_i        (s1_step_q || s1_requeue_q),
-      .insert_valid_i    (insert_valid),
-      .s1_walk_start_i   (start_handoff || start_move),
-      .unlink_valid_i    (unlink_valid),
-      .unlink_first_i    (unlink_first),
-      .unlink_first_hit_i(arriving),
-      .unlink_lowest_i   (unlink_lowest),
-      .gone_i            (gone),
-      .successor_hit_i   (successor_hit),
-      .successor_i       (successor),
-      .unlink_start_o    (unlink_start),
-      .unlink_walk_o     (unlink_walk),
-      .node_readers_o    (node_readers_q),
-      .node_walked_o     (node_walked_q)
-  );
-
-  bfa_lock_visitors #(
-      .Cfg        (Cfg),
-      .NumVisitors(NumVisitors)
-  ) u_visitors (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .release_start_i  (start_handoff),
-      .release_walk_i   (release_walk),
-      .move_start_i     (start_move),
-      .move_walk_i      (move_walk),
-      .unlink_start_i   (unlink_start),
-      .unlink_walk_i    (unlink_walk),
-      .s1_lock_i        (lock),
-      .next_lock_i      (s0_cmd.index),
-      .nodes_i          (nodes),
-      .expired_i        (expired),
-      .expiring_i       (expiring),
-      .readers_leave_i  (readers_leave),
-      .peer_down_i      (peer_down_i),
-      .insert_valid_i   (insert_valid),
-      .insert_i         (lookup),
-      .insert_prev_hit_i(walk_prev_hit),
-      .insert_next_hit_i(walk_next_hit),
-      .fresh_i          (walk_fresh),
-      .fresh_expired_i  (fresh_expired),
-      .walks_o          (walks),
-      .continues_o      (continues),
-      .writer_grant_o   (writer_grant),
-      .reader_grant_o   (reader_grant),
-      .moved_o          (moved),
-      .posted_o         (posted),
-      .granted_o        (granted),
-      .granted_all_o    (granted_all),
-      .cuts_o           (cuts),
-      .cut_nodes_o      (cut_nodes),
-      .cut_priors_o     (cut_priors),
-      .visiting_o       (visiting)
+  ) u_queues (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .nodes_o             (nodes),
+      .queued_o            (queued),
+      .expired_i           (expired),
+      .expiring_i          (expiring),
+      .peer_down_i         (peer_down_i),
+      .next_lock_i         (s0_cmd.index),
+      .next_local_i        (s0_local),
+      .second_lock_i       (second_lock),
+      .second_select_i     (second_select),
+      .advance_i           (advance),
+      .s1_lock_i           (lock),
+      .s1_thread_i         (s1_thread_q),
+      .lookup_i            (lookup),
+      .insert_valid_i      (insert_valid),
+      .fresh_expired_i     (fresh_expired),
+      .s1_busy_o           (s1_busy),
+      .head_valid_o        (pool_head_valid),
+      .head_hit_o          (pool_head_hit),
+      .head_o              (pool_head),
+      .head_node_o         (pool_head_node),
+      .linked_o            (pool_linked),
+      .live_o              (pool_live),
+      .tail_o              (pool_tail),
+      .s1_visited_i        (visited),
+      .s1_refresh_i        (s1_local && !s1_alt_q),
+      .s1_readers_i        (readers_after),
+      .s1_clear_i          (s1_step_q || s1_requeue_q),
+      .release_start_i     (start_handoff),
+      .release_walk_i      (release_walk),
+      .move_start_i        (start_move),
+      .move_walk_i         (move_walk),
+      .readers_leave_i     (readers_leave),
+      .moved_nodes_i       (moved_nodes),
+      .moved_mutex_i       (moved_mutex),
+      .requeue_granted_i   (requeue_granted),
+      .unlink_valid_i      (unlink_valid),
+      .unlink_first_i      (unlink_first),
+      .unlink_first_node_i (arriving_node),
+      .unlink_first_hit_i  (arriving),
+      .unlink_lowest_i     (unlink_lowest),
+      .unlink_lowest_node_i(unlink_lowest_node),
+      .unlink_hit_i        (unlink_hit),
+      .walks_o             (walks),
+      .continues_o         (continues),
+      .writer_grant_o      (writer_grant),
+      .reader_grant_o      (reader_grant),
+      .moved_o             (moved),
+      .posted_o            (posted),
+      .granted_o           (granted),
+      .granted_all_o       (granted_all),
+      .cut_nodes_o         (cut_nodes),
+      .visiting_o          (visiting),
+      .node_readers_o      (node_readers_q),
+      .node_walked_o       (node_walked_q),
+      .grant_wake_o        (grant_wake_o)
   );
 
   // WAKES
-  logic [NumNodes-1:0] grant_wake_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_wake_q <= '0;
-    end else begin
-      grant_wake_q <= granted_all | requeue_granted;
-    end
-  end
-
-  assign grant_wake_o = grant_wake_q;
-
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
       wake_lock_o[n]   = nodes[n].lock;
@@ -745,7 +598,7 @@ module bfa_lock_engine
   end else begin : g_no_cleanup
     logic unused_cleanup;
     assign unused_cleanup = ^{peer_holds, revoke_holder_valid, revoke_holder, revoke_readers,
-                              revoke_ready};
+                              revoke_ready, s1_revoke_q};
     assign dropped = '0;
     assign revoke_read_lock = '0;
     assign revoke_valid = 1'b0;
