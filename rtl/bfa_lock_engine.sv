@@ -96,7 +96,7 @@ module bfa_lock_engine
   logic [NumVisitors-1:0] reader_grant;
   logic [NumVisitors-1:0] moved;
   logic [NumVisitors-1:0] posted;
-  logic [NumVisitors-1:0][NumNodes-1:0] granted;
+  logic [NumVisitors-1:0][NumNodes-1:0] run_granted;  // live members of each visited run
   node_set_t granted_all;
   logic [NumVisitors-1:0][NumNodes-1:0] cut_nodes;
   logic insert_valid;
@@ -295,7 +295,7 @@ module bfa_lock_engine
       .writer_grant_i       (writer_grant),
       .reader_grant_i       (reader_grant),
       .posted_i             (posted),
-      .granted_i            (granted),
+      .run_granted_i        (run_granted),
       .node_lock_i          (node_lock),
       .peer_holds_o         (peer_holds),
       .revoke_lock_i        (revoke_read_lock),
@@ -545,7 +545,7 @@ module bfa_lock_engine
       .reader_grant_o      (reader_grant),
       .moved_o             (moved),
       .posted_o            (posted),
-      .granted_o           (granted),
+      .run_granted_o       (run_granted),
       .granted_all_o       (granted_all),
       .cut_nodes_o         (cut_nodes),
       .visiting_o          (visiting),

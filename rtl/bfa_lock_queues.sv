@@ -70,7 +70,7 @@ module bfa_lock_queues
     output logic      [NumVisitors-1:0]               reader_grant_o,
     output logic      [NumVisitors-1:0]               moved_o,
     output logic      [NumVisitors-1:0]               posted_o,
-    output logic      [NumVisitors-1:0][NumNodes-1:0] granted_o,
+    output logic      [NumVisitors-1:0][NumNodes-1:0] run_granted_o,
     output logic      [   NumNodes-1:0]               granted_all_o,
     output logic      [NumVisitors-1:0][NumNodes-1:0] cut_nodes_o,
     output logic      [NumVisitors-1:0]               visiting_o,      // on next_lock_i
@@ -225,7 +225,7 @@ module bfa_lock_queues
       .reader_grant_o   (reader_grant),
       .moved_o          (moved_o),
       .posted_o         (posted_o),
-      .granted_o        (granted_o),
+      .run_granted_o    (run_granted_o),
       .granted_all_o    (granted_all),
       .cuts_o           (cuts),
       .cut_nodes_o      (cut_nodes),

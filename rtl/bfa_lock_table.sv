@@ -57,7 +57,7 @@ module bfa_lock_table
     input logic      [NumVisitors-1:0]                  writer_grant_i,
     input logic      [NumVisitors-1:0]                  reader_grant_i,
     input logic      [NumVisitors-1:0]                  posted_i,
-    input logic      [NumVisitors-1:0][   NumNodes-1:0] granted_i,
+    input logic      [NumVisitors-1:0][   NumNodes-1:0] run_granted_i,   // if it grants readers
     input logic      [   NumNodes-1:0][LockIdWidth-1:0] node_lock_i,
 
     // Holds of peer nodes, for the home clean-up: which locks have one, and the holds of one lock
@@ -128,7 +128,7 @@ module bfa_lock_table
   always_comb begin
     reader_granted = '0;
     for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (reader_grant_i[v]) reader_granted |= granted_i[v];
+      if (reader_grant_i[v]) reader_granted |= run_granted_i[v];
     end
   end
 
@@ -206,13 +206,13 @@ module bfa_lock_table
       end
     end
 
-    // Each visitor's granted readers are reduced before its lock compare, so the compare
-    // selects single bits rather than a 128-bit set.
+    // Each visitor's run is reduced before its lock compare and its grant, so these select
+    // single bits rather than a set of nodes.
     for (int unsigned v = 0; v < NumVisitors; v++) begin
       visitor_here[v] = reader_grant_i[v] && walks_i[v].valid && walks_i[v].lock == read_lock_i;
-      visitor_reader[v] = |(granted_i[v] & read_node_hit_i);
-      visitor_others[v] = |(granted_i[v] & ~read_node_hit_i);
-      visitor_others_left[v] = |(granted_i[v] & ~read_node_hit_i & ~s1_node_hit_i);
+      visitor_reader[v] = |(run_granted_i[v] & read_node_hit_i);
+      visitor_others[v] = |(run_granted_i[v] & ~read_node_hit_i);
+      visitor_others_left[v] = |(run_granted_i[v] & ~read_node_hit_i & ~s1_node_hit_i);
     end
 
     row_reader = |(row & read_node_hit_i) || |(visitor_here & visitor_reader);

@@ -41,7 +41,7 @@ module bfa_lock_visitors
     output logic [NumVisitors-1:0] reader_grant_o,
     output logic [NumVisitors-1:0] moved_o,
     output logic [NumVisitors-1:0] posted_o,
-    output logic [NumVisitors-1:0][NumNodes-1:0] granted_o,
+    output logic [NumVisitors-1:0][NumNodes-1:0] run_granted_o,
     output logic [NumNodes-1:0] granted_all_o,
     output bfa_queue_cut_t [NumVisitors-1:0] cuts_o,
     output logic [NumVisitors-1:0][NumNodes-1:0] cut_nodes_o,
@@ -51,23 +51,24 @@ module bfa_lock_visitors
 
   localparam int unsigned NumWalkers = NumVisitors - 1;
 
-  logic              [NumVisitors-1:0] load_visitor;
-  bfa_walk_t         [NumVisitors-1:0] load_walk;
-  bfa_walk_insert_t  [NumVisitors-1:0] load_insert;
-  bfa_walk_t         [NumVisitors-1:0] walks;
-  logic              [NumVisitors-1:0] continues;
+  logic              [NumVisitors-1:0]               load_visitor;
+  bfa_walk_t         [NumVisitors-1:0]               load_walk;
+  bfa_walk_insert_t  [NumVisitors-1:0]               load_insert;
+  bfa_walk_t         [NumVisitors-1:0]               walks;
+  logic              [NumVisitors-1:0]               continues;
+  logic              [NumVisitors-1:0][NumNodes-1:0] granted;
   // Only S2's next position is read here, as walkers keep their own
   /* verilator lint_off UNUSEDSIGNAL */
-  bfa_walk_t         [NumVisitors-1:0] next_walks;
-  bfa_walk_insert_t  [NumVisitors-1:0] next_inserts;
+  bfa_walk_t         [NumVisitors-1:0]               next_walks;
+  bfa_walk_insert_t  [NumVisitors-1:0]               next_inserts;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LAST CYCLE'S INSERTION
   // The walkers apply S1's insertion a cycle late, from these flops, so S1's decision reaches
   // none of the walk registers.
-  bfa_queue_insert_t                   inserted_insert_q;
-  bfa_waiter_node_t                    inserted_fresh_q;
-  logic                                inserted_fresh_expired_q;
+  bfa_queue_insert_t                                 inserted_insert_q;
+  bfa_waiter_node_t                                  inserted_fresh_q;
+  logic                                              inserted_fresh_expired_q;
 
   always_ff @(posedge clk_i) begin
     inserted_insert_q        <= insert_i;
@@ -105,7 +106,8 @@ module bfa_lock_visitors
         .reader_grant_o          (reader_grant_o[v]),
         .moved_o                 (moved_o[v]),
         .posted_o                (posted_o[v]),
-        .granted_o               (granted_o[v]),
+        .granted_o               (granted[v]),
+        .run_granted_o           (run_granted_o[v]),
         .cut_o                   (cuts_o[v]),
         .cut_nodes_o             (cut_nodes_o[v]),
         .cut_prior_o             (cut_priors_o[v])
@@ -117,7 +119,7 @@ module bfa_lock_visitors
 
   always_comb begin
     granted_all_o = '0;
-    for (int unsigned v = 0; v < NumVisitors; v++) granted_all_o |= granted_o[v];
+    for (int unsigned v = 0; v < NumVisitors; v++) granted_all_o |= granted[v];
   end
 
   // WALKER ALLOCATION

@@ -43,6 +43,7 @@ module bfa_lock_walker
     output logic moved_o,  // the visited node leaves the condition variable
     output logic posted_o,  // a semaphore walk ends without a grant
     output logic [NumNodes-1:0] granted_o,
+    output logic [NumNodes-1:0] run_granted_o,  // granted_o if the visit grants readers
     output bfa_queue_cut_t cut_o,
     output logic [NumNodes-1:0] cut_nodes_o,
     output bfa_waiter_node_t cut_prior_o  // state of the node before the cut
@@ -204,13 +205,17 @@ module bfa_lock_walker
   end
 
   // GRANT AND CUT
+  // The live members of the run are given out apart from the grant decision, so that reductions
+  // of them elsewhere need not wait for it.
+  assign run_granted_o = members & ~expired_i;
+
   always_comb begin
     granted_o = '0;
     cut_nodes_o = '0;
     cut_o = '0;
     cut_o.lock = walk.lock;
     if (reader_grant_o) begin
-      granted_o = members & ~expired_i;
+      granted_o = run_granted_o;
       cut_nodes_o = members;
       cut_o.valid = 1'b1;
       cut_o.prior_valid = leader.prev_valid;
