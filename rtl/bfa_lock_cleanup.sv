@@ -43,7 +43,8 @@ module bfa_lock_cleanup
     SlotIdle,
     SlotSettle,  // the last revocation reaches the lock table
     SlotPick,    // lowest lock with a peer hold
-    SlotRead,    // its first peer holder or reader
+    SlotRead,    // its peer holds
+    SlotFind,    // its first peer holder or reader
     SlotOffer
   } slot_state_e;
 
@@ -84,14 +85,18 @@ module bfa_lock_cleanup
   end
 
   // NODE READ
-  // A peer holder or writer goes alone, and otherwise the lowest peer reader.
+  // A peer holder or writer goes alone, and otherwise the lowest peer reader. The lock's holds
+  // are registered first, so the table read and the reader pick take a cycle each.
+  logic                   holder_valid_q;
+  logic [NodeIdWidth-1:0] holder_q;
+  logic [NumPeerBits-1:0] readers_q;
   logic [NodeIdWidth-1:0] read_node;
 
   always_comb begin
-    read_node = holder_i;
-    if (!holder_valid_i) begin
+    read_node = holder_q;
+    if (!holder_valid_q) begin
       for (int t = NumPeerBits - 1; t >= 0; t--) begin
-        if (readers_i[t]) read_node = NodeIdWidth'(NumThreads) + NodeIdWidth'(t);
+        if (readers_q[t]) read_node = NodeIdWidth'(NumThreads) + NodeIdWidth'(t);
       end
     end
   end
@@ -103,11 +108,14 @@ module bfa_lock_cleanup
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= SlotIdle;
-      settle_q     <= 1'b0;
-      lock_q       <= '0;
-      node_q       <= '0;
-      peer_holds_q <= '0;
+      state_q        <= SlotIdle;
+      settle_q       <= 1'b0;
+      lock_q         <= '0;
+      node_q         <= '0;
+      peer_holds_q   <= '0;
+      holder_valid_q <= 1'b0;
+      holder_q       <= '0;
+      readers_q      <= '0;
     end else begin
       peer_holds_q <= peer_holds_i;
       if (!running || cleanup_done_o) begin
@@ -124,6 +132,12 @@ module bfa_lock_cleanup
             if (pick_found) state_q <= SlotRead;
           end
           SlotRead: begin
+            holder_valid_q <= holder_valid_i;
+            holder_q <= holder_i;
+            readers_q <= readers_i;
+            state_q <= SlotFind;
+          end
+          SlotFind: begin
             node_q  <= read_node;
             state_q <= SlotOffer;
           end
