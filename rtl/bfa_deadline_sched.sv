@@ -240,11 +240,69 @@ module bfa_deadline_sched
     assign lowest = lowest_any;
   end
 
+  // LOWEST NUMBER
+  // The number of the lowest candidate comes from a tree of its own beside the prefix, so the
+  // pointer compares in the waiter pool need not wait for the one-hot to be encoded.
+  localparam int unsigned LocalSteps = NumThreads > 1 ? $clog2(NumThreads) : 1;
+  localparam int unsigned LocalWidth = 1 << LocalSteps;
+
+  logic                   local_any;
+  logic [NodeIdWidth-1:0] local_node;
+
   always_comb begin
-    lowest_node = '0;
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      if (lowest[n]) lowest_node |= NodeIdWidth'(n);
+    logic [LocalWidth-1:0]                  valid;
+    logic [LocalWidth-1:0][NodeIdWidth-1:0] index;
+    valid = '0;
+    index = '0;
+    for (int unsigned n = 0; n < NumThreads; n++) begin
+      valid[n] = eligible[n];
+      index[n] = NodeIdWidth'(n);
     end
+    for (int unsigned step = 0; step < LocalSteps; step++) begin
+      for (int unsigned pair = 0; pair < (LocalWidth >> (step + 1)); pair++) begin
+        index[pair] = valid[2*pair] ? index[2*pair] : index[2*pair+1];
+        valid[pair] = valid[2*pair] || valid[2*pair+1];
+      end
+    end
+    local_any  = valid[0];
+    local_node = index[0];
+  end
+
+  if (PeerThreads != 0) begin : g_peer_number
+    localparam int unsigned PeerSteps = PeerThreads > 1 ? $clog2(PeerThreads) : 1;
+    localparam int unsigned PeerWidth = 1 << PeerSteps;
+
+    logic                   peer_any;
+    logic [NodeIdWidth-1:0] peer_node;
+
+    always_comb begin
+      logic [PeerWidth-1:0]                  valid;
+      logic [PeerWidth-1:0][NodeIdWidth-1:0] index;
+      valid = '0;
+      index = '0;
+      for (int unsigned t = 0; t < PeerThreads; t++) begin
+        valid[t] = eligible[NumThreads+t];
+        index[t] = NodeIdWidth'(NumThreads + t);
+      end
+      for (int unsigned step = 0; step < PeerSteps; step++) begin
+        for (int unsigned pair = 0; pair < (PeerWidth >> (step + 1)); pair++) begin
+          index[pair] = valid[2*pair] ? index[2*pair] : index[2*pair+1];
+          valid[pair] = valid[2*pair] || valid[2*pair+1];
+        end
+      end
+      peer_any  = valid[0];
+      peer_node = index[0];
+    end
+
+    always_comb begin
+      if (peer_first || !local_any) begin
+        lowest_node = peer_any ? peer_node : '0;
+      end else begin
+        lowest_node = local_node;
+      end
+    end
+  end else begin : g_local_number
+    assign lowest_node = local_any ? local_node : '0;
   end
 
   assign first_hit = first_valid_i && |(first_hit_i & eligible) && !peer_first;
@@ -276,6 +334,18 @@ module bfa_deadline_sched
   a_first_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !first_valid_i || first_hit_i == node_set_t'(1) << first_node_i);
+
+  logic [NodeIdWidth-1:0] lowest_encoded;
+
+  always_comb begin
+    lowest_encoded = '0;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      if (lowest[n]) lowest_encoded |= NodeIdWidth'(n);
+    end
+  end
+
+  a_lowest_number :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lowest_node == lowest_encoded);
 
   a_lowest_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
