@@ -159,6 +159,7 @@ module bfa_lock_engine
   bfa_revoke_t                      revoke;
   logic                             revoke_take;
   bfa_lock_mode_e                   read_mode;
+  bfa_lock_mode_e                   lane_mode;  // of the lane's command, for its holds
   logic                             requeue_valid;
   logic           [NodeIdWidth-1:0] requeue_node;
   logic           [LockIdWidth-1:0] requeue_mutex;
@@ -187,7 +188,7 @@ module bfa_lock_engine
       .accept_o         (accept),
       .arriving_o       (arriving),
       .node_o           (arriving_node),
-      .read_mode_i      (read_mode),
+      .read_mode_i      (lane_mode),
       .lock_cfg_i       (lock_cfg_i),
       .s0_cmd_o         (s0_cmd),
       .s0_arriving_o    (s0_arriving),
@@ -258,9 +259,9 @@ module bfa_lock_engine
   ) u_lock_table (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .read_lock_i          (s0_cmd.index),
-      .read_node_i          (s0_node),
-      .read_node_hit_i      (s0_arriving),
+      .read_lock_i          (cmd_i.index),
+      .read_node_i          (arriving_node),
+      .read_node_hit_i      (arriving),
       .lock_cfg_i           (lock_cfg_i),
       .read_mode_o          (read_mode),
       .read_held_o          (read_held),
@@ -271,6 +272,9 @@ module bfa_lock_engine
       .read_others_left_o   (read_others_left),
       .read_s1_lock_o       (read_s1_lock),
       .read_s1_node_o       (read_s1_node),
+      .lane_mode_o          (lane_mode),
+      .slot_take_i          (revoke_take),
+      .slot_node_i          (revoke.node),
       .second_lock_i        (second_lock),
       .second_mode_o        (second_mode),
       .second_held_o        (second_held),

@@ -17,7 +17,7 @@ module bfa_lock_intake
     output logic                               accept_o,     // the lane's command or a revocation
     output logic           [     NumNodes-1:0] arriving_o,   // node of cmd_i, one-hot
     output logic           [  NodeIdWidth-1:0] node_o,       // node of cmd_i
-    input  bfa_lock_mode_e                     read_mode_i,  // mode of the S0 command's lock
+    input  bfa_lock_mode_e                     read_mode_i,  // mode of the lane command's lock
     input  bfa_lock_cfg_t  [Cfg.num_locks-1:0] lock_cfg_i,
 
     // Command that S0 takes: the lane's, or a revocation in its place

@@ -25,6 +25,12 @@ module bfa_lock_table
     output logic                               read_others_left_o,    // without the S1 node
     output logic                               read_s1_lock_o,        // S1 writes this lock
     output logic                               read_s1_node_o,        // S1 writes for this node
+    output bfa_lock_mode_e                     lane_mode_o,           // of read_lock_i alone
+
+    // The revocation in the revoke slot (lock revoke_lock_i) is read beside the lane's command,
+    // and its read replaces the first one at the outputs when S0 takes it
+    input logic                   slot_take_i,
+    input logic [NodeIdWidth-1:0] slot_node_i,
 
     // Second read, of a lock number that comes from flops (a WAIT's mutex or a requeue's)
     input  logic           [LockIdWidth-1:0] second_lock_i,
@@ -139,10 +145,11 @@ module bfa_lock_table
   typedef struct packed {
     bfa_lock_mode_e mode;
     logic           held;
-    logic           holder;  // read_node_i holds it
+    logic           holder;  // the node holds it
   } writer_view_t;
 
-  function automatic writer_view_t writer_view(input logic [LockIdWidth-1:0] lock);
+  function automatic writer_view_t writer_view(input logic [LockIdWidth-1:0] lock,
+                                               input logic [NodeIdWidth-1:0] node);
     writer_view_t                   view;
     logic                           base_held;
     logic         [NodeIdWidth-1:0] base_holder;
@@ -169,38 +176,35 @@ module bfa_lock_table
       end
     end
 
-    view.held = base_held || visitor_writer;
-    view.holder = visitor_writer ? visitor_holder == read_node_i :
-        base_held && base_holder == read_node_i;
+    view.held   = base_held || visitor_writer;
+    view.holder = visitor_writer ? visitor_holder == node : base_held && base_holder == node;
     return view;
   endfunction
 
-  // READ AT ACCEPTANCE
-  // Only what S1 checks leaves here: whether the thread holds or reads the lock and whether
-  // anyone else reads it, also without the thread of S1 for the case that S1 releases it now.
-  writer_view_t                   read_view;
-  node_set_t                      row;
-  logic         [NumVisitors-1:0] visitor_here;  // a visitor grants readers of the lock
-  logic         [NumVisitors-1:0] visitor_reader;
-  logic         [NumVisitors-1:0] visitor_others;
-  logic         [NumVisitors-1:0] visitor_others_left;
-  logic                           base_readers;
-  logic                           row_reader;
-  logic                           row_others;
-  logic                           row_others_left;  // without the thread of S1
+  // READER VIEW
+  // Only what S1 checks leaves here: whether the node reads the lock and whether anyone else
+  // does, also without the node of S1 for the case that S1 releases it now.
+  typedef struct packed {
+    logic readers;
+    logic reader;
+    logic others;
+    logic others_left;
+  } reader_view_t;
 
-  always_comb begin
-    read_view = writer_view(read_lock_i);
-    read_mode_o = read_view.mode;
-    read_held_o = read_view.held;
-    read_holder_o = read_view.holder;
-  end
+  function automatic reader_view_t reader_view(input logic [LockIdWidth-1:0] lock,
+                                               input node_set_t node_hit);
+    reader_view_t                   view;
+    node_set_t                      row;
+    logic                           base_readers;
+    logic         [NumVisitors-1:0] visitor_here;  // a visitor grants readers of the lock
+    logic         [NumVisitors-1:0] visitor_reader;
+    logic         [NumVisitors-1:0] visitor_others;
+    logic         [NumVisitors-1:0] visitor_others_left;
 
-  always_comb begin
     base_readers = 1'b0;
     row = '0;
     for (int unsigned index = 0; index < NumLocks; index++) begin
-      if (read_lock_i == LockIdWidth'(index)) begin
+      if (lock == LockIdWidth'(index)) begin
         base_readers = readers_any_q[index];
         row = readers_q[index];
       end
@@ -209,32 +213,66 @@ module bfa_lock_table
     // Each visitor's run is reduced before its lock compare and its grant, so these select
     // single bits rather than a set of nodes.
     for (int unsigned v = 0; v < NumVisitors; v++) begin
-      visitor_here[v] = reader_grant_i[v] && walks_i[v].valid && walks_i[v].lock == read_lock_i;
-      visitor_reader[v] = |(run_granted_i[v] & read_node_hit_i);
-      visitor_others[v] = |(run_granted_i[v] & ~read_node_hit_i);
-      visitor_others_left[v] = |(run_granted_i[v] & ~read_node_hit_i & ~s1_node_hit_i);
+      visitor_here[v] = reader_grant_i[v] && walks_i[v].valid && walks_i[v].lock == lock;
+      visitor_reader[v] = |(run_granted_i[v] & node_hit);
+      visitor_others[v] = |(run_granted_i[v] & ~node_hit);
+      visitor_others_left[v] = |(run_granted_i[v] & ~node_hit & ~s1_node_hit_i);
     end
 
-    row_reader = |(row & read_node_hit_i) || |(visitor_here & visitor_reader);
-    row_others = |(row & ~read_node_hit_i) || |(visitor_here & visitor_others);
-    row_others_left = |(row & ~read_node_hit_i & ~s1_node_hit_i) ||
-        |(visitor_here & visitor_others_left);
+    view.readers = base_readers || |visitor_here;
+    view.reader = |(row & node_hit) || |(visitor_here & visitor_reader);
+    view.others = |(row & ~node_hit) || |(visitor_here & visitor_others);
+    view.others_left = |(row & ~node_hit & ~s1_node_hit_i) || |(visitor_here & visitor_others_left);
+    return view;
+  endfunction
 
-    read_readers_o = base_readers || |visitor_here;
-    read_reader_o = row_reader;
-    read_other_readers_o = row_others;
-    read_others_left_o = row_others_left;
+  // READ AT ACCEPTANCE
+  // The lane's command and the revocation are read apart, and the late choice between them only
+  // selects, so that the lane's lock number meets no gate before the reads.
+  writer_view_t lane_writer;
+  writer_view_t slot_writer;
+  reader_view_t lane_readers;
+  reader_view_t slot_readers;
+  node_set_t    slot_hit;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNodes; n++) slot_hit[n] = slot_node_i == NodeIdWidth'(n);
+
+    lane_writer  = writer_view(read_lock_i, read_node_i);
+    lane_readers = reader_view(read_lock_i, read_node_hit_i);
+    slot_writer  = writer_view(revoke_lock_i, slot_node_i);
+    slot_readers = reader_view(revoke_lock_i, slot_hit);
+    lane_mode_o  = lane_writer.mode;
+
+    if (slot_take_i) begin
+      read_mode_o          = slot_writer.mode;
+      read_held_o          = slot_writer.held;
+      read_holder_o        = slot_writer.holder;
+      read_readers_o       = slot_readers.readers;
+      read_reader_o        = slot_readers.reader;
+      read_other_readers_o = slot_readers.others;
+      read_others_left_o   = slot_readers.others_left;
+      read_s1_lock_o       = s1_lock_i == revoke_lock_i;
+      read_s1_node_o       = s1_node_i == slot_node_i;
+    end else begin
+      read_mode_o          = lane_writer.mode;
+      read_held_o          = lane_writer.held;
+      read_holder_o        = lane_writer.holder;
+      read_readers_o       = lane_readers.readers;
+      read_reader_o        = lane_readers.reader;
+      read_other_readers_o = lane_readers.others;
+      read_others_left_o   = lane_readers.others_left;
+      read_s1_lock_o       = s1_lock_i == read_lock_i;
+      read_s1_node_o       = s1_node_i == read_node_i;
+    end
   end
-
-  assign read_s1_lock_o = s1_lock_i == read_lock_i;
-  assign read_s1_node_o = s1_node_i == read_node_i;
 
   // SECOND READ
   // The lock number comes from flops, so this read runs beside the first one.
   writer_view_t second_view;
 
   always_comb begin
-    second_view = writer_view(second_lock_i);
+    second_view = writer_view(second_lock_i, read_node_i);
     second_mode_o = second_view.mode;
     second_held_o = second_view.held;
     second_holder_o = second_view.holder;
@@ -390,8 +428,6 @@ module bfa_lock_table
       end
     end
   end else begin : g_no_peer_holds
-    logic unused_revoke;
-    assign unused_revoke = ^revoke_lock_i;
     assign peer_holds_o = '0;
     assign revoke_holder_valid_o = 1'b0;
     assign revoke_holder_o = '0;
