@@ -359,18 +359,21 @@ module bfa_lock_checks
 
   // A bit-15 command passed to the link has its done from the link's answer, and a revocation
   // has none. A forwarded command's done carries the peer bit, so the link takes it with the
-  // status word written in the same cycle.
+  // status word written in the same cycle. The rejection of a bit-15 command is worked out on
+  // its own, because the done reaches the ports' response order late in the cycle.
   logic results;
+  logic forward_rejected;
 
-  assign results = s1_valid_i && !revoke && !(forward && !rejected);
+  assign forward_rejected = bad_thread || forward_waiting || !link_up_i;
+  assign results = s1_valid_i && !revoke && !(forward && !forward_rejected);
   assign done_valid_o = results;
   assign done_o.tag = s1_cmd_i.tag;
   assign done_o.error = rejected;
   assign done_o.peer = PeerThreads != 0 && s1_cmd_i.peer;
 
-  assign fwd_send_valid_o = s1_valid_i && forward && !rejected;
+  assign fwd_send_valid_o = s1_valid_i && forward && !forward_rejected;
   assign fwd_send_o = s1_cmd_i;
-  assign fwd_drop_o = s1_valid_i && forward && rejected;
+  assign fwd_drop_o = s1_valid_i && forward && forward_rejected;
 
   // A requeue that is granted writes its status with the wake, and a moved peer node writes
   // none while the peer is down
@@ -449,6 +452,10 @@ module bfa_lock_checks
   a_revoke_releases :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(s1_valid_i && revoke) || release_writer || release_reader);
+
+  a_forward_rejection :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(s1_valid_i && forward) || forward_rejected == rejected);
 
   a_forward_changes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
