@@ -355,28 +355,37 @@ module bfa_lock_table
 
   // READER SET UPDATE
   // Each thread's column has at most one write per cycle, from its own grant or from S1, since
-  // S1 changes nothing for a thread whose node is still linked. The column's row is decoded
-  // once, in two halves, and each bit takes one AND of the halves.
-  logic                                        s1_column;
-  node_set_t                                   column_write;
-  node_set_t                                   column_value;
-  logic      [NumNodes-1:0][  LockIdWidth-1:0] column_lock;
-  logic      [NumNodes-1:0][(1<<HighBits)-1:0] column_high;
-  logic      [NumNodes-1:0][ (1<<LowBits)-1:0] column_low;
+  // S1 changes nothing for a thread whose node is still linked. The rows of the S1 lock and of
+  // each node's lock are decoded from flops, in two halves, so the late grants and S1 decision
+  // only gate decoded lines, and each bit takes one AND of the halves.
+  logic                                             s1_column;
+  node_set_t                                        s1_column_hit;
+  node_set_t                                        column_value;
+  logic      [(1<<HighBits)-1:0]                    s1_high;
+  logic      [ (1<<LowBits)-1:0]                    s1_low;
+  logic      [     NumNodes-1:0][(1<<HighBits)-1:0] column_high;
+  logic      [     NumNodes-1:0][ (1<<LowBits)-1:0] column_low;
 
   assign s1_column = s1_write_i && (grant_reader_i || release_reader_i);
 
   always_comb begin
+    for (int unsigned high = 0; high < (1 << HighBits); high++) begin
+      s1_high[high] = s1_lock_i[LockIdWidth-1:LowBits] == HighBits'(high);
+    end
+    for (int unsigned low = 0; low < (1 << LowBits); low++) begin
+      s1_low[low] = s1_lock_i[LowBits-1:0] == LowBits'(low);
+    end
+
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      column_write[n] = reader_granted[n] || (s1_column && s1_node_hit_i[n]);
-      column_value[n] = !(s1_column && s1_node_hit_i[n]) || grant_reader_i;
-      column_lock[n]  = (s1_column && s1_node_hit_i[n]) ? s1_lock_i : node_lock_i[n];
+      s1_column_hit[n] = s1_column && s1_node_hit_i[n];
+      column_value[n]  = !s1_column_hit[n] || grant_reader_i;
       for (int unsigned high = 0; high < (1 << HighBits); high++) begin
-        column_high[n][high] = column_write[n] && column_lock[n][LockIdWidth-1:LowBits] ==
-            HighBits'(high);
+        column_high[n][high] = s1_column_hit[n] && s1_high[high] || reader_granted[n] &&
+            node_lock_i[n][LockIdWidth-1:LowBits] == HighBits'(high);
       end
       for (int unsigned low = 0; low < (1 << LowBits); low++) begin
-        column_low[n][low] = column_lock[n][LowBits-1:0] == LowBits'(low);
+        column_low[n][low] = s1_column_hit[n] ? s1_low[low] :
+            node_lock_i[n][LowBits-1:0] == LowBits'(low);
       end
     end
   end
@@ -495,8 +504,16 @@ module bfa_lock_table
     !(s1_write_i && grant_writer_i && 32'(s1_lock_i) < NumLocks &&
       lock_cfg_i[s1_lock_i].mode == LockSemaphore));
 
-  a_granted_on_own_lock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (reader_granted & ~column_write) == '0);
+  logic [NumNodes-1:0] column_rows_sound;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      column_rows_sound[n] = $onehot0(column_high[n]) && $onehot0(column_low[n]);
+    end
+  end
+
+  a_one_row_per_column :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &column_rows_sound);
 `endif
 
 endmodule
