@@ -92,13 +92,26 @@ module bfa_lock_cleanup
   logic [NumPeerBits-1:0] readers_q;
   logic [NodeIdWidth-1:0] read_node;
 
+  // The lowest reader is found by a tree of pairs, each keeping the lower number that is set
+  localparam int unsigned PickSteps = NumPeerBits > 1 ? $clog2(NumPeerBits) : 1;
+  localparam int unsigned PickWidth = 1 << PickSteps;
+
   always_comb begin
-    read_node = holder_q;
-    if (!holder_valid_q) begin
-      for (int t = NumPeerBits - 1; t >= 0; t--) begin
-        if (readers_q[t]) read_node = NodeIdWidth'(NumThreads) + NodeIdWidth'(t);
+    logic [PickWidth-1:0]                  valid;
+    logic [PickWidth-1:0][NodeIdWidth-1:0] index;
+    valid = '0;
+    index = '0;
+    for (int unsigned t = 0; t < NumPeerBits; t++) begin
+      valid[t] = readers_q[t];
+      index[t] = NodeIdWidth'(NumThreads + t);
+    end
+    for (int unsigned step = 0; step < PickSteps; step++) begin
+      for (int unsigned pair = 0; pair < (PickWidth >> (step + 1)); pair++) begin
+        index[pair] = valid[2*pair] ? index[2*pair] : index[2*pair+1];
+        valid[pair] = valid[2*pair] || valid[2*pair+1];
       end
     end
+    read_node = holder_valid_q || !valid[0] ? holder_q : index[0];
   end
 
   // SLOT
@@ -175,6 +188,10 @@ module bfa_lock_cleanup
   a_revoke_peer_node :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !revoke_valid_o || 32'(node_q) >= NumThreads && 32'(node_q) < NumNodes);
+
+  a_find_has_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == SlotFind |-> holder_valid_q || readers_q != '0);
 
   a_read_finds_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
