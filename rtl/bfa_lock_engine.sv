@@ -229,9 +229,9 @@ module bfa_lock_engine
   logic                                                read_held;
   logic                                                read_holder;
   logic                                                read_readers;
-  logic                                                read_reader;
-  logic                                                read_others;
-  logic                                                read_others_left;
+  logic           [              1:0]                  read_reader;
+  logic           [              1:0]                  read_others;
+  logic           [              1:0]                  read_others_left;
   logic                                                read_s1_lock;
   logic                                                read_s1_node;
   logic                                                second_s1_lock;

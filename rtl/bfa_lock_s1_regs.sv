@@ -23,9 +23,9 @@ module bfa_lock_s1_regs
     input logic                             read_held_i,
     input logic                             read_holder_i,
     input logic                             read_readers_i,
-    input logic                             read_reader_i,
-    input logic                             read_others_i,
-    input logic                             read_others_left_i,
+    input logic           [            1:0] read_reader_i,       // in halves
+    input logic           [            1:0] read_others_i,
+    input logic           [            1:0] read_others_left_i,
     input logic                             read_s1_lock_i,
     input logic                             read_s1_node_i,
 
@@ -92,9 +92,9 @@ module bfa_lock_s1_regs
   logic                             s1_held_q;
   logic                             s1_holder_q;
   logic                             s1_readers_q;
-  logic                             s1_reader_q;
-  logic                             s1_others_q;
-  logic                             s1_others_left_q;
+  logic           [            1:0] s1_reader_q;
+  logic           [            1:0] s1_others_q;
+  logic           [            1:0] s1_others_left_q;
   logic           [NumVisitors-1:0] s1_visited_q;
   bfa_lock_mode_e                   s1_alt_mode_q;
   logic                             s1_alt_held_q;
@@ -146,13 +146,13 @@ module bfa_lock_s1_regs
       s1_held_q        <= 1'b0;
       s1_holder_q      <= 1'b0;
       s1_readers_q     <= 1'b0;
-      s1_reader_q      <= 1'b0;
-      s1_others_q      <= 1'b0;
+      s1_reader_q      <= '0;
+      s1_others_q      <= '0;
       s1_visited_q     <= '0;
       s1_alt_mode_q    <= LockFifo;
       s1_alt_held_q    <= 1'b0;
       s1_alt_holder_q  <= 1'b0;
-      s1_others_left_q <= 1'b0;
+      s1_others_left_q <= '0;
     end else begin
       s1_valid_q      <= accept_i;
       s1_second_q     <= wait_first_i;
@@ -230,15 +230,15 @@ module bfa_lock_s1_regs
     s1_holder_o = !release_writer_q && (grant_writer_q ? same_node_q : s1_holder_q);
     s1_readers_o = grant_reader_q || (release_reader_q ? readers_left_q : s1_readers_q);
 
-    s1_reader_o = s1_reader_q;
-    s1_others_o = s1_others_q;
+    s1_reader_o = |s1_reader_q;
+    s1_others_o = |s1_others_q;
     if (grant_reader_q) begin
       if (same_node_q) s1_reader_o = 1'b1;
       else s1_others_o = 1'b1;
     end
     if (release_reader_q) begin
       if (same_node_q) s1_reader_o = 1'b0;
-      else s1_others_o = s1_others_left_q;
+      else s1_others_o = |s1_others_left_q;
     end
 
     s1_alt_held_o = !alt_release_writer_q && (alt_grant_writer_q || s1_alt_held_q);

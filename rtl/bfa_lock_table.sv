@@ -20,9 +20,9 @@ module bfa_lock_table
     output logic                               read_held_o,
     output logic                               read_holder_o,         // the node holds it
     output logic                               read_readers_o,
-    output logic                               read_reader_o,         // the node reads it
-    output logic                               read_other_readers_o,
-    output logic                               read_others_left_o,    // without the S1 node
+    output logic           [              1:0] read_reader_o,         // the node reads it
+    output logic           [              1:0] read_other_readers_o,
+    output logic           [              1:0] read_others_left_o,    // without the S1 node
     output logic                               read_s1_lock_o,        // S1 writes this lock
     output logic                               read_s1_node_o,        // S1 writes for this node
     output bfa_lock_mode_e                     lane_mode_o,           // of read_lock_i alone
@@ -184,11 +184,15 @@ module bfa_lock_table
   // READER VIEW
   // Only what S1 checks leaves here: whether the node reads the lock and whether anyone else
   // does, also without the node of S1 for the case that S1 releases it now.
+  // The node sets are reduced in two halves, which S1 joins, so that the last OR of each
+  // reduction leaves the S0 path.
+  localparam int unsigned Half = NumNodes / 2;
+
   typedef struct packed {
-    logic readers;
-    logic reader;
-    logic others;
-    logic others_left;
+    logic       readers;
+    logic [1:0] reader;
+    logic [1:0] others;
+    logic [1:0] others_left;
   } reader_view_t;
 
   function automatic reader_view_t reader_view(input logic [LockIdWidth-1:0] lock,
@@ -220,9 +224,14 @@ module bfa_lock_table
     end
 
     view.readers = base_readers || |visitor_here;
-    view.reader = |(row & node_hit) || |(visitor_here & visitor_reader);
-    view.others = |(row & ~node_hit) || |(visitor_here & visitor_others);
-    view.others_left = |(row & ~node_hit & ~s1_node_hit_i) || |(visitor_here & visitor_others_left);
+    view.reader[0] = |(row[Half-1:0] & node_hit[Half-1:0]) || |(visitor_here & visitor_reader);
+    view.reader[1] = |(row[NumNodes-1:Half] & node_hit[NumNodes-1:Half]);
+    view.others[0] = |(row[Half-1:0] & ~node_hit[Half-1:0]) || |(visitor_here & visitor_others);
+    view.others[1] = |(row[NumNodes-1:Half] & ~node_hit[NumNodes-1:Half]);
+    view.others_left[0] = |(row[Half-1:0] & ~node_hit[Half-1:0] & ~s1_node_hit_i[Half-1:0]) ||
+        |(visitor_here & visitor_others_left);
+    view.others_left[1] = |(row[NumNodes-1:Half] & ~node_hit[NumNodes-1:Half] &
+                            ~s1_node_hit_i[NumNodes-1:Half]);
     return view;
   endfunction
 
