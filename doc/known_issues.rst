@@ -9,10 +9,12 @@ Testbench with the fault they show.
 Timing margins
 --------------
 
-- **Full design: 46.9 ps of margin by the estimate only.** ``make synth`` of the single-die
-  design with the link inert meets the clock at the slow corner with 46.9 ps (832,512 cells), by
-  the synthesis estimate of the layout (wires, clock tree and port buffers), on a walker's
-  ``walk_q`` into the waiter pool's node update. With semaphores and condition variables alone
+- **Full design: 46.2 ps of margin by the estimate only.** ``make synth`` of the single-die
+  design with the link inert meets the clock at the slow corner with 46.2 ps (837,331 cells), by
+  the synthesis estimate of the layout (wires, clock tree and port buffers), on a barrier path
+  from ``close_period_q`` into ``release_time_q``. Before the lock engine was re-pipelined for
+  the dual die it met with 46.9 ps (832,512 cells) on a walker's ``walk_q`` into the waiter
+  pool's node update. With semaphores and condition variables alone
   it met with 38.5 ps (821,044 cells) on a memory-pipeline path from the line tracker's slot
   into the issue stage's R register. Intermediate states of the forwarding work gave between
   18.2 ps and 50.3 ps, so the margin moves by tens of picoseconds with small edits.
@@ -179,16 +181,13 @@ Lock forwarding between two dies
 --------------------------------
 
 Lock forwarding is specified, reviewed, model-checked and built, and the dual-die tests pass
-except the three marked below, but its timing, layout, mutant and coverage work is still open.
+except the three marked below, but its layout, mutant and coverage work is still open.
 
-- **Dual-die timing not measured.** ``make synth`` has not been run at ``BfaDualDieCfg``. A
-  synthesis of the lock engine alone at the dual-die sizes, with registered inputs and outside
-  the make targets, missed by up to 92.6 ps on the node-indexed reductions that grow from 128
-  to 256 inputs (command to ``s1_others_q``, an S1 level to a walker's ``insert_ahead_q``,
-  ``index_q`` to ``s1_alt_holder_q``, command to ``s1_reader_q``). The lock engine must be
-  re-pipelined there before the dual-die configuration meets 1,667 ps. The link unit alone meets
-  it with 14 ps (12,459 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
-  configuration). The paths from S1's send and drop into the link unit are unmeasured.
+- **Dual-die timing by the estimate only, with little margin.** ``make synth-dual`` meets
+  1,667 ps with 11.5 ps (1,304,839 cells) by the layout estimate of synthesis, on the path from
+  a walker's register to the waiter pool's nodes. The next paths, from S1's lock number to the
+  node flags, the reader sets and the waiter pool, have 22 ps to 26 ps. The link unit's path
+  from its flag register to ``fwd_wake_o`` has 51 ps. The dual-die top has not been laid out.
 - **Not laid out.** ``make pnr`` has no layout of the link unit or of a reduced dual-die lock
   engine yet, so ``make equiv`` and ``make gates`` do not cover them either, and ``make gates``
   runs only the single-die netlist.
@@ -198,8 +197,6 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   have no cover points, and the dual-die tests are not in the coverage figures' cover bins.
 - **Formal.** The lock properties other than ``a_peer_down_no_grant`` are not stated for a set
   peer-down flag, and no proof sends a bit-15 command to the requester side (see Formal proofs).
-- ``bfa_lock_engine.sv`` holds about 667 lines of logic, past the split limit of the house
-  style.
 - A forwarded command presented at S0 while the peer-down flag is set is removed twice over, by
   the lock engine and by the link unit's gating of the sync lane.
 - Found by reading the arrival pick, not run: a port whose bit-15 head is masked at the lane for
