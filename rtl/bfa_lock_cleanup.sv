@@ -43,7 +43,8 @@ module bfa_lock_cleanup
     SlotIdle,
     SlotSettle,  // the last revocation reaches the lock table
     SlotPick,    // lowest lock with a peer hold
-    SlotRead,    // its first peer holder or reader
+    SlotRead,    // its peer holds
+    SlotFind,    // its first peer holder or reader
     SlotOffer
   } slot_state_e;
 
@@ -84,16 +85,33 @@ module bfa_lock_cleanup
   end
 
   // NODE READ
-  // A peer holder or writer goes alone, and otherwise the lowest peer reader.
+  // A peer holder or writer goes alone, and otherwise the lowest peer reader. The lock's holds
+  // are registered first, so the table read and the reader pick take a cycle each.
+  logic                   holder_valid_q;
+  logic [NodeIdWidth-1:0] holder_q;
+  logic [NumPeerBits-1:0] readers_q;
   logic [NodeIdWidth-1:0] read_node;
 
+  // The lowest reader is found by a tree of pairs, each keeping the lower number that is set
+  localparam int unsigned PickSteps = NumPeerBits > 1 ? $clog2(NumPeerBits) : 1;
+  localparam int unsigned PickWidth = 1 << PickSteps;
+
   always_comb begin
-    read_node = holder_i;
-    if (!holder_valid_i) begin
-      for (int t = NumPeerBits - 1; t >= 0; t--) begin
-        if (readers_i[t]) read_node = NodeIdWidth'(NumThreads) + NodeIdWidth'(t);
+    logic [PickWidth-1:0]                  valid;
+    logic [PickWidth-1:0][NodeIdWidth-1:0] index;
+    valid = '0;
+    index = '0;
+    for (int unsigned t = 0; t < NumPeerBits; t++) begin
+      valid[t] = readers_q[t];
+      index[t] = NodeIdWidth'(NumThreads + t);
+    end
+    for (int unsigned step = 0; step < PickSteps; step++) begin
+      for (int unsigned pair = 0; pair < (PickWidth >> (step + 1)); pair++) begin
+        index[pair] = valid[2*pair] ? index[2*pair] : index[2*pair+1];
+        valid[pair] = valid[2*pair] || valid[2*pair+1];
       end
     end
+    read_node = holder_valid_q || !valid[0] ? holder_q : index[0];
   end
 
   // SLOT
@@ -103,11 +121,14 @@ module bfa_lock_cleanup
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= SlotIdle;
-      settle_q     <= 1'b0;
-      lock_q       <= '0;
-      node_q       <= '0;
-      peer_holds_q <= '0;
+      state_q        <= SlotIdle;
+      settle_q       <= 1'b0;
+      lock_q         <= '0;
+      node_q         <= '0;
+      peer_holds_q   <= '0;
+      holder_valid_q <= 1'b0;
+      holder_q       <= '0;
+      readers_q      <= '0;
     end else begin
       peer_holds_q <= peer_holds_i;
       if (!running || cleanup_done_o) begin
@@ -124,6 +145,12 @@ module bfa_lock_cleanup
             if (pick_found) state_q <= SlotRead;
           end
           SlotRead: begin
+            holder_valid_q <= holder_valid_i;
+            holder_q <= holder_i;
+            readers_q <= readers_i;
+            state_q <= SlotFind;
+          end
+          SlotFind: begin
             node_q  <= read_node;
             state_q <= SlotOffer;
           end
@@ -161,6 +188,10 @@ module bfa_lock_cleanup
   a_revoke_peer_node :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !revoke_valid_o || 32'(node_q) >= NumThreads && 32'(node_q) < NumNodes);
+
+  a_find_has_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == SlotFind |-> holder_valid_q || readers_q != '0);
 
   a_read_finds_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -11,23 +11,33 @@ module bfa_lock_table
     input logic clk_i,
     input logic rst_ni,
 
-    // Read at acceptance, with the writes of this cycle applied
+    // Read at acceptance, with the visits of this cycle applied but not the S1 write
     input  logic           [  LockIdWidth-1:0] read_lock_i,
     input  logic           [  NodeIdWidth-1:0] read_node_i,
     input  logic           [     NumNodes-1:0] read_node_hit_i,
     input  bfa_lock_cfg_t  [Cfg.num_locks-1:0] lock_cfg_i,
     output bfa_lock_mode_e                     read_mode_o,
     output logic                               read_held_o,
-    output logic                               read_holder_o,        // the node holds it
+    output logic                               read_holder_o,         // the node holds it
     output logic                               read_readers_o,
-    output logic                               read_reader_o,        // the node reads it
-    output logic                               read_other_readers_o,
+    output logic           [              1:0] read_reader_o,         // the node reads it
+    output logic           [              1:0] read_other_readers_o,
+    output logic           [              1:0] read_others_left_o,    // without the S1 node
+    output logic                               read_s1_lock_o,        // S1 writes this lock
+    output logic                               read_s1_node_o,        // S1 writes for this node
+    output bfa_lock_mode_e                     lane_mode_o,           // of read_lock_i alone
+
+    // The revocation in the revoke slot (lock revoke_lock_i) is read beside the lane's command,
+    // and its read replaces the first one at the outputs when S0 takes it
+    input logic                   slot_take_i,
+    input logic [NodeIdWidth-1:0] slot_node_i,
 
     // Second read, of a lock number that comes from flops (a WAIT's mutex or a requeue's)
     input  logic           [LockIdWidth-1:0] second_lock_i,
     output bfa_lock_mode_e                   second_mode_o,
     output logic                             second_held_o,
-    output logic                             second_holder_o, // read_node_i holds it
+    output logic                             second_holder_o,  // read_node_i holds it
+    output logic                             second_s1_lock_o,
 
     // Writes of S1
     input  logic                     s1_write_i,
@@ -53,7 +63,7 @@ module bfa_lock_table
     input logic      [NumVisitors-1:0]                  writer_grant_i,
     input logic      [NumVisitors-1:0]                  reader_grant_i,
     input logic      [NumVisitors-1:0]                  posted_i,
-    input logic      [NumVisitors-1:0][   NumNodes-1:0] granted_i,
+    input logic      [NumVisitors-1:0][   NumNodes-1:0] run_granted_i,   // if it grants readers
     input logic      [   NumNodes-1:0][LockIdWidth-1:0] node_lock_i,
 
     // Holds of peer nodes, for the home clean-up: which locks have one, and the holds of one lock
@@ -124,20 +134,22 @@ module bfa_lock_table
   always_comb begin
     reader_granted = '0;
     for (int unsigned v = 0; v < NumVisitors; v++) begin
-      if (reader_grant_i[v]) reader_granted |= granted_i[v];
+      if (reader_grant_i[v]) reader_granted |= run_granted_i[v];
     end
   end
 
   // WRITER VIEW
-  // Mode, held and holder of a lock with the writer grants and releases of this cycle applied,
-  // for both reads. The S1 write comes last, because it settles late.
+  // Mode, held and holder of a lock with the writer grants of this cycle's visits applied, for
+  // both reads. The S1 write of this cycle settles late, so the S1 registers apply it in the
+  // next cycle from the compares below.
   typedef struct packed {
     bfa_lock_mode_e mode;
     logic           held;
-    logic           holder;  // read_node_i holds it
+    logic           holder;  // the node holds it
   } writer_view_t;
 
-  function automatic writer_view_t writer_view(input logic [LockIdWidth-1:0] lock);
+  function automatic writer_view_t writer_view(input logic [LockIdWidth-1:0] lock,
+                                               input logic [NodeIdWidth-1:0] node);
     writer_view_t                   view;
     logic                           base_held;
     logic         [NodeIdWidth-1:0] base_holder;
@@ -164,89 +176,103 @@ module bfa_lock_table
       end
     end
 
-    view.held = base_held || visitor_writer;
-    view.holder = visitor_writer ? visitor_holder == read_node_i :
-        base_held && base_holder == read_node_i;
-
-    if (s1_write_i && s1_lock_i == lock) begin
-      if (grant_writer_i) begin
-        view.held   = 1'b1;
-        view.holder = s1_node_i == read_node_i;
-      end
-      if (release_writer_i) begin
-        view.held   = 1'b0;
-        view.holder = 1'b0;
-      end
-    end
+    view.held   = base_held || visitor_writer;
+    view.holder = visitor_writer ? visitor_holder == node : base_held && base_holder == node;
     return view;
   endfunction
 
-  // READ AT ACCEPTANCE
-  // Only what S1 checks leaves here: whether the thread holds or reads the lock and whether
-  // anyone else reads it. The S1 write of this cycle comes last, because it settles late.
-  writer_view_t                   read_view;
-  node_set_t                      row;
-  logic         [NumVisitors-1:0] visitor_here;  // a visitor grants readers of the lock
-  logic         [NumVisitors-1:0] visitor_reader;
-  logic         [NumVisitors-1:0] visitor_others;
-  logic         [NumVisitors-1:0] visitor_others_left;
-  logic                           base_readers;
-  logic                           row_reader;
-  logic                           row_others;
-  logic                           row_others_left;  // without the thread of S1
-  logic                           s1_here;
-  logic                           s1_same_node;
+  // READER VIEW
+  // Only what S1 checks leaves here: whether the node reads the lock and whether anyone else
+  // does, also without the node of S1 for the case that S1 releases it now.
+  // The node sets are reduced in two halves, which S1 joins, so that the last OR of each
+  // reduction leaves the S0 path.
+  localparam int unsigned Half = NumNodes / 2;
 
-  always_comb begin
-    read_view = writer_view(read_lock_i);
-    read_mode_o = read_view.mode;
-    read_held_o = read_view.held;
-    read_holder_o = read_view.holder;
-  end
+  typedef struct packed {
+    logic       readers;
+    logic [1:0] reader;
+    logic [1:0] others;
+    logic [1:0] others_left;
+  } reader_view_t;
 
-  always_comb begin
+  function automatic reader_view_t reader_view(input logic [LockIdWidth-1:0] lock,
+                                               input node_set_t node_hit);
+    reader_view_t                   view;
+    node_set_t                      row;
+    logic                           base_readers;
+    logic         [NumVisitors-1:0] visitor_here;  // a visitor grants readers of the lock
+    logic         [NumVisitors-1:0] visitor_reader;
+    logic         [NumVisitors-1:0] visitor_others;
+    logic         [NumVisitors-1:0] visitor_others_left;
+
     base_readers = 1'b0;
     row = '0;
     for (int unsigned index = 0; index < NumLocks; index++) begin
-      if (read_lock_i == LockIdWidth'(index)) begin
+      if (lock == LockIdWidth'(index)) begin
         base_readers = readers_any_q[index];
         row = readers_q[index];
       end
     end
 
-    // Each visitor's granted readers are reduced before its lock compare, so the compare
-    // selects single bits rather than a 128-bit set.
+    // Each visitor's run is reduced before its lock compare and its grant, so these select
+    // single bits rather than a set of nodes.
     for (int unsigned v = 0; v < NumVisitors; v++) begin
-      visitor_here[v] = reader_grant_i[v] && walks_i[v].valid && walks_i[v].lock == read_lock_i;
-      visitor_reader[v] = |(granted_i[v] & read_node_hit_i);
-      visitor_others[v] = |(granted_i[v] & ~read_node_hit_i);
-      visitor_others_left[v] = |(granted_i[v] & ~read_node_hit_i & ~s1_node_hit_i);
+      visitor_here[v] = reader_grant_i[v] && walks_i[v].valid && walks_i[v].lock == lock;
+      visitor_reader[v] = |(run_granted_i[v] & node_hit);
+      visitor_others[v] = |(run_granted_i[v] & ~node_hit);
+      visitor_others_left[v] = |(run_granted_i[v] & ~node_hit & ~s1_node_hit_i);
     end
 
-    row_reader = |(row & read_node_hit_i) || |(visitor_here & visitor_reader);
-    row_others = |(row & ~read_node_hit_i) || |(visitor_here & visitor_others);
-    row_others_left = |(row & ~read_node_hit_i & ~s1_node_hit_i) ||
+    view.readers = base_readers || |visitor_here;
+    view.reader[0] = |(row[Half-1:0] & node_hit[Half-1:0]) || |(visitor_here & visitor_reader);
+    view.reader[1] = |(row[NumNodes-1:Half] & node_hit[NumNodes-1:Half]);
+    view.others[0] = |(row[Half-1:0] & ~node_hit[Half-1:0]) || |(visitor_here & visitor_others);
+    view.others[1] = |(row[NumNodes-1:Half] & ~node_hit[NumNodes-1:Half]);
+    view.others_left[0] = |(row[Half-1:0] & ~node_hit[Half-1:0] & ~s1_node_hit_i[Half-1:0]) ||
         |(visitor_here & visitor_others_left);
+    view.others_left[1] = |(row[NumNodes-1:Half] & ~node_hit[NumNodes-1:Half] &
+                            ~s1_node_hit_i[NumNodes-1:Half]);
+    return view;
+  endfunction
 
-    // Visitor grants
-    read_readers_o = base_readers || |visitor_here;
-    read_reader_o = row_reader;
-    read_other_readers_o = row_others;
+  // READ AT ACCEPTANCE
+  // The lane's command and the revocation are read apart, and the late choice between them only
+  // selects, so that the lane's lock number meets no gate before the reads.
+  writer_view_t lane_writer;
+  writer_view_t slot_writer;
+  reader_view_t lane_readers;
+  reader_view_t slot_readers;
+  node_set_t    slot_hit;
 
-    // S1 write
-    s1_here = s1_write_i && s1_lock_i == read_lock_i;
-    s1_same_node = s1_node_i == read_node_i;
-    if (s1_here) begin
-      if (grant_reader_i) begin
-        read_readers_o = 1'b1;
-        if (s1_same_node) read_reader_o = 1'b1;
-        else read_other_readers_o = 1'b1;
-      end
-      if (release_reader_i) begin
-        read_readers_o = readers_left_i;
-        if (s1_same_node) read_reader_o = 1'b0;
-        else read_other_readers_o = row_others_left;
-      end
+  always_comb begin
+    for (int unsigned n = 0; n < NumNodes; n++) slot_hit[n] = slot_node_i == NodeIdWidth'(n);
+
+    lane_writer  = writer_view(read_lock_i, read_node_i);
+    lane_readers = reader_view(read_lock_i, read_node_hit_i);
+    slot_writer  = writer_view(revoke_lock_i, slot_node_i);
+    slot_readers = reader_view(revoke_lock_i, slot_hit);
+    lane_mode_o  = lane_writer.mode;
+
+    if (slot_take_i) begin
+      read_mode_o          = slot_writer.mode;
+      read_held_o          = slot_writer.held;
+      read_holder_o        = slot_writer.holder;
+      read_readers_o       = slot_readers.readers;
+      read_reader_o        = slot_readers.reader;
+      read_other_readers_o = slot_readers.others;
+      read_others_left_o   = slot_readers.others_left;
+      read_s1_lock_o       = s1_lock_i == revoke_lock_i;
+      read_s1_node_o       = s1_node_i == slot_node_i;
+    end else begin
+      read_mode_o          = lane_writer.mode;
+      read_held_o          = lane_writer.held;
+      read_holder_o        = lane_writer.holder;
+      read_readers_o       = lane_readers.readers;
+      read_reader_o        = lane_readers.reader;
+      read_other_readers_o = lane_readers.others;
+      read_others_left_o   = lane_readers.others_left;
+      read_s1_lock_o       = s1_lock_i == read_lock_i;
+      read_s1_node_o       = s1_node_i == read_node_i;
     end
   end
 
@@ -255,11 +281,13 @@ module bfa_lock_table
   writer_view_t second_view;
 
   always_comb begin
-    second_view = writer_view(second_lock_i);
+    second_view = writer_view(second_lock_i, read_node_i);
     second_mode_o = second_view.mode;
     second_held_o = second_view.held;
     second_holder_o = second_view.holder;
   end
+
+  assign second_s1_lock_o = s1_lock_i == second_lock_i;
 
   // S1 COUNT READ
   // Only S1 uses a count, so it is read there from the flops and needs no forwarding. A post of
@@ -336,28 +364,37 @@ module bfa_lock_table
 
   // READER SET UPDATE
   // Each thread's column has at most one write per cycle, from its own grant or from S1, since
-  // S1 changes nothing for a thread whose node is still linked. The column's row is decoded
-  // once, in two halves, and each bit takes one AND of the halves.
-  logic                                        s1_column;
-  node_set_t                                   column_write;
-  node_set_t                                   column_value;
-  logic      [NumNodes-1:0][  LockIdWidth-1:0] column_lock;
-  logic      [NumNodes-1:0][(1<<HighBits)-1:0] column_high;
-  logic      [NumNodes-1:0][ (1<<LowBits)-1:0] column_low;
+  // S1 changes nothing for a thread whose node is still linked. The rows of the S1 lock and of
+  // each node's lock are decoded from flops, in two halves, so the late grants and S1 decision
+  // only gate decoded lines, and each bit takes one AND of the halves.
+  logic                                             s1_column;
+  node_set_t                                        s1_column_hit;
+  node_set_t                                        column_value;
+  logic      [(1<<HighBits)-1:0]                    s1_high;
+  logic      [ (1<<LowBits)-1:0]                    s1_low;
+  logic      [     NumNodes-1:0][(1<<HighBits)-1:0] column_high;
+  logic      [     NumNodes-1:0][ (1<<LowBits)-1:0] column_low;
 
   assign s1_column = s1_write_i && (grant_reader_i || release_reader_i);
 
   always_comb begin
+    for (int unsigned high = 0; high < (1 << HighBits); high++) begin
+      s1_high[high] = s1_lock_i[LockIdWidth-1:LowBits] == HighBits'(high);
+    end
+    for (int unsigned low = 0; low < (1 << LowBits); low++) begin
+      s1_low[low] = s1_lock_i[LowBits-1:0] == LowBits'(low);
+    end
+
     for (int unsigned n = 0; n < NumNodes; n++) begin
-      column_write[n] = reader_granted[n] || (s1_column && s1_node_hit_i[n]);
-      column_value[n] = !(s1_column && s1_node_hit_i[n]) || grant_reader_i;
-      column_lock[n]  = (s1_column && s1_node_hit_i[n]) ? s1_lock_i : node_lock_i[n];
+      s1_column_hit[n] = s1_column && s1_node_hit_i[n];
+      column_value[n]  = !s1_column_hit[n] || grant_reader_i;
       for (int unsigned high = 0; high < (1 << HighBits); high++) begin
-        column_high[n][high] = column_write[n] && column_lock[n][LockIdWidth-1:LowBits] ==
-            HighBits'(high);
+        column_high[n][high] = s1_column_hit[n] && s1_high[high] || reader_granted[n] &&
+            node_lock_i[n][LockIdWidth-1:LowBits] == HighBits'(high);
       end
       for (int unsigned low = 0; low < (1 << LowBits); low++) begin
-        column_low[n][low] = column_lock[n][LowBits-1:0] == LowBits'(low);
+        column_low[n][low] = s1_column_hit[n] ? s1_low[low] :
+            node_lock_i[n][LowBits-1:0] == LowBits'(low);
       end
     end
   end
@@ -409,8 +446,6 @@ module bfa_lock_table
       end
     end
   end else begin : g_no_peer_holds
-    logic unused_revoke;
-    assign unused_revoke = ^revoke_lock_i;
     assign peer_holds_o = '0;
     assign revoke_holder_valid_o = 1'b0;
     assign revoke_holder_o = '0;
@@ -478,8 +513,16 @@ module bfa_lock_table
     !(s1_write_i && grant_writer_i && 32'(s1_lock_i) < NumLocks &&
       lock_cfg_i[s1_lock_i].mode == LockSemaphore));
 
-  a_granted_on_own_lock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (reader_granted & ~column_write) == '0);
+  logic [NumNodes-1:0] column_rows_sound;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      column_rows_sound[n] = $onehot0(column_high[n]) && $onehot0(column_low[n]);
+    end
+  end
+
+  a_one_row_per_column :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &column_rows_sound);
 `endif
 
 endmodule
