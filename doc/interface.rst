@@ -838,10 +838,11 @@ rules above.
 Sync lane
 ---------
 
-A sync command whose later of AW and W handshakes is in cycle d enters its port's sync queue in
-cycle d + 1 with stamp d + 1. The port presents its sync commands in order, one at a time, so the
-command is on the port's sync output from cycle d + 1 when no earlier command of that port is
-still waiting, and otherwise from the cycle after the earlier one has left.
+A sync command whose later of AW and W handshakes is in cycle d is stamped d + 1 and is on its
+port's sync output from cycle d + 1. A port holds one sync command at a time. While its sync output
+still holds a command, the port keeps WREADY low for the W beat of the next sync command, so the
+next one is stamped only after the earlier one has left. Every sync command of a port is therefore
+presented from the cycle of its own stamp, and none waits stamped behind another.
 
 The sync lane is a registered arbiter. In every cycle in which its output register is empty or its
 command is accepted, it takes the presented command with the oldest stamp (equal stamps in port
@@ -852,12 +853,24 @@ command behind it. On a dual-die configuration a port whose presented command is
 is not a candidate in a cycle in which no forward-table entry is free (see `Requester`_), and the
 lane then takes the oldest command of the other sources.
 
-Such a bit-15 command can wait for as long as fwd rsp is stalled, which is longer than the stamp can
-count. On a dual-die configuration the lane therefore never lets a port's command look older than
-16,384 cycles. In a cycle c in which a port presents a command with stamp s and c - s is 16,384 or
-more, the command takes part in the pick as if it had stamp c - 16,384. Two such commands have the
-same stamp and go in port order, and each is taken ahead of every command stamped after c - 16,384.
-No other command waits that long at the lane.
+On a dual-die configuration a command can wait at the lane for longer than the stamp can count. A
+bit-15 command waits for as long as fwd rsp is stalled, and the revocations of a home clean-up can
+hold the lane for more than 32,768 cycles, which holds every source. The lane therefore caps the
+age of all five sources, the intake included, whatever held the command. A command with stamp s
+that a source presents in cycle c is capped when c - s is 16,384 or more. Here c - s is the full
+number of cycles since the stamp was taken, not a difference of 16-bit stamps, and for the intake
+it includes the time that the command waited behind earlier ones. A capped command takes part in
+the pick as if it had stamp c - 16,384, so it is taken ahead of every candidate stamped after
+c - 16,384. Only capped commands can tie with each other at that stamp.
+
+Capped commands that tie are taken in rotating order. The lane keeps the source from which it last
+took a capped command, and it takes the first capped candidate after that source in the order
+ports 0 to 3, then the intake, wrapping around to port 0. After reset the order starts at port 0.
+Uncapped commands with equal stamps still go in port order, then the intake. A capped bit-15
+command in a cycle with no free forward-table entry is no candidate, so younger commands of other
+sources can pass it in that cycle.
+
+The single-die lane has no cap.
 
 Acceptance is the handshake at the input of the lock engine or barrier unit. It is the point from
 which every sync timing rule counts, and it is observable as
@@ -1871,9 +1884,9 @@ A forwarded command taken on fwd req in cycle h while the home's link is up ente
 queue in cycle h + 1 with stamp h + 1. The intake is a fifth source of the sync lane behind the four
 ports. It presents its commands in order, one at a time. The command is presented from h + 1 when no
 earlier forwarded command is still waiting and otherwise from the cycle after the earlier one has
-left. The lane picks among the five sources by stamp, and equal stamps go in the order ports 0 to 3,
-then the intake. With no contention and no hold, the command is accepted in cycle h + 2. Forwarded
-status reads do not enter the sync lane.
+left. Unlike a port's, it keeps its stamp while it waits. The lane picks among the five sources by
+stamp, with the cap and tie order of `Sync lane`_. With no contention and no hold, the command is
+accepted in cycle h + 2. Forwarded status reads do not enter the sync lane.
 
 From acceptance on, a forwarded command is a command of node ``num_threads + t`` and is handled as a
 local command: checks, holds, timing, status, hand-offs and wakes. At the home SyncErrBadThread
