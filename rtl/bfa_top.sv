@@ -195,52 +195,110 @@ module bfa_top
     assign intake_ready = 1'b0;
   end else begin : g_dual_lane
     localparam int unsigned NumLaneInputs = NumPorts + 1;
+    localparam int unsigned SourceWidth = $clog2(NumLaneInputs);
+    localparam int unsigned IntakeSource = NumPorts;
 
-    logic          [NumLaneInputs-1:0]                 lane_in_valid;
-    logic          [NumLaneInputs-1:0]                 lane_in_ready;
-    bfa_sync_cmd_t [NumLaneInputs-1:0]                 lane_in_cmd;
-    logic          [NumLaneInputs-1:0][StampWidth-1:0] lane_in_stamp;
-    logic          [     NumPorts-1:0]                 port_forward;
-    logic                                              lane_out_valid;
-    logic                                              lane_drop;
-    logic          [     NumPorts-1:0][StampWidth-1:0] head_age;
-    logic          [     NumPorts-1:0]                 aged_q;
-    logic          [   StampWidth-1:0]                 floor_stamp;
+    logic [NumLaneInputs-1:0] source_valid;
+    bfa_sync_cmd_t [NumLaneInputs-1:0] source_cmd;
+    logic [NumLaneInputs-1:0][StampWidth-1:0] source_stamp;
+    logic [NumLaneInputs-1:0] lane_in_valid;
+    logic [NumLaneInputs-1:0] lane_in_ready;
+    bfa_sync_cmd_t [NumLaneInputs-1:0] lane_in_cmd;
+    logic [NumLaneInputs-1:0][StampWidth-1:0] lane_in_stamp;
+    logic [NumPorts-1:0] port_forward;
+    logic lane_out_valid;
+    logic lane_drop;
+    logic [NumLaneInputs-1:0][StampWidth-1:0] head_age;
+    logic [NumLaneInputs-1:0] aged_q;
+    logic [NumLaneInputs-1:0] capped;
+    logic [NumLaneInputs-1:0] candidate;
+    logic [NumLaneInputs-1:0] capped_candidate;
+    logic [SourceWidth-1:0] last_capped_q;  // source of the last capped take
+    logic [SourceWidth-1:0] rotate_pointer;
+    logic rotate_found;
+    logic [SourceWidth-1:0] rotate_source;
+    logic [NumLaneInputs-1:0] rotate_winner;
 
-    // A masked bit-15 head can wait as long as fwd rsp stalls, and its stamp would wrap. A port
-    // head AgeLimit cycles old therefore enters the pick with the stamp of AgeLimit cycles ago,
-    // and such heads go in port order. A port stamps a sync command only once the one before has
-    // left, so every head is presented from age zero and the flag below follows it exactly.
+    // A head AgeLimit cycles old is capped, and the flag keeps it capped after its 16-bit age
+    // wraps. A port head is presented from age zero, so its flag is exact. An intake head can
+    // reach the front already old, and its 16-bit age is taken at face value then, which is
+    // exact while no intake command waits 65,536 cycles.
     localparam int unsigned AgeLimit = 2 ** (StampWidth - 2);
 
-    assign floor_stamp = arrival_stamp_q - StampWidth'(AgeLimit);
+    for (genvar port = 0; port < NumPorts; port++) begin : g_lane_port
+      assign source_valid[port] = sync_valid[port];
+      assign source_cmd[port]   = sync_cmd[port];
+      assign source_stamp[port] = sync_stamp[port];
+      assign port_forward[port] = sync_cmd[port].forward;
+    end
+
+    assign source_valid[IntakeSource] = intake_valid;
+    assign source_cmd[IntakeSource]   = intake_cmd;
+    assign source_stamp[IntakeSource] = intake_cmd.stamp;
+
+    // AGE CAP
+    for (genvar source = 0; source < NumLaneInputs; source++) begin : g_lane_age
+      assign head_age[source] = arrival_stamp_q - source_stamp[source];
+      assign capped[source]   = aged_q[source] || head_age[source] >= StampWidth'(AgeLimit);
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         aged_q <= '0;
       end else begin
-        for (int port = 0; port < NumPorts; port++) begin
-          aged_q[port] <= sync_valid[port] && !sync_ready[port] &&
-                          (aged_q[port] || head_age[port] >= StampWidth'(AgeLimit - 1));
+        for (int source = 0; source < NumLaneInputs; source++) begin
+          aged_q[source] <= source_valid[source] && !lane_in_ready[source] &&
+                            (capped[source] || head_age[source] == StampWidth'(AgeLimit - 1));
         end
       end
     end
 
+    // CANDIDATES
     // A port whose head is a bit-15 command is no candidate while no forward-table entry is
     // free, so the other sources pass it and the home's intake always drains.
-    for (genvar port = 0; port < NumPorts; port++) begin : g_lane_port
-      assign port_forward[port]  = sync_cmd[port].forward;
-      assign lane_in_valid[port] = sync_valid[port] && (!port_forward[port] || fwd_credit);
-      assign lane_in_cmd[port]   = sync_cmd[port];
-      assign head_age[port]      = arrival_stamp_q - sync_stamp[port];
-      assign lane_in_stamp[port] = aged_q[port] ? floor_stamp : sync_stamp[port];
+    assign candidate[IntakeSource] = intake_valid;
+    for (genvar port = 0; port < NumPorts; port++) begin : g_lane_candidate
+      assign candidate[port] = sync_valid[port] && (!port_forward[port] || fwd_credit);
     end
 
-    assign lane_in_valid[NumPorts] = intake_valid;
-    assign lane_in_cmd[NumPorts] = intake_cmd;
-    assign lane_in_stamp[NumPorts] = intake_cmd.stamp;
+    assign capped_candidate = candidate & capped;
+
+    // ROTATING TIE AMONG CAPPED
+    // Capped candidates all count as stamped AgeLimit cycles ago, older than any other, so
+    // the arbiter is shown only the one picked here.
+    assign rotate_pointer = (last_capped_q == SourceWidth'(NumLaneInputs - 1)) ?
+        '0 : last_capped_q + 1'b1;
+
+    bfa_rotate_pick #(
+        .Width(NumLaneInputs)
+    ) u_capped_pick (
+        .request_i(capped_candidate),
+        .pointer_i(rotate_pointer),
+        .found_o  (rotate_found),
+        .index_o  (rotate_source)
+    );
+
+    always_comb begin
+      rotate_winner = '0;
+      rotate_winner[rotate_source] = 1'b1;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_capped_q <= SourceWidth'(NumLaneInputs - 1);
+      end else if (|(lane_in_ready & capped)) begin
+        last_capped_q <= rotate_source;
+      end
+    end
+
+    for (genvar source = 0; source < NumLaneInputs; source++) begin : g_lane_input
+      assign lane_in_valid[source] = rotate_found ? rotate_winner[source] : candidate[source];
+      assign lane_in_cmd[source]   = source_cmd[source];
+      assign lane_in_stamp[source] = source_stamp[source];
+    end
+
     assign sync_ready = lane_in_ready[NumPorts-1:0];
-    assign intake_ready = lane_in_ready[NumPorts];
+    assign intake_ready = lane_in_ready[IntakeSource];
     assign fwd_take = |(lane_in_ready[NumPorts-1:0] & port_forward);
 
     bfa_arrival_arbiter #(
@@ -719,12 +777,22 @@ module bfa_top
   a_stamp_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(arrival_stamp_q));
 
-  // Only a bit-15 head waits long enough to age, and the age flag matches the stamp
+  // LANE AGE
   if (Cfg.peer_threads != 0) begin : g_lane_age_checks
-    for (genvar port = 0; port < NumPorts; port++) begin : g_port
-      a_aged_forward :
+    for (genvar source = 0; source <= NumPorts; source++) begin : g_source
+      a_aged_stable :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        g_dual_lane.aged_q[port] |-> sync_valid[port] && sync_cmd[port].forward);
+        g_dual_lane.aged_q[source] && !g_dual_lane.lane_in_ready[source] |=>
+          g_dual_lane.aged_q[source] &&
+          (!g_dual_lane.source_valid[source] || $stable(
+          g_dual_lane.source_stamp[source]
+      )));
+    end
+
+    for (genvar port = 0; port < NumPorts; port++) begin : g_port
+      a_aged_presented :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_dual_lane.aged_q[port] |-> sync_valid[port]);
 
       a_young_head :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -732,9 +800,17 @@ module bfa_top
           32'(g_dual_lane.head_age[port]) < g_dual_lane.AgeLimit);
     end
 
+    // An intake head can arrive old, but one that has waited unflagged must still be young
     a_young_intake :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) intake_valid && $past(
+        intake_valid && !intake_ready
+    ) && !g_dual_lane.aged_q[NumPorts] |-> 32'(arrival_stamp_q - intake_cmd.stamp) <
+        g_dual_lane.AgeLimit);
+
+    a_capped_first :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      intake_valid |-> 32'(arrival_stamp_q - intake_cmd.stamp) < g_dual_lane.AgeLimit);
+      |(g_dual_lane.lane_in_ready & ~g_dual_lane.capped) |->
+        !(|g_dual_lane.capped_candidate));
   end
 `endif
 
