@@ -1510,8 +1510,8 @@ endclass
 
 // Bit-15 heads wait at ports 2 and 0 of die A for more than half the stamp range while die A's
 // forward table is full, and local commands of ports 1 to 3 queue at the lane when entries free.
-// Both heads count as stamped at the age limit, so port 0 goes first and port 2 next, ahead of
-// every local command.
+// Both heads are capped and ahead of every local command. Capped ties start at port 0 after
+// reset, so port 0 goes first and port 2 next.
 class dual_lane_stamp_wrap extends dual_test;
   localparam int unsigned Entries = BfaDualDieCfg.fwd_depth;
   localparam int unsigned HeadWait = 2 ** (StampWidth - 1) + 800;
@@ -1554,6 +1554,102 @@ class dual_lane_stamp_wrap extends dual_test;
     unlock(DieA, 30, DieB, 30);
     unlock(DieA, 31, DieB, 31);
     for (int thread = 40; thread < 58; thread++) unlock(DieA, thread, DieA, thread);
+  endtask
+endclass
+
+// Bit-15 heads of die A wait at ports 0 and 1 past the age limit while die A's forward table is
+// full, and die B lets one answer through at a time. Each freed entry goes to a capped head, in
+// turn after the port that took the last one, so port 1 is not starved by port 0's next head. A
+// local command on port 2 passes the masked heads meanwhile.
+class dual_lane_capped_rotation extends dual_test;
+  localparam int unsigned Entries = BfaDualDieCfg.fwd_depth;
+  localparam int unsigned CapWait = 2 ** (StampWidth - 2) + 400;
+  localparam int Rounds = 4;
+  localparam int FirstThread = 20;
+
+  function new();
+    min_checks = 20;
+  endfunction
+
+  // Bit-15 commands of the rotation that die A's lane has taken, in order
+  function void taken(ref int threads[$]);
+    threads.delete();
+    foreach (sync[DieA].model.accepted_log[position]) begin
+      sync_command command = sync[DieA].model.accepted_log[position];
+      if (command.forward && command.thread >= FirstThread &&
+          command.thread < FirstThread + 2 * Rounds)
+        threads.push_back(command.thread);
+    end
+  endfunction
+
+  task automatic expect_taken(int round, int expected[$]);
+    int seen[$];
+    string seen_text = "";
+    string wanted_text = "";
+    taken(seen);
+    foreach (seen[index]) seen_text = {seen_text, $sformatf(" %0d", seen[index])};
+    foreach (expected[index]) wanted_text = {wanted_text, $sformatf(" %0d", expected[index])};
+    bfa_report::check(
+        seen_text == wanted_text, $sformatf(
+        "round %0d: bit-15 commands taken:%s, expected%s", round, seen_text, wanted_text));
+  endtask
+
+  virtual task body();
+    bfa_axi_txn txns[$];
+    bfa_axi_txn local_txn;
+    int expected[$];
+    int head[2];
+    int last_port = 1;
+
+    sync[DieA].model.keep_log = 1;
+
+    // Table full, answers held at die B
+    stall_answers(DieB, 1);
+    for (int entry = 0; entry < int'(Entries); entry++) begin
+      txns.push_back(post(DieA, 10 + entry, DieB, SyncAcquire, 10 + entry, entry % 4));
+      @(negedge env.link.clk);
+    end
+    wait_cycles(2 * int'(env.link.latency) + 40);
+
+    // Bit-15 commands queued on ports 0 and 1, even threads on port 0
+    for (int index = 0; index < 2 * Rounds; index++) begin
+      int thread = FirstThread + index;
+      txns.push_back(post(DieA, thread, DieB, SyncAcquire, thread, index % 2));
+      @(negedge env.link.clk);
+    end
+    head = '{FirstThread, FirstThread + 1};
+
+    for (int round = 0; round < Rounds; round++) begin
+      wait_cycles(CapWait);
+
+      // A local command passes the masked heads
+      if (round == 0) begin
+        local_txn = post(DieA, 50, DieA, SyncAcquire, 50, 2);
+        wait_cycles(200);
+        bfa_report::check(local_txn.done,
+                          "local ACQUIRE on port 2 still waits behind masked heads");
+      end
+
+      // One entry freed, taken by the next capped port in turn
+      pass_one_answer(DieB);
+      last_port = 1 - last_port;
+      expected.push_back(head[last_port]);
+      head[last_port] += 2;
+      wait_cycles(2 * int'(env.link.latency) + 40);
+      expect_taken(round, expected);
+    end
+
+    // Answers let through
+    stall_answers(DieB, 0);
+    wait_txns(txns);
+    env.die[DieA].axi[2].wait_done(local_txn);
+    wait_cycles(2 * int'(env.link.latency) + 40);
+
+    // Locks released
+    for (int entry = 0; entry < int'(Entries); entry++) unlock(DieA, 10 + entry, DieB, 10 + entry);
+    for (int index = 0; index < 2 * Rounds; index++)
+      unlock(DieA, FirstThread + index, DieB, FirstThread + index);
+    unlock(DieA, 50, DieA, 50);
   endtask
 endclass
 
@@ -1658,6 +1754,10 @@ class dual_tests;
       end
       "dual_double_requester_reset": begin
         dual_double_reset test = new(0);
+        return test;
+      end
+      "dual_lane_capped_rotation": begin
+        dual_lane_capped_rotation test = new();
         return test;
       end
       "dual_lane_stamp_wrap": begin

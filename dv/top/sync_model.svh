@@ -226,7 +226,7 @@ class sync_model;
   localparam int unsigned NumBarriers = 64;
   localparam int unsigned NumPorts = 4;
   localparam int unsigned LinkSource = NumPorts;  // forwarded commands, after the ports
-  localparam sync_time_t LaneAgeLimit = 16384;  // oldest age a port head shows at the lane
+  localparam sync_time_t LaneAgeLimit = 16384;  // oldest age a source shows at the lane
   localparam int unsigned NumPageRegs = 8;
   localparam int unsigned HistoryDepth = 48;
 
@@ -333,6 +333,7 @@ class sync_model;
   // SYNC LANE
   sync_command port_cmds[NumPorts+1][$];
   sync_time_t port_ready[NumPorts+1];
+  int lane_last_capped;  // source of the lane's last capped take
   sync_command lane_out;
   sync_command s1_cmd;
   int held_arrive = -1;  // barrier of an ARRIVE held at the barrier unit in this cycle
@@ -548,7 +549,8 @@ class sync_model;
     if (!finished[index].b_seen) finished[index].outcome = "lost in reset";
     finished.delete();
     lane_out = null;
-    s1_cmd   = null;
+    lane_last_capped = int'(LinkSource);
+    s1_cmd = null;
     error_log.delete();
     err_sticky = '0;
     sticky_unsure = '0;
@@ -1560,11 +1562,12 @@ class sync_model;
   function void arbitrate();
     sync_command best = null;
     sync_time_t  best_since;
+    sync_command capped           [NumPorts+1];
+    int          capped_count = 0;
     lane_out = null;
     foreach (port_cmds[port]) begin
       sync_command head = null;
       sync_time_t  present;
-      sync_time_t  since;
       for (int index = 0; index < port_cmds[port].size(); index++) begin
         if (!port_cmds[port][index].in_lane) begin
           head = port_cmds[port][index];
@@ -1581,18 +1584,31 @@ class sync_model;
       if (port_ready[port] > present) present = port_ready[port];
       if (present > now) continue;
 
-      // On a dual die a port head LaneAgeLimit cycles old counts as stamped LaneAgeLimit
-      // cycles ago, so such heads go in port order
-      since = head.data_time;
-      if (cfg.peer_threads != 0 && port != int'(LinkSource) &&
-          now - head.data_time - 1 >= LaneAgeLimit) begin
-        since = now - LaneAgeLimit - 1;
+      // On a dual die every source's age is capped at LaneAgeLimit, counted in full cycles
+      if (cfg.peer_threads != 0 && now - head.data_time - 1 >= LaneAgeLimit) begin
+        capped[port] = head;
+        capped_count++;
+        continue;
       end
-      if (best == null || since < best_since) begin
+      if (best == null || head.data_time < best_since) begin
         best = head;
-        best_since = since;
+        best_since = head.data_time;
       end
     end
+
+    // Capped heads go first, in rotating order after the last capped take
+    if (capped_count != 0) begin
+      for (int step = 1; step <= int'(NumPorts) + 1; step++) begin
+        int source = (lane_last_capped + step) % (int'(NumPorts) + 1);
+        if (capped[source] != null) begin
+          best = capped[source];
+          lane_last_capped = source;
+          break;
+        end
+      end
+      race(capped_count > 1 ? "capped lane heads tied" : "capped lane head");
+    end
+
     if (best == null) return;
     best.in_lane = 1;
     port_ready[best.port] = now + 1;
