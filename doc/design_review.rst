@@ -836,3 +836,67 @@ protocol model.
        seen then always answers the current reset.
      - ``dual_double_home_reset`` and ``dual_double_requester_reset`` (two resets of one die
        within 2L cycles under bit-15 traffic), protocol model
+
+Sync lane age rule
+------------------
+
+The age cap of the dual-die sync lane was given to a fresh reviewer who read only the requirements
+and the specification. The six faults below are that review. We fixed four in the specification
+and the lane, and two stay open in the known issues. The tests named are directed dual-die tests.
+
+.. list-table:: Sync lane age faults and fixes
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - LN-01
+     - medium
+     - Port 0 presents a bit-15 X from cycle 100 with no free entry, and a local Y stamped 200
+       queues behind it. X is taken at 65,739 and Y is presented at 65,740, where a 16-bit
+       c - s makes it look 4 cycles old. The text did not say whether a queued command ages
+       unseen.
+     - Wording only for the ports. A port keeps WREADY low for the next sync command while one is
+       presented, so Y is stamped only after X has left. The specification now says so, and it
+       counts c - s in full cycles, which covers the intake, whose queued commands do keep
+       their stamps.
+     - ``dual_lane_stamp_wrap`` (port heads held past half the stamp range with local commands
+       queued behind them)
+   * - LN-02
+     - low
+     - A capped bit-15 command with no free entry is no candidate, so younger commands pass it,
+       against the text's "taken ahead of every command".
+     - A capped command is taken ahead of every candidate stamped after c - 16,384.
+     - ``dual_lane_capped_rotation`` (a local command on port 2 passes two masked capped heads)
+   * - LN-03
+     - high
+     - fwd rsp frees one entry every 20,000 cycles, and ports 0 and 1 keep bit-15 commands
+       queued. Capped ties went in port order, so each entry went to port 0 and port 1's older
+       command never left.
+     - Capped ties go in rotating order, starting after the source from which the lane last
+       took a capped command.
+     - ``dual_lane_capped_rotation`` (four entries freed one at a time go to ports 0, 1, 0, 1)
+   * - LN-04
+     - medium
+     - Bit-15 status reads wait for an entry ordered by their 16-bit stamps with no cap, so they
+       can be passed out of AR order, and can starve while bit-15 commands keep arriving.
+     - None yet. Listed in the known issues.
+     - not covered
+   * - LN-05
+     - high
+     - A home clean-up that revokes peer nodes from the reader sets of many locks (up to
+       128 x 256) can hold the lane for more than 32,768 cycles. Local port commands and the
+       intake then wrap too, against the text's "no other command waits that long".
+     - The cap applies to all five sources, the intake included, whatever held the command, and
+       the claim is gone.
+     - Not run. No test holds a clean-up for more than 16,384 cycles (see the known issues).
+   * - LN-06
+     - medium
+     - The memory lane can wrap the same way on both configurations when the home holds
+       ``coh_req_ready_i`` low for more than 32,768 cycles.
+     - None. The memory lane is signed off and stays as it is, and the case is listed in the
+       known issues.
+     - not covered

@@ -213,9 +213,17 @@ except the three marked below, but its timing, layout, mutant and coverage work 
 - A forwarded command presented at S0 while the peer-down flag is set is removed twice over, by
   the lock engine and by the link unit's gating of the sync lane.
 - Found by reading, not run: bit-15 status reads that wait for a forward-table entry are ordered
-  by their 16-bit stamps, and a port queues further reads behind the one it presents. Reads that
-  wait more than 32,768 cycles (fwd rsp held low with a full forward table) can therefore take
-  entries out of the order of their AR handshakes.
+  by their 16-bit stamps with no age cap, and a port queues further reads behind the one it
+  presents. Reads that wait more than 32,768 cycles (fwd rsp held low with a full forward table)
+  can therefore take entries out of the order of their AR handshakes. Because the lane is served
+  first, a read can also wait for as long as bit-15 commands keep taking every freed entry.
+- The sync lane's age cap for a clean-up longer than 16,384 cycles is not tested. Such a test
+  needs more than 16,384 peer nodes in reader sets, and was not written.
+- The lane's cap for an intake command is exact only when the command reaches the front of the
+  intake less than 65,536 cycles after its stamp. A port head and a capped intake head are
+  flagged exactly however long they wait, but an intake command queued behind a head that the
+  lane holds for more than about 49,000 cycles reaches the front with a wrapped 16-bit age. The
+  length of the longest clean-up has not been bounded.
 - The review-case tests sweep timing offsets around a reset rather than reaching cycles shown
   to be reached, and ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every
   walker to be busy when the revocations arrive.
@@ -289,6 +297,10 @@ Weaknesses
   credit) keeps victim reads and fills waiting for that cycle.
 - The miss-rate margin is small: 0.354 per cycle on write-through pages against 0.35. Each extra
   cycle of tracker lifetime costs about 0.004.
+- The memory lane orders port heads by their 16-bit stamps with no age cap, on both
+  configurations. A home that holds ``coh_req_ready_i`` low for more than 32,768 cycles lets a
+  waiting head's stamp wrap, so it can be ordered behind younger operations. The lane is signed
+  off and is left as it is.
 - ``req_ready_o`` of the memory pipeline follows the port heads through the age pick in the same
   cycle. It meets the clock only because the port adapters present their heads from registers.
 - The issue stage still chooses among its candidates in one cycle from the K decision and the
