@@ -883,7 +883,7 @@ and the lane, and two stay open in the known issues. The tests named are directe
      - medium
      - Bit-15 status reads wait for an entry ordered by their 16-bit stamps with no cap, so they
        can be passed out of AR order, and can starve while bit-15 commands keep arriving.
-     - None yet. Listed in the known issues.
+     - None. Listed in the known issues.
      - not covered
    * - LN-05
      - high

@@ -217,8 +217,9 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   presents. Reads that wait more than 32,768 cycles (fwd rsp held low with a full forward table)
   can therefore take entries out of the order of their AR handshakes. Because the lane is served
   first, a read can also wait for as long as bit-15 commands keep taking every freed entry.
-- The sync lane's age cap for a clean-up longer than 16,384 cycles is not tested. Such a test
-  needs more than 16,384 peer nodes in reader sets, and was not written.
+- The sync lane's age cap for local commands held by a clean-up longer than 16,384 cycles is not
+  tested (review case LN-05). Such a test needs more than 16,384 reader bits of peer nodes, set
+  by forwarded ACQUIRE_SHARED commands, and was not written.
 - The lane's cap for an intake command is exact only when the command reaches the front of the
   intake less than 65,536 cycles after its stamp. A port head and a capped intake head are
   flagged exactly however long they wait, but an intake command queued behind a head that the

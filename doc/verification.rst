@@ -961,7 +961,11 @@ Tests
    * - ``dual_lane_stamp_wrap``
      - Bit-15 heads at two ports of die A held for more than 32,768 cycles behind a full
        forward table, then local commands queued on the other ports as the answers return. Both
-       heads count as 16,384 cycles old and go first, in port order.
+       heads are capped and go first, port 0 and then port 2 (review case LN-01).
+   * - ``dual_lane_capped_rotation``
+     - Review cases LN-02 and LN-03: capped bit-15 heads at ports 0 and 1 of die A, with one
+       entry freed at a time, go in turn (threads 20, 21, 22, 23), and a local command on port 2
+       passes them while no entry is free
    * - ``dual_double_home_reset``, ``dual_double_requester_reset``
      - Review case LF-18: two resets of one die within 2L cycles under bit-15 traffic, at
        L = 16
