@@ -224,7 +224,8 @@ except the three marked below, but its timing, layout, mutant and coverage work 
   intake less than 65,536 cycles after its stamp. A port head and a capped intake head are
   flagged exactly however long they wait, but an intake command queued behind a head that the
   lane holds for more than about 49,000 cycles reaches the front with a wrapped 16-bit age. The
-  length of the longest clean-up has not been bounded.
+  intake presents nothing during a home clean-up, and we know of no hold that long while the
+  link is up, so no test ages an intake command past 16,384 cycles.
 - The review-case tests sweep timing offsets around a reset rather than reaching cycles shown
   to be reached, and ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every
   walker to be busy when the revocations arrive.
