@@ -394,6 +394,35 @@ task automatic unlink_between_runs();
   release_everything();
 endtask
 
+// A run that the unlinker lets in is granted in the cycle in which the last other reader's
+// RELEASE is in S1 and a stray RELEASE of the granted thread reaches S0. The stray command is
+// rejected, because a thread granted in that cycle is still waiting.
+task automatic stray_release_at_run_grant();
+  int id;
+  int deadline_cycle;
+  set_mode(72, LockReaderWriter);
+  acquire_now(72, 9, SyncAcquireShared);
+  deadline_cycle = cycle + 20;
+  id = send(SyncAcquire, 72, 10, time_of(deadline_cycle));
+  expect_state(id, StatusWaiting, "writer behind a reader");
+  id = send(SyncAcquireShared, 72, 11);
+  expect_state(id, StatusWaiting, "reader behind the writer");
+
+  release_at(72, 9, deadline_cycle, id);
+  id = send(SyncRelease, 72, 11);
+  expect_error(id, SyncErrThreadWaiting, "release from a thread granted in that cycle");
+  checks++;
+  if (accepted_at[id] != deadline_cycle + 1 || grant_cycle[11] != deadline_cycle + 2) begin
+    fail($sformatf(
+         "stray release accepted in %0d and its thread granted in %0d, deadline cycle %0d",
+         accepted_at[id],
+         grant_cycle[11],
+         deadline_cycle
+         ));
+  end
+  release_everything();
+endtask
+
 // RELEASE IN THE LAST VISIT OF A WALK
 // The unlinker removes the expired writer at the head of a lock that reader 30 holds, and the
 // walk it starts skips expired reader 32 and ends at live writer 33. Reader 30's RELEASE is in S1

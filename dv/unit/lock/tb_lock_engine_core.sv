@@ -499,6 +499,8 @@ module tb_lock_engine_core
       reader_writer_errors();
       note("writer unlinked between runs");
       unlink_between_runs();
+      note("stray release at a run grant");
+      stray_release_at_run_grant();
       note("release in the last visit of a walk");
       release_at_last_visit();
       note("held acquire's node unlinked first");
