@@ -167,6 +167,12 @@ Mutants
   before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``, which ``make
   mutants`` runs. The proofs start registers without a reset at zero in both designs, rather
   than at arbitrary equal values, and run at the formal sizes.
+- **m053 survives with neither a test nor a proof, so ``make mutants`` fails.** The row widens
+  the lock table's test for other readers among a visitor's grants, and the two values differ
+  only when S0 holds a command of a thread granted in that cycle, which S1 then rejects. We
+  believe it is equivalent at the lock engine's ports. The proof fails at the lock table's own
+  ports, where the grants are free, and did not close at the lock engine's ports. Both rows that
+  may be waived are taken by m013 and m014.
 
 Lock forwarding between two dies
 --------------------------------

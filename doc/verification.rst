@@ -910,12 +910,13 @@ registers of the response slots matched.
 Results
 -------
 
-The table holds 39 rows, and ``make mutants`` in CI runs all of them. The last full run, in a
-CI run (``.ci/run`` in a clean clone) on the final RTL, gave the figures in the table below.
-Rows m016 and m031 have since left the table, because the lock engine's split rewrote
-their lines, which leaves 28 of those rows. Row m043 left it after its run, because the S1
-timing change removed its line (the unlinker no longer masks S1's match with the S1 valid
-bits).
+The table holds 48 rows, and ``make mutants`` in CI runs all of them. The last full run, in a
+CI run (``.ci/run`` in a clean clone) on the RTL of 49b1f95, ran the 39 rows that the table held
+then. Rows m016 and m031 had left the table before it, because the lock engine's split rewrote
+their lines, which leaves 28 of those rows. Row m043 left it too, because the S1 timing change
+removed its line (the unlinker no longer masks S1's match with the S1 valid bits). Row m029
+left after that run, because the thread status now takes its lock write by node and the line is
+gone.
 
 Rows m039 to m050 were drawn later, with ``-s 39 -c 482504a``, from the lines that semaphores
 and condition variables added or changed since release 1.0 in the lock engine's files, the
@@ -928,6 +929,19 @@ checks (4 rows), the lock intake (3), the registers (2), the lock engine, the lo
 waiter pool (one each). We ran those twelve rows and m017, the older lock-table row whose test
 changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``, before the CI run above ran all rows.
 
+Rows m051 to m060 were drawn with ``-s 51 -c 49b1f95``, from the lines that thread status and
+registers for both thread sets and the lock engine in node space added or changed since that
+run. Lines were drawn from the thread status, the registers, the lock engine, the waiter pool,
+the deadline scheduler and the lock table, checks, intake, node flags, S1 registers, visitors and
+walker. The lock files map to ``lock_engine_peer`` (about 70 s), which runs the lock engine's
+bench at the dual-die size with its directed cases and at the proof size with peer threads. The
+registers map to ``regs_peer`` and the thread status to its own bench, ``thread_status``. The draw
+fell on the thread status (5 rows), the lock table (2), the lock checks, the registers and the
+waiter pool (one each), five of them in control logic. We ran the ten rows with
+``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Nine were killed, and m053 survived. The 38 older
+rows were not run again on this RTL, so the table below counts them as the last full run left
+them.
+
 .. list-table:: Mutant rows
    :header-rows: 1
    :widths: 40 15 45
@@ -936,7 +950,7 @@ changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``, before the CI run above r
      - Rows
      - Rows by id
    * - Killed by its test
-     - 32
+     - 40
      - every row not listed below
    * - Proved equivalent
      - 5
@@ -946,8 +960,8 @@ changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``, before the CI run above r
      - 2
      - m013 and m014 (issue stage), with their reasons in the table
    * - Survived without a proof or waiver
-     - 0
-     -
+     - 1
+     - m053 (lock table)
 
 All three equivalent rows set a control flop to the other value at reset, where nothing reads
 that flop before it is written. m028 (``need_b_q`` all ones at reset) also survives the port
@@ -959,6 +973,26 @@ m044 and m046 set the lock intake's requeue source and presented lock number to 
 reset. The source is read only beside the requeue slot's valid bit, and the lock number is
 rewritten in every cycle, so neither reset value is read. Both were proved at the lock intake's
 own ports, in 8 s and 2 s. A proof from the lock engine's ports was not tried.
+
+m053 turns an ``&`` into ``|`` in the lock table's test for readers other than the S0 node and the
+S1 node among a visitor's reader grants, so that any reader grant on the lock counts. S0 reads
+that test for the lock of its command while S1 holds another reader's RELEASE of the same lock,
+and S1 uses the result only for a reader's RELEASE that passes its checks. The two values differ
+only when every node that the visitor grants is the S0 node or the S1 node. A node is granted
+only while it is linked and live, so its thread is waiting and S1 rejects that thread's command.
+For the same reason the S1 node is never among the grants in a cycle in which its RELEASE passes
+the checks. We therefore believe the row is equivalent at the lock engine's ports, but it is not
+proved.
+
+At the lock table's own ports, where the grants are free inputs, the proof fails in the first
+cycle. A proof of the whole lock engine at the formal sizes had not closed after 40 minutes. The
+lock engine bench reaches the case in ``stray_release_at_run_grant``, where a run that the
+unlinker lets in is granted while the last other reader's RELEASE is in S1 and a stray RELEASE of
+the granted thread reaches S0. The model rejects the stray command, and the design matches it in
+every output. A copy of the lock table that counts the cycles in which the two values differ
+found exactly that cycle in both ``lock_engine`` and ``lock_engine_peer``, and none before the
+case was added. Two rows are waived already, so m053 stays open and ``make mutants`` fails on it
+until it is proved or killed.
 
 m043, which has since left the table, widened the set of cuts that a new node's insertion
 reads from the visits on its own lock to every visit. It survived the lock engine bench's random traffic, because the fault shows
@@ -990,6 +1024,10 @@ The lock engine bench now stops at its 21st error as well, fails when a presente
 about two and a half times a passing run. The new rows and m017 took 123 s together on two jobs
 at a load of about 16, with the baselines of ``lock_engine`` and ``sync_cv_registers`` and the
 two proofs included. Before the bench stopped early the twelve new rows took 331 s.
+
+Rows m051 to m060 took 117 s together on two jobs at a load of about 12, with the baselines of
+``lock_engine_peer``, ``regs_peer`` and ``thread_status``. Every killed row failed within a few
+seconds of its start, and the survivor ran its whole test.
 
 Gate level and equivalence
 ==========================
