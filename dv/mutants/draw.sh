@@ -2,9 +2,10 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: draw.sh [-s SEED] [-c COMMIT] COUNT rtl/FILE[=TEST]..." >&2
+  echo "usage: draw.sh [-s SEED] [-c COMMIT] [-x REGEX] COUNT rtl/FILE[=TEST]..." >&2
   echo "The test of a file defaults to its unit's name. With -c, only lines added or" >&2
-  echo "changed since COMMIT are drawn." >&2
+  echo "changed since COMMIT are drawn. With -x, lines whose text matches the extended" >&2
+  echo "regular expression are left out." >&2
   exit 1
 }
 
@@ -14,10 +15,12 @@ table=dv/mutants/table.tsv
 
 seed=
 since=
-while getopts s:c: option; do
+exclude=
+while getopts s:c:x: option; do
   case $option in
     s) seed=$OPTARG ;;
     c) since=$OPTARG ;;
+    x) exclude=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -170,6 +173,10 @@ if [ -n "$since" ]; then
   done)
   candidates=$(awk -F '\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next } keep[$1 "\t" $2]' \
     <(printf '%s\n' "$changed") <(printf '%s\n' "$candidates"))
+fi
+
+if [ -n "$exclude" ]; then
+  candidates=$(awk -F '\t' -v pattern="$exclude" '$5 !~ pattern' <<< "$candidates")
 fi
 
 # DRAW
