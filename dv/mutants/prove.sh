@@ -23,9 +23,11 @@ top=${top%.sv}
 
 # SIZES
 # Proofs run at the formal sizes of the specification, or at 8 slots where a unit
-# takes its slot count as a plain parameter.
+# takes its slot count as a plain parameter. The home clean-up exists only with peer
+# threads, which the formal sizes lack, so it is proved at the dual-die sizes.
 case $top in
   bfa_resp_read_return) sizes=(-G NumSlots=8) ;;
+  bfa_lock_cleanup) sizes=(-G Cfg=bfa_pkg::BfaDualDieCfg) ;;
   *) sizes=(-G Cfg=bfa_pkg::BfaFormalCfg) ;;
 esac
 
@@ -41,7 +43,9 @@ esac
 # QUALIFIED OUTPUTS
 # An output listed as OUTPUT=VALID is compared only while VALID is high, because
 # every consumer of it samples it only then. VALID may join outputs with |, and
-# @NAME stands for output NAME one cycle earlier with no reset since.
+# @NAME stands for output NAME one cycle earlier with no reset since. With
+# OUTPUT=>VALID the output is compared one cycle late, while VALID is high in that
+# next cycle, for a consumer whose sample shows only through VALID rising.
 qualified=
 case $top in
   bfa_dispatch)
@@ -55,6 +59,11 @@ case $top in
     # the cycle before.
     qualified="requeue_source_o=requeue_valid_o second_lock_o=second_select_o
       presented_mutex_o=wait_ready_o|@accept_o"
+    ;;
+  bfa_lock_cleanup)
+    # The lock table's revoke read of read_lock_o is latched only in the read state, which
+    # always moves to the offer, and the revoke leaves only while offered.
+    qualified="revoke_o=revoke_valid_o read_lock_o=>revoke_valid_o"
     ;;
 esac
 
@@ -104,6 +113,7 @@ wires = []
 connections = []
 observed = []
 earlier = set()
+late = set()
 
 
 def condition(terms):
@@ -126,7 +136,13 @@ for name, port in ports.items():
     else:
         wires.append(f"  wire {bits}dut_{name};")
         value = f"dut_{name}"
-        observed.append(f"{condition(qualified[name])} ? dut_{name} : {width}'d0" if name in qualified else f"dut_{name}")
+        if name not in qualified:
+            observed.append(f"dut_{name}")
+        elif qualified[name].startswith(">"):
+            late.add(name)
+            observed.append(f"({condition(qualified[name][1:])} && late_valid) ? late_{name} : {width}'d0")
+        else:
+            observed.append(f"{condition(qualified[name])} ? dut_{name} : {width}'d0")
     connections.append(f"      .{name}({value})")
 unknown = (set(qualified) | earlier) - set(ports)
 if unknown:
@@ -138,6 +154,13 @@ print(");")
 print("\n".join(wires))
 print("  reg started = 1'b0;")
 print("  always @(posedge clk_i) started <= 1'b1;")
+if late:
+    print("  reg late_valid = 1'b0;")
+    print("  always @(posedge clk_i) late_valid <= started && rst_ni;")
+for name in sorted(late):
+    width = len(ports[name]["bits"])
+    print(f"  reg [{width - 1}:0] late_{name} = {width}'d0;")
+    print(f"  always @(posedge clk_i) late_{name} <= dut_{name};")
 for name in sorted(earlier):
     print(f"  reg past_{name} = 1'b0;")
     print(f"  always @(posedge clk_i) past_{name} <= dut_{name};")
@@ -170,7 +193,7 @@ EOF
     echo "gate-nomatch $pattern"
   done
   set +f
-  for pattern in started 'past_*'; do
+  for pattern in started 'past_*' 'late_*'; do
     echo "gold-nomatch $pattern"
     echo "gate-nomatch $pattern"
   done
