@@ -170,16 +170,17 @@ Models and coverage
 Mutants
 -------
 
-- Three rows (m010, m028 and m037) only change a register's reset value that nothing reads
-  before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``, which ``make
+- Six rows (m010, m028, m037, m044, m046 and m065) only change a register's reset value that
+  nothing reads before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``, which ``make
   mutants`` runs. The proofs start registers without a reset at zero in both designs, rather
   than at arbitrary equal values, and run at the formal sizes.
 - **m053 survives with neither a test nor a proof, so ``make mutants`` fails.** The row widens
-  the lock table's test for other readers among a visitor's grants, and the two values differ
-  only when S0 holds a command of a thread granted in that cycle, which S1 then rejects. We
-  believe it is equivalent at the lock engine's ports. The proof fails at the lock table's own
-  ports, where the grants are free, and did not close at the lock engine's ports. Both rows that
-  may be waived are taken by m013 and m014.
+  the lock table's test for other readers among a visitor's grants. By reading the RTL, the
+  faulty value reaches S1 only when S0 or S1 holds a command of a thread granted in that cycle,
+  which S1 then rejects, or when a live reader visit grants no node, which the walker's copy
+  assertions rule out. Those assertions are not proved unbounded. The proof fails at the lock
+  table's own ports, where the grants are free, and did not close at the lock engine's ports.
+  Both rows that may be waived are taken by m013 and m014.
 
 Lock forwarding between two dies
 --------------------------------
@@ -198,8 +199,9 @@ except the three marked below, but its timing, layout, mutant and coverage work 
 - **Not laid out.** ``make pnr`` has no layout of the link unit or of a reduced dual-die lock
   engine yet, so ``make equiv`` and ``make gates`` do not cover them either, and ``make gates``
   runs only the single-die netlist.
-- **No mutant rows on the forwarding lines.** Rows have not yet been drawn on the link unit,
-  the lock engine's bit-15 path and clean-up, or the ports' bit-15 path.
+- **No mutant rows on the link unit's queues or the top's sync lane.** Rows m061 to m072 cover
+  the rest of the forwarding lines. The four hand-written queues of the link unit were left out
+  of the draw because they are to be replaced by ``bfa_fifo``, and the top was not drawn.
 - **No forwarding covergroups.** Forwarded kinds by mode, the link states and the clean-up races
   have no cover points, and the dual-die tests are not in the coverage figures' cover bins.
 - **Formal.** The lock properties other than ``a_peer_down_no_grant`` are not stated for a set

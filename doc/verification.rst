@@ -1008,15 +1008,18 @@ consumers sample only under a valid bit is compared only while that bit is high 
 outputs of the dispatcher and three of the lock intake). The lock intake's presented mutex is
 compared while a WAIT is ready or when S0 accepted a command in the cycle before with no reset
 since, because a WAIT's second step and a SIGNAL or BROADCAST in S1 are its only readers. The
-proofs run at the formal sizes of the specification, and the response read path at 8 slots. A
-proof that fails or cannot run fails the target. As a check of the setup, the same script
+home clean-up's lock number (``read_lock_o``) selects the lock table's revoke read, which the
+clean-up latches only in a cycle that is always followed by the revoke offer, so it is compared
+one cycle late while the offer is valid. The proofs run at the formal sizes of the
+specification, the response read path at 8 slots, and the home clean-up, which needs peer
+threads, at the dual-die sizes. A proof that fails or cannot run fails the target. As a check of the setup, the same script
 finds a counterexample for m036, m008 and m038, which the tests kill, the third with the
 registers of the response slots matched.
 
 Results
 -------
 
-The table holds 46 rows, and ``make mutants`` in CI runs all of them. The last full run,
+The table holds 58 rows, and ``make mutants`` in CI runs all of them. The last full run,
 ``JOBS=3 make mutants`` in a clean clone of the RTL with the lock engine in node space, its
 bit-15 path and home clean-up, the link unit and the ports' bit-15 path, ran the 36 rows that
 the table held before m051. Rows m016 and m031 left the table earlier, because the lock engine's split rewrote their lines.
@@ -1037,17 +1040,37 @@ waiter pool (one each). We ran those twelve rows and m017, the older lock-table 
 changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``, before the CI run above ran all rows.
 
 Rows m051 to m060 were drawn with ``-s 51 -c 49b1f95``, from the lines that thread status and
-registers for both thread sets and the lock engine in node space added or changed since that
-run. Lines were drawn from the thread status, the registers, the lock engine, the waiter pool,
+registers for both thread sets and the lock engine in node space added or changed since the
+CI run on that commit. Lines were drawn from the thread status, the registers, the lock engine, the waiter pool,
 the deadline scheduler and the lock table, checks, intake, node flags, S1 registers, visitors and
 walker. The lock files map to ``lock_engine_peer`` (about 70 s), which runs the lock engine's
 bench at the dual-die size with its directed cases and at the proof size with peer threads. The
 registers map to ``regs_peer`` and the thread status to its own bench, ``thread_status``. The draw
 fell on the thread status (5 rows), the lock table (2), the lock checks, the registers and the
 waiter pool (one each), five of them in control logic. We ran the ten rows with
-``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Nine were killed, and m053 survived. The 36 older
-rows were not run again on this RTL, so the table below counts them as the last full run left
-them.
+``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Nine were killed, and m053 survived. We ran the ten
+rows again on the RTL with the link unit, with the same result.
+
+Rows m061 to m072 cover the lines of lock forwarding. Rows m061 to m070 were drawn with
+``-s 61 -c 90265a8`` from the lines that the link unit, the lock engine's bit-15 path and home
+clean-up, and the ports' bit-15 path added or changed since the dual-die testbench was merged.
+The draw covered the link unit, the lock engine, its checks, intake, clean-up, S1 registers,
+table, walker and visitors, the AXI read and write paths, the response slots and the write
+return. The link unit's intake, answer, taken and send queues were left out with ``-x``, because
+they are to be replaced by ``bfa_fifo``. The link unit maps to its own bench, ``peer_link``, the
+lock files to ``lock_engine_peer`` and the port files to ``axi_port_peer``. Rows m071 and m072 were
+drawn with ``-s 71 -c d5307a2 -x '^default:'`` from the register lines that the link status
+register, the peer status range and the link error class added (the excluded line only changed
+its spacing), and map to ``regs_peer``. The draw fell on the lock checks (3 rows), the link
+requester (3), the registers (2), the link home, the clean-up, the read path and the response
+slots (one each), six of them in control logic.
+
+We ran the twelve rows with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Ten were killed by their
+tests. m061 survived ``axi_port_peer`` because its line sits in the read path's single-die
+branch, which a bench with peer threads does not build. Its test is now ``axi_port``, the
+single-die port bench, which kills it. m065 survived and was proved equivalent. The 36 rows
+before m051 were not run again on this RTL, so the table below counts them as the last full run
+left them.
 
 .. list-table:: Mutant rows
    :header-rows: 1
@@ -1057,12 +1080,12 @@ them.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 38
+     - 49
      - every row not listed below
    * - Proved equivalent
-     - 5
+     - 6
      - m010 (dispatcher), m028 (response slots), m037 (response read path), m044 and m046
-       (lock intake)
+       (lock intake), m065 (home clean-up)
    * - Waived
      - 2
      - m013 and m014 (issue stage), with their reasons in the table
@@ -1081,15 +1104,35 @@ reset. The source is read only beside the requeue slot's valid bit, and the lock
 rewritten in every cycle, so neither reset value is read. Both were proved at the lock intake's
 own ports, in 8 s and 2 s. A proof from the lock engine's ports was not tried.
 
-m053 turns an ``&`` into ``|`` in the lock table's test for readers other than the S0 node and the
-S1 node among a visitor's reader grants, so that any reader grant on the lock counts. S0 reads
-that test for the lock of its command while S1 holds another reader's RELEASE of the same lock,
-and S1 uses the result only for a reader's RELEASE that passes its checks. The two values differ
-only when every node that the visitor grants is the S0 node or the S1 node. A node is granted
-only while it is linked and live, so its thread is waiting and S1 rejects that thread's command.
-For the same reason the S1 node is never among the grants in a cycle in which its RELEASE passes
-the checks. We therefore believe the row is equivalent at the lock engine's ports, but it is not
-proved.
+m065 sets the home clean-up's lock register to all ones at reset. The clean-up writes it in its
+pick state, which always comes before the read state that latches the lock table's revoke read,
+and the revoke leaves only while it is offered. It was proved at the clean-up's own ports in
+6 s. As a check of the qualifiers, the same proof fails when either the revoke or the lock
+number is compared in every cycle.
+
+m053 turns ``granted_i[v] & ~read_node_hit_i & ~s1_node_hit_i`` in the lock table into
+``granted_i[v] | ~read_node_hit_i & ~s1_node_hit_i``. Because ``&`` binds first, the faulty test is
+true for every visitor once there are more than two nodes, so any visitor that grants readers of
+the S0 command's lock counts as another reader left. S1 reads the result only for a local
+reader's RELEASE that passes its checks, where it decides the hand-off and the readers leaving.
+The two values differ only while S1 holds another node's passing reader RELEASE of that lock and
+every node that the visitor grants is the S0 node or the S1 node, or it grants none. By reading
+the RTL, not by a tool, the three cases are:
+
+- The S0 node is granted. Its grant wake is registered in the next cycle, and S1's checks count
+  a thread with a grant wake as waiting, so a lane command of that thread is rejected. A
+  revocation is not checked for waiting, but it is offered only under the peer-down flag
+  (``a_cleanup_under_flag``), and peer nodes then count as expired and are never granted.
+- The S1 node is granted. A granted node is linked and not expired, and S1's checks reject a
+  RELEASE from such a thread, so a passing RELEASE never meets its own grant. A revocation in S1
+  names a peer node under the flag, which is never granted, as in the first case.
+- No node is granted. The visited node must then be a live reader that is not a linked,
+  unexpired member of its own run. The walker's assertions ``a_copy_current``, ``a_visit_linked``
+  and ``a_first_insert_not_reader`` rule this out, but they hold only in simulation and in the
+  bounded proofs. The one-step proofs of the walk helpers have not closed (see Formal proofs,
+  One-step proofs).
+
+An unbounded proof of m053 therefore needs the walker's copy invariants proved first.
 
 At the lock table's own ports, where the grants are free inputs, the proof fails in the first
 cycle. A proof of the whole lock engine at the formal sizes had not closed after 40 minutes. The
@@ -1135,6 +1178,10 @@ two proofs included. Before the bench stopped early the twelve new rows took 331
 Rows m051 to m060 took 117 s together on two jobs at a load of about 12, with the baselines of
 ``lock_engine_peer``, ``regs_peer`` and ``thread_status``. Every killed row failed within a few
 seconds of its start, and the survivor ran its whole test.
+
+Rows m061 to m072 took 392 s together on two jobs at a load of about 30, with the baselines of
+``peer_link``, ``lock_engine_peer``, ``axi_port_peer`` and ``regs_peer``. The proof of m065 takes
+6 s.
 
 Gate level and equivalence
 ==========================
