@@ -1056,8 +1056,9 @@ Rows m061 to m072 cover the lines of lock forwarding. Rows m061 to m070 were dra
 clean-up, and the ports' bit-15 path added or changed since the dual-die testbench was merged.
 The draw covered the link unit, the lock engine, its checks, intake, clean-up, S1 registers,
 table, walker and visitors, the AXI read and write paths, the response slots and the write
-return. The link unit's intake, answer, taken and send queues were left out with ``-x``, because
-they are to be replaced by ``bfa_fifo``. The link unit maps to its own bench, ``peer_link``, the
+return. The link unit's intake, answer, taken and send queues were left out with
+``-x '(intake|answer|taken|send)_(q|head_q|tail_q|count_q)|next_entry|intake_(push|pop)|s1_pop'``,
+because they are to be replaced by ``bfa_fifo``. The link unit maps to its own bench, ``peer_link``, the
 lock files to ``lock_engine_peer`` and the port files to ``axi_port_peer``. Rows m071 and m072 were
 drawn with ``-s 71 -c d5307a2 -x '^default:'`` from the register lines that the link status
 register, the peer status range and the link error class added (the excluded line only changed
