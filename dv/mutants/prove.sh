@@ -80,6 +80,20 @@ if [ "${target:-0}" = 0 ]; then
   echo "prove.sh: $id line gone" >&2
   exit 2
 fi
+
+# PROPERTY PROOF
+# A row whose equivalence rests on the lock engine's environment has an SBY file of its
+# own here. It proves by induction that the value the faulty line changes is never read,
+# so the design with that line behaves as the design without it.
+if [ -f "dv/mutants/$id.sby" ]; then
+  (cd dv/mutants && sby -f --prefix "$folder/$id" "$id.sby") > "$folder/sby.log" 2>&1
+  status=$?
+  grep 'DONE (' "$folder/sby.log"
+  [ $status = 0 ] && grep -q 'DONE (PASS' "$folder/sby.log" &&
+    ! grep 'DONE (' "$folder/sby.log" | grep -qv 'DONE (PASS'
+  exit
+fi
+
 NEW=$new awk -v target="$target" '
   FNR == target { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
   { print }
