@@ -171,16 +171,13 @@ Mutants
 -------
 
 - Six rows (m010, m028, m037, m044, m046 and m065) only change a register's reset value that
-  nothing reads before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``, which ``make
-  mutants`` runs. The proofs start registers without a reset at zero in both designs, rather
-  than at arbitrary equal values, and run at the formal sizes.
-- **m053 survives with neither a test nor a proof, so ``make mutants`` fails.** The row widens
-  the lock table's test for other readers among a visitor's grants. By reading the RTL, the
-  faulty value reaches S1 only when S0 or S1 holds a command of a thread granted in that cycle,
-  which S1 then rejects, or when a live reader visit grants no node, which the walker's copy
-  assertions rule out. Those assertions are not proved unbounded. The proof fails at the lock
-  table's own ports, where the grants are free, and did not close at the lock engine's ports.
-  Both rows that may be waived are taken by m013 and m014.
+  nothing reads before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``,
+  which ``make mutants`` runs. The proofs start registers without a reset at zero in both
+  designs, rather than at arbitrary equal values, and run at reduced sizes (the home clean-up's
+  at the dual-die sizes).
+- m053 is proved equivalent only at the formal sizes, whose two walkers hold a RELEASE at S0
+  in the cycles that matter. At four walkers the induction stops on a reader grant with no node
+  granted, which the walker's copy assertions rule out but which is not proved unreachable.
 
 Lock forwarding between two dies
 --------------------------------

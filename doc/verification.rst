@@ -1016,6 +1016,13 @@ threads, at the dual-die sizes. A proof that fails or cannot run fails the targe
 finds a counterexample for m036, m008 and m038, which the tests kill, the third with the
 registers of the response slots matched.
 
+A row whose faulty value does reach its unit's ports, but is never read by the unit that takes
+it, cannot be proved at either unit's ports alone. Such a row has an SBY file of its own beside
+the script (``dv/mutants/ID.sby``), which ``prove.sh`` runs in place of eqy. The file binds a check
+into the lock monitor of the formal proofs, which records whether the changed value differs
+from the real one and asserts that its only reader never acts while it does. Once that holds,
+the two designs run in lockstep, because they differ in that value alone. Only m053 has one.
+
 Results
 -------
 
@@ -1049,7 +1056,8 @@ registers map to ``regs_peer`` and the thread status to its own bench, ``thread_
 fell on the thread status (5 rows), the lock table (2), the lock checks, the registers and the
 waiter pool (one each), five of them in control logic. We ran the ten rows with
 ``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Nine were killed, and m053 survived. We ran the ten
-rows again on the RTL with the link unit, with the same result.
+rows again on the RTL with the link unit, with the same result. m053 has since been proved
+equivalent (see below).
 
 Rows m061 to m072 cover the lines of lock forwarding. Rows m061 to m070 were drawn with
 ``-s 61 -c 90265a8`` from the lines that the link unit, the lock engine's bit-15 path and home
@@ -1084,15 +1092,12 @@ left them.
      - 49
      - every row not listed below
    * - Proved equivalent
-     - 6
+     - 7
      - m010 (dispatcher), m028 (response slots), m037 (response read path), m044 and m046
-       (lock intake), m065 (home clean-up)
+       (lock intake), m053 (lock table), m065 (home clean-up)
    * - Waived
      - 2
      - m013 and m014 (issue stage), with their reasons in the table
-   * - Survived without a proof or waiver
-     - 1
-     - m053 (lock table)
 
 All three equivalent rows set a control flop to the other value at reset, where nothing reads
 that flop before it is written. m028 (``need_b_q`` all ones at reset) also survives the port
@@ -1133,7 +1138,18 @@ the RTL, not by a tool, the three cases are:
   bounded proofs. The one-step proofs of the walk helpers have not closed (see Formal proofs,
   One-step proofs).
 
-An unbounded proof of m053 therefore needs the walker's copy invariants proved first.
+``dv/mutants/m053.sby`` proves the result unbounded, by induction to depth 3, in the lock monitor
+at the formal sizes with four local and four peer threads, once with the peer-down flag free and
+once with the link down. The check records, with each command that S0 accepts, whether the value
+differs, and asserts that S1 then takes no reader's RELEASE. Both tasks pass in about 15 s.
+As checks of the setup, the induction fails when the check asserts instead that the value never
+differs, and when the RELEASE is taken in S1 whatever its kind.
+
+The formal sizes have two walkers. A RELEASE is then held at S0 while a walk and S1's RELEASE
+are both under way, so this proof does not reach the rejection of the first case above, which
+protects the product's four walkers. With four walkers, the same check fails the induction at
+depths 3 and 6 on a state in which a visitor grants readers but no node, the third case. PDR on
+it did not finish in the time we gave it.
 
 At the lock table's own ports, where the grants are free inputs, the proof fails in the first
 cycle. A proof of the whole lock engine at the formal sizes had not closed after 40 minutes. The
@@ -1142,8 +1158,7 @@ unlinker lets in is granted while the last other reader's RELEASE is in S1 and a
 the granted thread reaches S0. The model rejects the stray command, and the design matches it in
 every output. A copy of the lock table that counts the cycles in which the two values differ
 found exactly that cycle in both ``lock_engine`` and ``lock_engine_peer``, and none before the
-case was added. Two rows are waived already, so m053 stays open and ``make mutants`` fails on it
-until it is proved or killed.
+case was added.
 
 m043, which has since left the table, widened the set of cuts that a new node's insertion
 reads from the visits on its own lock to every visit. It survived the lock engine bench's random traffic, because the fault shows
@@ -1182,7 +1197,7 @@ seconds of its start, and the survivor ran its whole test.
 
 Rows m061 to m072 took 392 s together on two jobs at a load of about 30, with the baselines of
 ``peer_link``, ``lock_engine_peer``, ``axi_port_peer`` and ``regs_peer``. The proof of m065 takes
-6 s.
+6 s and that of m053 about 15 s.
 
 Gate level and equivalence
 ==========================

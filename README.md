@@ -78,7 +78,7 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
 | Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines (1,615 of 1,617), 100% of branches (979 of 979), all 407 cover bins hit | `make coverage` |
 | Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns, fresh queue nodes and no grant or second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 14 and 15 for condition-variable moves, 19 memory); the lock runs with four local and four peer threads, and no peer node granted once the peer-down flag is set (depth 11); 10 of 10 runs pass in about 10 minutes on a loaded machine | `make formal` |
-| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 58 rows: 49 killed, 6 proved equivalent, 2 waived, 1 open (m053, see known issues), so the target fails | `make mutants` |
+| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 58 rows: 49 killed, 7 proved equivalent, 2 waived, the 36 rows before m051 last run on an earlier RTL | `make mutants` |
 | Equivalence of each routed netlist to its RTL | proved | all ten proved, 284 s, and `lock` again after the lock engine's last change, 45 s | `make equiv` |
 | Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 4 s | `make gates` |
 | Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 4 s | `make gates` |
