@@ -1029,8 +1029,8 @@ Results
 The table holds 58 rows, and ``make mutants`` in CI runs all of them. The last full run,
 ``JOBS=3 make mutants`` in a clean clone of the RTL with the lock engine in node space, its
 bit-15 path and home clean-up, the link unit and the ports' bit-15 path, ran the 36 rows that
-the table held before m051. Rows m016 and m031 left the table earlier, because the lock engine's split rewrote their lines.
-Row m043 left it because the S1 timing change removed its line (the unlinker no longer masks
+the table held before m051. Rows m016 and m031 left the table earlier, because the lock
+engine's split rewrote their lines. Row m043 left it because the S1 timing change removed its line (the unlinker no longer masks
 S1's match with the S1 valid bits). Row m029 left it because thread status now holds a word
 per node, m041 because a bit-15 command in S1 no longer counts as a change of lock state, and
 m045 because the lock intake's hold now also covers revocations, all three lines being gone.
@@ -1066,8 +1066,8 @@ The draw covered the link unit, the lock engine, its checks, intake, clean-up, S
 table, walker and visitors, the AXI read and write paths, the response slots and the write
 return. The link unit's intake, answer, taken and send queues were left out with
 ``-x '(intake|answer|taken|send)_(q|head_q|tail_q|count_q)|next_entry|intake_(push|pop)|s1_pop'``,
-because they are to be replaced by ``bfa_fifo``. The link unit maps to its own bench, ``peer_link``, the
-lock files to ``lock_engine_peer`` and the port files to ``axi_port_peer``. Rows m071 and m072 were
+because they are to be replaced by ``bfa_fifo``. The link unit maps to its own bench,
+``peer_link``, the lock files to ``lock_engine_peer`` and the port files to ``axi_port_peer``. Rows m071 and m072 were
 drawn with ``-s 71 -c d5307a2 -x '^default:'`` from the register lines that the link status
 register, the peer status range and the link error class added (the excluded line only changed
 its spacing), and map to ``regs_peer``. The draw fell on the lock checks (3 rows), the link
@@ -1099,7 +1099,7 @@ left them.
      - 2
      - m013 and m014 (issue stage), with their reasons in the table
 
-All three equivalent rows set a control flop to the other value at reset, where nothing reads
+m010, m028 and m037 each set a control flop to the other value at reset, where nothing reads
 that flop before it is written. m028 (``need_b_q`` all ones at reset) also survives the port
 bench's check that no B or R beat appears without a transaction behind it, and the top-level
 ``mem_reset`` test with the same check in the protocol checker, because a B is only issued from
@@ -1143,11 +1143,12 @@ at the formal sizes with four local and four peer threads, once with the peer-do
 once with the link down. The check records, with each command that S0 accepts, whether the value
 differs, and asserts that S1 then takes no reader's RELEASE. Both tasks pass in about 15 s.
 As checks of the setup, the induction fails when the check asserts instead that the value never
-differs, and when the RELEASE is taken in S1 whatever its kind.
+differs, and on a copy of the RTL in which S1 takes any command of a reader as its RELEASE.
 
 The formal sizes have two walkers. A RELEASE is then held at S0 while a walk and S1's RELEASE
 are both under way, so this proof does not reach the rejection of the first case above, which
-protects the product's four walkers. With four walkers, the same check fails the induction at
+protects the product's four walkers. We found this because a copy of the RTL in which S1 takes
+a reader's RELEASE even when its checks reject it still passes. With four walkers, the same check fails the induction at
 depths 3 and 6 on a state in which a visitor grants readers but no node, the third case. PDR on
 it did not finish in the time we gave it.
 
