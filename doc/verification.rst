@@ -1149,8 +1149,10 @@ The formal sizes have two walkers. A RELEASE is then held at S0 while a walk and
 are both under way, so this proof does not reach the rejection of the first case above, which
 protects the product's four walkers. We found this because a copy of the RTL in which S1 takes
 a reader's RELEASE even when its checks reject it still passes. With four walkers, the same check fails the induction at
-depths 3 and 6 on a state in which a visitor grants readers but no node, the third case. PDR on
-it did not finish in the time we gave it.
+depths 3 and 6 on a state in which a visitor grants readers but no node, the third case, and
+PDR on the peer-down task was stopped after 38 minutes at frame 6 without a result. Adding the
+claim that a reader grant grants some node as a second assertion does not help, because the
+induction breaks it as well.
 
 At the lock table's own ports, where the grants are free inputs, the proof fails in the first
 cycle. A proof of the whole lock engine at the formal sizes had not closed after 40 minutes. The
