@@ -1143,7 +1143,9 @@ at the formal sizes with four local and four peer threads, once with the peer-do
 once with the link down. The check records, with each command that S0 accepts, whether the value
 differs, and asserts that S1 then takes no reader's RELEASE. Both tasks pass in about 15 s.
 As checks of the setup, the induction fails when the check asserts instead that the value never
-differs, and on a copy of the RTL in which S1 takes any command of a reader as its RELEASE.
+differs, and on a copy of the RTL in which S1 takes any command of a reader as its RELEASE. A
+cover of the same check, run once and not kept in the project, reaches a cycle in which S1 takes
+a differing value at step 9 after reset, so the proof is not vacuous.
 
 The formal sizes have two walkers. A RELEASE is then held at S0 while a walk and S1's RELEASE
 are both under way, so this proof does not reach the rejection of the first case above, which
