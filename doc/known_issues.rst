@@ -175,10 +175,14 @@ Models and coverage
 Mutants
 -------
 
-- Three rows (m010, m028 and m037) only change a register's reset value that nothing reads
-  before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``, which ``make
-  mutants`` runs. The proofs start registers without a reset at zero in both designs, rather
-  than at arbitrary equal values, and run at the formal sizes.
+- Six rows (m010, m028, m037, m044, m046 and m065) only change a register's reset value that
+  nothing reads before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``,
+  which ``make mutants`` runs. The proofs start registers without a reset at zero in both
+  designs, rather than at arbitrary equal values, and run at reduced sizes (the home clean-up's
+  at the dual-die sizes).
+- m053 is proved equivalent only at the formal sizes, whose two walkers hold a RELEASE at S0
+  in the cycles that matter. At four walkers the induction stops on a reader grant with no node
+  granted, which the walker's copy assertions rule out but which is not proved unreachable.
 
 Lock forwarding between two dies
 --------------------------------
@@ -196,8 +200,9 @@ Lock forwarding is specified, reviewed, model-checked and built, and the dual-di
 - **Not laid out.** ``make pnr`` has no layout of the link unit or of a reduced dual-die lock
   engine yet, so ``make equiv`` and ``make gates`` do not cover them either, and ``make gates``
   runs only the single-die netlist.
-- **No mutant rows on the forwarding lines.** Rows have not yet been drawn on the link unit,
-  the lock engine's bit-15 path and clean-up, or the ports' bit-15 path.
+- **No mutant rows on the link unit's queues or the top's sync lane.** Rows m061 to m072 cover
+  the rest of the forwarding lines. The hand-written queues of the link unit were left out of the
+  draw because they were being replaced by ``bfa_fifo``, and the top was not drawn.
 - **Forwarding cover points not in a coverage figure.** The four forwarding covergroups of the
   dual-die bench were checked from the Verilator runs of the dual-die tests alone. ``make
   coverage`` has not been run since they were added, so its figures do not count them.

@@ -1197,22 +1197,32 @@ consumers sample only under a valid bit is compared only while that bit is high 
 outputs of the dispatcher and three of the lock intake). The lock intake's presented mutex is
 compared while a WAIT is ready or when S0 accepted a command in the cycle before with no reset
 since, because a WAIT's second step and a SIGNAL or BROADCAST in S1 are its only readers. The
-proofs run at the formal sizes of the specification, and the response read path at 8 slots. A
-proof that fails or cannot run fails the target. As a check of the setup, the same script
+home clean-up's lock number (``read_lock_o``) selects the lock table's revoke read, which the
+clean-up latches only in a cycle that is always followed by the revoke offer, so it is compared
+one cycle late while the offer is valid. The proofs run at the formal sizes of the
+specification, the response read path at 8 slots, and the home clean-up, which needs peer
+threads, at the dual-die sizes. A proof that fails or cannot run fails the target. As a check of the setup, the same script
 finds a counterexample for m036, m008 and m038, which the tests kill, the third with the
 registers of the response slots matched.
+
+A row whose faulty value does reach its unit's ports, but is never read by the unit that takes
+it, cannot be proved at either unit's ports alone. Such a row has an SBY file of its own beside
+the script (``dv/mutants/ID.sby``), which ``prove.sh`` runs in place of eqy. The file binds a check
+into the lock monitor of the formal proofs, which records whether the changed value differs
+from the real one and asserts that its only reader never acts while it does. Once that holds,
+the two designs run in lockstep, because they differ in that value alone. Only m053 has one.
 
 Results
 -------
 
-The table holds 36 rows, and ``make mutants`` in CI runs all of them. The table below gives
-the last full run, ``JOBS=3 make mutants`` in a clean clone of the RTL with the lock engine in
-node space, its bit-15 path and home clean-up, the link unit and the ports' bit-15 path. Rows
-m016 and m031 left the table earlier, because the lock engine's split rewrote their lines.
-Row m043 left it because the S1 timing change removed its line (the unlinker no longer masks
+The table holds 58 rows, and ``make mutants`` in CI runs all of them. The last full run,
+``JOBS=3 make mutants`` in a clean clone of the RTL with the lock engine in node space, its
+bit-15 path and home clean-up, the link unit and the ports' bit-15 path, ran the 36 rows that
+the table held before m051. Rows m016 and m031 left the table earlier, because the lock
+engine's split rewrote their lines. Row m043 left it because the S1 timing change removed its line (the unlinker no longer masks
 S1's match with the S1 valid bits). Row m029 left it because thread status now holds a word
 per node, m041 because a bit-15 command in S1 no longer counts as a change of lock state, and
-m045 because the lock intake's hold now also covers revocations, all three lines being gone. No rows have been drawn on the lines of lock forwarding yet.
+m045 because the lock intake's hold now also covers revocations, all three lines being gone.
 
 Rows m039 to m050 were drawn later, with ``-s 39 -c 482504a``, from the lines that semaphores
 and condition variables added or changed since release 1.0 in the lock engine's files, the
@@ -1225,6 +1235,41 @@ checks (4 rows), the lock intake (3), the registers (2), the lock engine, the lo
 waiter pool (one each). We ran those twelve rows and m017, the older lock-table row whose test
 changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``, before the CI run above ran all rows.
 
+Rows m051 to m060 were drawn with ``-s 51 -c 49b1f95``, from the lines that thread status and
+registers for both thread sets and the lock engine in node space added or changed since the
+CI run on that commit. Lines were drawn from the thread status, the registers, the lock engine, the waiter pool,
+the deadline scheduler and the lock table, checks, intake, node flags, S1 registers, visitors and
+walker. The lock files map to ``lock_engine_peer`` (about 70 s), which runs the lock engine's
+bench at the dual-die size with its directed cases and at the proof size with peer threads. The
+registers map to ``regs_peer`` and the thread status to its own bench, ``thread_status``. The draw
+fell on the thread status (5 rows), the lock table (2), the lock checks, the registers and the
+waiter pool (one each), five of them in control logic. We ran the ten rows with
+``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Nine were killed, and m053 survived. We ran the ten
+rows again on the RTL with the link unit, with the same result. m053 has since been proved
+equivalent (see below).
+
+Rows m061 to m072 cover the lines of lock forwarding. Rows m061 to m070 were drawn with
+``-s 61 -c 90265a8`` from the lines that the link unit, the lock engine's bit-15 path and home
+clean-up, and the ports' bit-15 path added or changed since the dual-die testbench was merged.
+The draw covered the link unit, the lock engine, its checks, intake, clean-up, S1 registers,
+table, walker and visitors, the AXI read and write paths, the response slots and the write
+return. The link unit's intake, answer, taken and send queues were left out with
+``-x '(intake|answer|taken|send)_(q|head_q|tail_q|count_q)|next_entry|intake_(push|pop)|s1_pop'``,
+because they are to be replaced by ``bfa_fifo``. The link unit maps to its own bench,
+``peer_link``, the lock files to ``lock_engine_peer`` and the port files to ``axi_port_peer``. Rows m071 and m072 were
+drawn with ``-s 71 -c d5307a2 -x '^default:'`` from the register lines that the link status
+register, the peer status range and the link error class added (the excluded line only changed
+its spacing), and map to ``regs_peer``. The draw fell on the lock checks (3 rows), the link
+requester (3), the registers (2), the link home, the clean-up, the read path and the response
+slots (one each), six of them in control logic.
+
+We ran the twelve rows with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Ten were killed by their
+tests. m061 survived ``axi_port_peer`` because its line sits in the read path's single-die
+branch, which a bench with peer threads does not build. Its test is now ``axi_port``, the
+single-die port bench, which kills it. m065 survived and was proved equivalent. The 36 rows
+before m051 were not run again on this RTL, so the table below counts them as the last full run
+left them.
+
 .. list-table:: Mutant rows
    :header-rows: 1
    :widths: 40 15 45
@@ -1233,20 +1278,17 @@ changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``, before the CI run above r
      - Rows
      - Rows by id
    * - Killed by its test
-     - 29
+     - 49
      - every row not listed below
    * - Proved equivalent
-     - 5
+     - 7
      - m010 (dispatcher), m028 (response slots), m037 (response read path), m044 and m046
-       (lock intake)
+       (lock intake), m053 (lock table), m065 (home clean-up)
    * - Waived
      - 2
      - m013 and m014 (issue stage), with their reasons in the table
-   * - Survived without a proof or waiver
-     - 0
-     -
 
-All three equivalent rows set a control flop to the other value at reset, where nothing reads
+m010, m028 and m037 each set a control flop to the other value at reset, where nothing reads
 that flop before it is written. m028 (``need_b_q`` all ones at reset) also survives the port
 bench's check that no B or R beat appears without a transaction behind it, and the top-level
 ``mem_reset`` test with the same check in the protocol checker, because a B is only issued from
@@ -1256,6 +1298,61 @@ m044 and m046 set the lock intake's requeue source and presented lock number to 
 reset. The source is read only beside the requeue slot's valid bit, and the lock number is
 rewritten in every cycle, so neither reset value is read. Both were proved at the lock intake's
 own ports, in 8 s and 2 s. A proof from the lock engine's ports was not tried.
+
+m065 sets the home clean-up's lock register to all ones at reset. The clean-up writes it in its
+pick state, which always comes before the read state that latches the lock table's revoke read,
+and the revoke leaves only while it is offered. It was proved at the clean-up's own ports in
+6 s. As a check of the qualifiers, the same proof fails when either the revoke or the lock
+number is compared in every cycle.
+
+m053 turns ``granted_i[v] & ~read_node_hit_i & ~s1_node_hit_i`` in the lock table into
+``granted_i[v] | ~read_node_hit_i & ~s1_node_hit_i``. Because ``&`` binds first, the faulty test is
+true for every visitor once there are more than two nodes, so any visitor that grants readers of
+the S0 command's lock counts as another reader left. S1 reads the result only for a local
+reader's RELEASE that passes its checks, where it decides the hand-off and the readers leaving.
+The two values differ only while S1 holds another node's passing reader RELEASE of that lock and
+every node that the visitor grants is the S0 node or the S1 node, or it grants none. By reading
+the RTL, not by a tool, the three cases are:
+
+- The S0 node is granted. Its grant wake is registered in the next cycle, and S1's checks count
+  a thread with a grant wake as waiting, so a lane command of that thread is rejected. A
+  revocation is not checked for waiting, but it is offered only under the peer-down flag
+  (``a_cleanup_under_flag``), and peer nodes then count as expired and are never granted.
+- The S1 node is granted. A granted node is linked and not expired, and S1's checks reject a
+  RELEASE from such a thread, so a passing RELEASE never meets its own grant. A revocation in S1
+  names a peer node under the flag, which is never granted, as in the first case.
+- No node is granted. The visited node must then be a live reader that is not a linked,
+  unexpired member of its own run. The walker's assertions ``a_copy_current``, ``a_visit_linked``
+  and ``a_first_insert_not_reader`` rule this out, but they hold only in simulation and in the
+  bounded proofs. The one-step proofs of the walk helpers have not closed (see Formal proofs,
+  One-step proofs).
+
+``dv/mutants/m053.sby`` proves the result unbounded, by induction to depth 3, in the lock monitor
+at the formal sizes with four local and four peer threads, once with the peer-down flag free and
+once with the link down. The check records, with each command that S0 accepts, whether the value
+differs, and asserts that S1 then takes no reader's RELEASE. Both tasks pass in about 15 s.
+As checks of the setup, the induction fails when the check asserts instead that the value never
+differs, and on a copy of the RTL in which S1 takes any command of a reader as its RELEASE. A
+cover of the same check, run once and not kept in the project, reaches a cycle in which S1 takes
+a differing value at step 9 after reset, so the proof is not vacuous.
+
+The formal sizes have two walkers. A RELEASE is then held at S0 while a walk and S1's RELEASE
+are both under way, so this proof does not reach the rejection of the first case above, which
+protects the product's four walkers. We found this because a copy of the RTL in which S1 takes
+a reader's RELEASE even when its checks reject it still passes. With four walkers, the same check fails the induction at
+depths 3 and 6 on a state in which a visitor grants readers but no node, the third case, and
+PDR on the peer-down task was stopped after 38 minutes at frame 6 without a result. Adding the
+claim that a reader grant grants some node as a second assertion does not help, because the
+induction breaks it as well.
+
+At the lock table's own ports, where the grants are free inputs, the proof fails in the first
+cycle. A proof of the whole lock engine at the formal sizes had not closed after 40 minutes. The
+lock engine bench reaches the case in ``stray_release_at_run_grant``, where a run that the
+unlinker lets in is granted while the last other reader's RELEASE is in S1 and a stray RELEASE of
+the granted thread reaches S0. The model rejects the stray command, and the design matches it in
+every output. A copy of the lock table that counts the cycles in which the two values differ
+found exactly that cycle in both ``lock_engine`` and ``lock_engine_peer``, and none before the
+case was added.
 
 m043, which has since left the table, widened the set of cuts that a new node's insertion
 reads from the visits on its own lock to every visit. It survived the lock engine bench's random traffic, because the fault shows
@@ -1287,6 +1384,14 @@ The lock engine bench now stops at its 21st error as well, fails when a presente
 about two and a half times a passing run. The new rows and m017 took 123 s together on two jobs
 at a load of about 16, with the baselines of ``lock_engine`` and ``sync_cv_registers`` and the
 two proofs included. Before the bench stopped early the twelve new rows took 331 s.
+
+Rows m051 to m060 took 117 s together on two jobs at a load of about 12, with the baselines of
+``lock_engine_peer``, ``regs_peer`` and ``thread_status``. Every killed row failed within a few
+seconds of its start, and the survivor ran its whole test.
+
+Rows m061 to m072 took 392 s together on two jobs at a load of about 30, with the baselines of
+``peer_link``, ``lock_engine_peer``, ``axi_port_peer`` and ``regs_peer``. The proof of m065 takes
+6 s and that of m053 about 15 s.
 
 Gate level and equivalence
 ==========================
