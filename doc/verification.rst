@@ -1210,7 +1210,8 @@ it, cannot be proved at either unit's ports alone. Such a row has an SBY file of
 the script (``dv/mutants/ID.sby``), which ``prove.sh`` runs in place of eqy. The file binds a check
 into the lock monitor of the formal proofs, which records whether the changed value differs
 from the real one and asserts that its only reader never acts while it does. Once that holds,
-the two designs run in lockstep, because they differ in that value alone. Only m053 has one.
+the two designs run in lockstep, because they differ in that value alone. No row in the table
+has one now. m053, the only row that had, has left it (see below).
 
 Results
 -------
@@ -1245,8 +1246,8 @@ registers map to ``regs_peer`` and the thread status to its own bench, ``thread_
 fell on the thread status (5 rows), the lock table (2), the lock checks, the registers and the
 waiter pool (one each), five of them in control logic. We ran the ten rows with
 ``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Nine were killed, and m053 survived. We ran the ten
-rows again on the RTL with the link unit, with the same result. m053 has since been proved
-equivalent (see below).
+rows again on the RTL with the link unit, with the same result. m052, m053 and m058 have since
+left the table (see below).
 
 Rows m061 to m072 cover the lines of lock forwarding. Rows m061 to m070 were drawn with
 ``-s 61 -c 90265a8`` from the lines that the link unit, the lock engine's bit-15 path and home
@@ -1305,54 +1306,16 @@ and the revoke leaves only while it is offered. It was proved at the clean-up's 
 6 s. As a check of the qualifiers, the same proof fails when either the revoke or the lock
 number is compared in every cycle.
 
-m053 turns ``granted_i[v] & ~read_node_hit_i & ~s1_node_hit_i`` in the lock table into
-``granted_i[v] | ~read_node_hit_i & ~s1_node_hit_i``. Because ``&`` binds first, the faulty test is
-true for every visitor once there are more than two nodes, so any visitor that grants readers of
-the S0 command's lock counts as another reader left. S1 reads the result only for a local
-reader's RELEASE that passes its checks, where it decides the hand-off and the readers leaving.
-The two values differ only while S1 holds another node's passing reader RELEASE of that lock and
-every node that the visitor grants is the S0 node or the S1 node, or it grants none. By reading
-the RTL, not by a tool, the three cases are:
-
-- The S0 node is granted. Its grant wake is registered in the next cycle, and S1's checks count
-  a thread with a grant wake as waiting, so a lane command of that thread is rejected. A
-  revocation is not checked for waiting, but it is offered only under the peer-down flag
-  (``a_cleanup_under_flag``), and peer nodes then count as expired and are never granted.
-- The S1 node is granted. A granted node is linked and not expired, and S1's checks reject a
-  RELEASE from such a thread, so a passing RELEASE never meets its own grant. A revocation in S1
-  names a peer node under the flag, which is never granted, as in the first case.
-- No node is granted. The visited node must then be a live reader that is not a linked,
-  unexpired member of its own run. The walker's assertions ``a_copy_current``, ``a_visit_linked``
-  and ``a_first_insert_not_reader`` rule this out, but they hold only in simulation and in the
-  bounded proofs. The one-step proofs of the walk helpers have not closed (see Formal proofs,
-  One-step proofs).
-
-``dv/mutants/m053.sby`` proves the result unbounded, by induction to depth 3, in the lock monitor
-at the formal sizes with four local and four peer threads, once with the peer-down flag free and
-once with the link down. The check records, with each command that S0 accepts, whether the value
-differs, and asserts that S1 then takes no reader's RELEASE. Both tasks pass in about 15 s.
-As checks of the setup, the induction fails when the check asserts instead that the value never
-differs, and on a copy of the RTL in which S1 takes any command of a reader as its RELEASE. A
-cover of the same check, run once and not kept in the project, reaches a cycle in which S1 takes
-a differing value at step 9 after reset, so the proof is not vacuous.
-
-The formal sizes have two walkers. A RELEASE is then held at S0 while a walk and S1's RELEASE
-are both under way, so this proof does not reach the rejection of the first case above, which
-protects the product's four walkers. We found this because a copy of the RTL in which S1 takes
-a reader's RELEASE even when its checks reject it still passes. With four walkers, the same check fails the induction at
-depths 3 and 6 on a state in which a visitor grants readers but no node, the third case, and
-PDR on the peer-down task was stopped after 38 minutes at frame 6 without a result. Adding the
-claim that a reader grant grants some node as a second assertion does not help, because the
-induction breaks it as well.
-
-At the lock table's own ports, where the grants are free inputs, the proof fails in the first
-cycle. A proof of the whole lock engine at the formal sizes had not closed after 40 minutes. The
-lock engine bench reaches the case in ``stray_release_at_run_grant``, where a run that the
-unlinker lets in is granted while the last other reader's RELEASE is in S1 and a stray RELEASE of
-the granted thread reaches S0. The model rejects the stray command, and the design matches it in
-every output. A copy of the lock table that counts the cycles in which the two values differ
-found exactly that cycle in both ``lock_engine`` and ``lock_engine_peer``, and none before the
-case was added.
+Rows m052 and m053 left the table when the lock table's S0 reads were re-pipelined for the
+dual-die clock, and m058 when ``fwd_wake_o`` came to be driven straight from its register, because
+their lines are gone. m053 had survived its test. It turned ``granted_i[v] & ~read_node_hit_i &
+~s1_node_hit_i`` into ``granted_i[v] | ~read_node_hit_i & ~s1_node_hit_i``, which differs only while
+S1 holds another node's passing reader RELEASE of the lock and every node the visitor grants is
+the S0 or S1 node, or none. An induction in the lock monitor closed only at the formal sizes,
+whose two walkers hold a RELEASE at S0 in the cycle that matters, and with four walkers it failed
+at depths 3 and 6 while PDR ran past 38 minutes. So m053 was never proved equivalent at the
+product's sizes. The rewritten line (``run_granted_i[v] & ~node_hit & ~s1_node_hit_i``) has no
+row of its own, and the same question stands for it.
 
 m043, which has since left the table, widened the set of cuts that a new node's insertion
 reads from the visits on its own lock to every visit. It survived the lock engine bench's random traffic, because the fault shows
