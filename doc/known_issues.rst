@@ -9,10 +9,12 @@ Testbench with the fault they show.
 Timing margins
 --------------
 
-- **Full design: 46.9 ps of margin by the estimate only.** ``make synth`` of the single-die
-  design with the link inert meets the clock at the slow corner with 46.9 ps (832,512 cells), by
-  the synthesis estimate of the layout (wires, clock tree and port buffers), on a walker's
-  ``walk_q`` into the waiter pool's node update. With semaphores and condition variables alone
+- **Full design: 46.2 ps of margin by the estimate only.** ``make synth`` of the single-die
+  design with the link inert meets the clock at the slow corner with 46.2 ps (837,331 cells), by
+  the synthesis estimate of the layout (wires, clock tree and port buffers), on a barrier path
+  from ``close_period_q`` into ``release_time_q``. Before the lock engine was re-pipelined for
+  the dual die it met with 46.9 ps (832,512 cells) on a walker's ``walk_q`` into the waiter
+  pool's node update. With semaphores and condition variables alone
   it met with 38.5 ps (821,044 cells) on a memory-pipeline path from the line tracker's slot
   into the issue stage's R register. Intermediate states of the forwarding work gave between
   18.2 ps and 50.3 ps, so the margin moves by tens of picoseconds with small edits.
@@ -173,35 +175,37 @@ Models and coverage
 Mutants
 -------
 
-- Three rows (m010, m028 and m037) only change a register's reset value that nothing reads
-  before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``, which ``make
-  mutants`` runs. The proofs start registers without a reset at zero in both designs, rather
-  than at arbitrary equal values, and run at the formal sizes.
+- Six rows (m010, m028, m037, m044, m046 and m065) only change a register's reset value that
+  nothing reads before it is written. Each is proved equivalent by ``dv/mutants/prove.sh``,
+  which ``make mutants`` runs. The proofs start registers without a reset at zero in both
+  designs, rather than at arbitrary equal values, and run at reduced sizes (the home clean-up's
+  at the dual-die sizes).
+- m053 is proved equivalent only at the formal sizes, whose two walkers hold a RELEASE at S0
+  in the cycles that matter. At four walkers the induction stops on a reader grant with no node
+  granted, which the walker's copy assertions rule out but which is not proved unreachable.
 
 Lock forwarding between two dies
 --------------------------------
 
-Lock forwarding is specified, reviewed, model-checked and built, and the dual-die tests pass,
-but its timing, layout, mutant and coverage work is still open.
+Lock forwarding is specified, reviewed, model-checked and built, and the dual-die tests pass.
 
-- **Dual-die timing not measured.** ``make synth`` has not been run at ``BfaDualDieCfg``. A
-  synthesis of the lock engine alone at the dual-die sizes, with registered inputs and outside
-  the make targets, missed by up to 92.6 ps on the node-indexed reductions that grow from 128
-  to 256 inputs (command to ``s1_others_q``, an S1 level to a walker's ``insert_ahead_q``,
-  ``index_q`` to ``s1_alt_holder_q``, command to ``s1_reader_q``). The lock engine must be
-  re-pipelined there before the dual-die configuration meets 1,667 ps. The link unit alone misses
-  it by 137.8 ps (12,445 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
+- **Dual-die timing by the estimate only, with little margin.** ``make synth-dual`` meets
+  1,667 ps with 11.5 ps (1,304,839 cells) by the layout estimate of synthesis, on the path from
+  a walker's register to the waiter pool's nodes. The next paths, from S1's lock number to the
+  node flags, the reader sets and the waiter pool, have 22 ps to 26 ps. The link unit's path
+  from its flag register to ``fwd_wake_o`` has 51 ps. The dual-die top has not been laid out. The link unit alone misses
+  1,667 ps by 137.8 ps (12,445 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
   configuration), on the path from a port's read stamp through the read order to
-  ``read_ready_o``, which its constraints time from input to output. The paths from S1's send
-  and drop into the link unit are unmeasured.
+  ``read_ready_o``, which its constraints time from input to output.
 - **Dual-die layouts at reduced depth.** ``make pnr`` lays out the link unit at full size and the
   lock engine with 12 own and 12 peer threads (Layout, Dual-die lock engine). At that size the
   node-indexed reductions that miss in the dual-die synthesis are three to five levels shallower,
   so no layout confirms their timing, and no layout covers the paths between the link unit, the
   lock engine and the ports. ``make gates`` has passed only on a dual-die netlist that misses
   the clock.
-- **No mutant rows on the forwarding lines.** Rows have not yet been drawn on the link unit,
-  the lock engine's bit-15 path and clean-up, or the ports' bit-15 path.
+- **No mutant rows on the link unit's queues or the top's sync lane.** Rows m061 to m072 cover
+  the rest of the forwarding lines. The hand-written queues of the link unit were left out of the
+  draw because they were being replaced by ``bfa_fifo``, and the top was not drawn.
 - **Forwarding cover points not in a coverage figure.** The four forwarding covergroups of the
   dual-die bench were checked from the Verilator runs of the dual-die tests alone. ``make
   coverage`` has not been run since they were added, so its figures do not count them.
@@ -211,14 +215,22 @@ but its timing, layout, mutant and coverage work is still open.
   peer's alive to join it.
 - **Formal.** The peer-down and bit-15 proofs are bounded and leave some cases to simulation
   (see Formal proofs).
-- ``bfa_lock_engine.sv`` holds about 667 lines of logic, past the split limit of the house
-  style.
 - A forwarded command presented at S0 while the peer-down flag is set is removed twice over, by
   the lock engine and by the link unit's gating of the sync lane.
 - Found by reading, not run: bit-15 status reads that wait for a forward-table entry are ordered
-  by their 16-bit stamps, and a port queues further reads behind the one it presents. Reads that
-  wait more than 32,768 cycles (fwd rsp held low with a full forward table) can therefore take
-  entries out of the order of their AR handshakes.
+  by their 16-bit stamps with no age cap, and a port queues further reads behind the one it
+  presents. Reads that wait more than 32,768 cycles (fwd rsp held low with a full forward table)
+  can therefore take entries out of the order of their AR handshakes. Because the lane is served
+  first, a read can also wait for as long as bit-15 commands keep taking every freed entry.
+- The sync lane's age cap for local commands held by a clean-up longer than 16,384 cycles is not
+  tested (review case LN-05). Such a test needs more than 16,384 reader bits of peer nodes, set
+  by forwarded ACQUIRE_SHARED commands, and was not written.
+- The lane's cap for an intake command is exact only when the command reaches the front of the
+  intake less than 65,536 cycles after its stamp. A port head and a capped intake head are
+  flagged exactly however long they wait, but an intake command queued behind a head that the
+  lane holds for more than about 49,000 cycles reaches the front with a wrapped 16-bit age. The
+  intake presents nothing during a home clean-up, and we know of no hold that long while the
+  link is up, so no test ages an intake command past 16,384 cycles.
 - The review-case tests sweep timing offsets around a reset rather than reaching cycles shown
   to be reached, and ``dual_revoke_broadcast`` and ``dual_revoke_lane`` do not arrange for every
   walker to be busy when the revocations arrive.
@@ -283,6 +295,10 @@ Weaknesses
   credit) keeps victim reads and fills waiting for that cycle.
 - The miss-rate margin is small: 0.354 per cycle on write-through pages against 0.35. Each extra
   cycle of tracker lifetime costs about 0.004.
+- The memory lane orders port heads by their 16-bit stamps with no age cap, on both
+  configurations. A home that holds ``coh_req_ready_i`` low for more than 32,768 cycles lets a
+  waiting head's stamp wrap, so it can be ordered behind younger operations. The lane is signed
+  off and is left as it is.
 - ``req_ready_o`` of the memory pipeline follows the port heads through the age pick in the same
   cycle. It meets the clock only because the port adapters present their heads from registers.
 - The issue stage still chooses among its candidates in one cycle from the K decision and the

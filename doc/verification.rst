@@ -1075,7 +1075,11 @@ Tests
    * - ``dual_lane_stamp_wrap``
      - Bit-15 heads at two ports of die A held for more than 32,768 cycles behind a full
        forward table, then local commands queued on the other ports as the answers return. Both
-       heads count as 16,384 cycles old and go first, in port order.
+       heads are capped and go first, port 0 and then port 2 (review case LN-01).
+   * - ``dual_lane_capped_rotation``
+     - Review cases LN-02 and LN-03: capped bit-15 heads at ports 0 and 1 of die A, with one
+       entry freed at a time, go in turn (threads 20, 21, 22, 23), and a local command on port 2
+       passes them while no entry is free
    * - ``dual_double_home_reset``, ``dual_double_requester_reset``
      - Review case LF-18: two resets of one die within 2L cycles under bit-15 traffic, at
        L = 16
@@ -1193,22 +1197,33 @@ consumers sample only under a valid bit is compared only while that bit is high 
 outputs of the dispatcher and three of the lock intake). The lock intake's presented mutex is
 compared while a WAIT is ready or when S0 accepted a command in the cycle before with no reset
 since, because a WAIT's second step and a SIGNAL or BROADCAST in S1 are its only readers. The
-proofs run at the formal sizes of the specification, and the response read path at 8 slots. A
-proof that fails or cannot run fails the target. As a check of the setup, the same script
+home clean-up's lock number (``read_lock_o``) selects the lock table's revoke read, which the
+clean-up latches only in a cycle that is always followed by the revoke offer, so it is compared
+one cycle late while the offer is valid. The proofs run at the formal sizes of the
+specification, the response read path at 8 slots, and the home clean-up, which needs peer
+threads, at the dual-die sizes. A proof that fails or cannot run fails the target. As a check of the setup, the same script
 finds a counterexample for m036, m008 and m038, which the tests kill, the third with the
 registers of the response slots matched.
+
+A row whose faulty value does reach its unit's ports, but is never read by the unit that takes
+it, cannot be proved at either unit's ports alone. Such a row has an SBY file of its own beside
+the script (``dv/mutants/ID.sby``), which ``prove.sh`` runs in place of eqy. The file binds a check
+into the lock monitor of the formal proofs, which records whether the changed value differs
+from the real one and asserts that its only reader never acts while it does. Once that holds,
+the two designs run in lockstep, because they differ in that value alone. No row in the table
+has one now. m053, the only row that had, has left it (see below).
 
 Results
 -------
 
-The table holds 36 rows, and ``make mutants`` in CI runs all of them. The table below gives
-the last full run, ``JOBS=3 make mutants`` in a clean clone of the RTL with the lock engine in
-node space, its bit-15 path and home clean-up, the link unit and the ports' bit-15 path. Rows
-m016 and m031 left the table earlier, because the lock engine's split rewrote their lines.
-Row m043 left it because the S1 timing change removed its line (the unlinker no longer masks
+The table holds 58 rows, and ``make mutants`` in CI runs all of them. The last full run,
+``JOBS=3 make mutants`` in a clean clone of the RTL with the lock engine in node space, its
+bit-15 path and home clean-up, the link unit and the ports' bit-15 path, ran the 36 rows that
+the table held before m051. Rows m016 and m031 left the table earlier, because the lock
+engine's split rewrote their lines. Row m043 left it because the S1 timing change removed its line (the unlinker no longer masks
 S1's match with the S1 valid bits). Row m029 left it because thread status now holds a word
 per node, m041 because a bit-15 command in S1 no longer counts as a change of lock state, and
-m045 because the lock intake's hold now also covers revocations, all three lines being gone. No rows have been drawn on the lines of lock forwarding yet.
+m045 because the lock intake's hold now also covers revocations, all three lines being gone.
 
 Rows m039 to m050 were drawn later, with ``-s 39 -c 482504a``, from the lines that semaphores
 and condition variables added or changed since release 1.0 in the lock engine's files, the
@@ -1221,6 +1236,41 @@ checks (4 rows), the lock intake (3), the registers (2), the lock engine, the lo
 waiter pool (one each). We ran those twelve rows and m017, the older lock-table row whose test
 changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``, before the CI run above ran all rows.
 
+Rows m051 to m060 were drawn with ``-s 51 -c 49b1f95``, from the lines that thread status and
+registers for both thread sets and the lock engine in node space added or changed since the
+CI run on that commit. Lines were drawn from the thread status, the registers, the lock engine, the waiter pool,
+the deadline scheduler and the lock table, checks, intake, node flags, S1 registers, visitors and
+walker. The lock files map to ``lock_engine_peer`` (about 70 s), which runs the lock engine's
+bench at the dual-die size with its directed cases and at the proof size with peer threads. The
+registers map to ``regs_peer`` and the thread status to its own bench, ``thread_status``. The draw
+fell on the thread status (5 rows), the lock table (2), the lock checks, the registers and the
+waiter pool (one each), five of them in control logic. We ran the ten rows with
+``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Nine were killed, and m053 survived. We ran the ten
+rows again on the RTL with the link unit, with the same result. m052, m053 and m058 have since
+left the table (see below).
+
+Rows m061 to m072 cover the lines of lock forwarding. Rows m061 to m070 were drawn with
+``-s 61 -c 90265a8`` from the lines that the link unit, the lock engine's bit-15 path and home
+clean-up, and the ports' bit-15 path added or changed since the dual-die testbench was merged.
+The draw covered the link unit, the lock engine, its checks, intake, clean-up, S1 registers,
+table, walker and visitors, the AXI read and write paths, the response slots and the write
+return. The link unit's intake, answer, taken and send queues were left out with
+``-x '(intake|answer|taken|send)_(q|head_q|tail_q|count_q)|next_entry|intake_(push|pop)|s1_pop'``,
+because they are to be replaced by ``bfa_fifo``. The link unit maps to its own bench,
+``peer_link``, the lock files to ``lock_engine_peer`` and the port files to ``axi_port_peer``. Rows m071 and m072 were
+drawn with ``-s 71 -c d5307a2 -x '^default:'`` from the register lines that the link status
+register, the peer status range and the link error class added (the excluded line only changed
+its spacing), and map to ``regs_peer``. The draw fell on the lock checks (3 rows), the link
+requester (3), the registers (2), the link home, the clean-up, the read path and the response
+slots (one each), six of them in control logic.
+
+We ran the twelve rows with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Ten were killed by their
+tests. m061 survived ``axi_port_peer`` because its line sits in the read path's single-die
+branch, which a bench with peer threads does not build. Its test is now ``axi_port``, the
+single-die port bench, which kills it. m065 survived and was proved equivalent. The 36 rows
+before m051 were not run again on this RTL, so the table below counts them as the last full run
+left them.
+
 .. list-table:: Mutant rows
    :header-rows: 1
    :widths: 40 15 45
@@ -1229,20 +1279,17 @@ changed, with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``, before the CI run above r
      - Rows
      - Rows by id
    * - Killed by its test
-     - 29
+     - 49
      - every row not listed below
    * - Proved equivalent
-     - 5
+     - 7
      - m010 (dispatcher), m028 (response slots), m037 (response read path), m044 and m046
-       (lock intake)
+       (lock intake), m053 (lock table), m065 (home clean-up)
    * - Waived
      - 2
      - m013 and m014 (issue stage), with their reasons in the table
-   * - Survived without a proof or waiver
-     - 0
-     -
 
-All three equivalent rows set a control flop to the other value at reset, where nothing reads
+m010, m028 and m037 each set a control flop to the other value at reset, where nothing reads
 that flop before it is written. m028 (``need_b_q`` all ones at reset) also survives the port
 bench's check that no B or R beat appears without a transaction behind it, and the top-level
 ``mem_reset`` test with the same check in the protocol checker, because a B is only issued from
@@ -1252,6 +1299,23 @@ m044 and m046 set the lock intake's requeue source and presented lock number to 
 reset. The source is read only beside the requeue slot's valid bit, and the lock number is
 rewritten in every cycle, so neither reset value is read. Both were proved at the lock intake's
 own ports, in 8 s and 2 s. A proof from the lock engine's ports was not tried.
+
+m065 sets the home clean-up's lock register to all ones at reset. The clean-up writes it in its
+pick state, which always comes before the read state that latches the lock table's revoke read,
+and the revoke leaves only while it is offered. It was proved at the clean-up's own ports in
+6 s. As a check of the qualifiers, the same proof fails when either the revoke or the lock
+number is compared in every cycle.
+
+Rows m052 and m053 left the table when the lock table's S0 reads were re-pipelined for the
+dual-die clock, and m058 when ``fwd_wake_o`` came to be driven straight from its register, because
+their lines are gone. m053 had survived its test. It turned ``granted_i[v] & ~read_node_hit_i &
+~s1_node_hit_i`` into ``granted_i[v] | ~read_node_hit_i & ~s1_node_hit_i``, which differs only while
+S1 holds another node's passing reader RELEASE of the lock and every node the visitor grants is
+the S0 or S1 node, or none. An induction in the lock monitor closed only at the formal sizes,
+whose two walkers hold a RELEASE at S0 in the cycle that matters, and with four walkers it failed
+at depths 3 and 6 while PDR ran past 38 minutes. So m053 was never proved equivalent at the
+product's sizes. The rewritten line (``run_granted_i[v] & ~node_hit & ~s1_node_hit_i``) has no
+row of its own, and the same question stands for it.
 
 m043, which has since left the table, widened the set of cuts that a new node's insertion
 reads from the visits on its own lock to every visit. It survived the lock engine bench's random traffic, because the fault shows
@@ -1283,6 +1347,14 @@ The lock engine bench now stops at its 21st error as well, fails when a presente
 about two and a half times a passing run. The new rows and m017 took 123 s together on two jobs
 at a load of about 16, with the baselines of ``lock_engine`` and ``sync_cv_registers`` and the
 two proofs included. Before the bench stopped early the twelve new rows took 331 s.
+
+Rows m051 to m060 took 117 s together on two jobs at a load of about 12, with the baselines of
+``lock_engine_peer``, ``regs_peer`` and ``thread_status``. Every killed row failed within a few
+seconds of its start, and the survivor ran its whole test.
+
+Rows m061 to m072 took 392 s together on two jobs at a load of about 30, with the baselines of
+``peer_link``, ``lock_engine_peer``, ``axi_port_peer`` and ``regs_peer``. The proof of m065 takes
+6 s and that of m053 about 15 s.
 
 Gate level and equivalence
 ==========================
