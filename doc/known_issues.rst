@@ -199,10 +199,10 @@ Lock forwarding is specified, reviewed, model-checked and built, and the dual-di
   ``read_ready_o``, which its constraints time from input to output.
 - **Dual-die layouts at reduced depth.** ``make pnr`` lays out the link unit at full size and the
   lock engine with 12 own and 12 peer threads (Layout, Dual-die lock engine). At that size the
-  node-indexed reductions that miss in the dual-die synthesis are three to five levels shallower,
-  so no layout confirms their timing, and no layout covers the paths between the link unit, the
-  lock engine and the ports. ``make gates`` has passed only on a dual-die netlist that misses
-  the clock.
+  fan-outs and lock selects on the worst paths of the dual-die synthesis are smaller, so no
+  layout confirms their margin, and no layout covers the paths between the link
+  unit, the lock engine and the ports. The single-die part of ``make gates`` has not run on the
+  present RTL.
 - **No mutant rows on the link unit's queues or the top's sync lane.** Rows m061 to m072 cover
   the rest of the forwarding lines. The hand-written queues of the link unit were left out of the
   draw because they were being replaced by ``bfa_fifo``, and the top was not drawn.

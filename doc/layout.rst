@@ -113,8 +113,8 @@ on two cores, after the S1 timing change of the lock engine and the move of its 
 into ``bfa_lock_s1_regs``. The ``peer_link`` row comes from ``make pnr-unit LAYOUT=peer_link``
 on three cores, with the link unit's queues on ``bfa_fifo`` and its next peer-down flag as an
 output. The ``lock_dual`` row comes from
-``make pnr-unit LAYOUT=lock_dual`` on two cores, before any re-pipelining of the lock engine for
-the dual-die configuration. Every layout ends with every net routed, no DRC violation and no
+``make pnr-unit LAYOUT=lock_dual`` on three cores, after the lock engine's re-pipelining for the
+dual-die configuration. Every layout ends with every net routed, no DRC violation and no
 negative slack at either corner.
 
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
@@ -131,7 +131,7 @@ Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold B
 ``lock``                     37,606        46,377      5,745     62.2    61.5    250.2    27.2   0        0     3.6
 ``issue``                    26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     2.5
 ``peer_link``                12,728        15,889      2,021     66.1    29.9    203.0    35.6   0        0     1.2
-``lock_dual``                33,926        41,627      5,166     73.3    48.2    240.0    27.4   0        0     4.8
+``lock_dual``                34,642        42,804      5,293     69.7    52.8    255.3    31.2   0        0     2.4
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
 The 40,000-cell limit is applied to the synthesized count. The layout adds port buffers, hold
@@ -144,7 +144,7 @@ come from earlier runs and were not read again from this one. The full-size regi
 synthesized (``make synth-unit UNIT=bfa_regs``) but not taken through the flow again.
 
 ``make equiv-peer_link`` and ``make equiv-lock_dual`` proved the two dual-die layouts equal to
-their RTL in 10 s and 83 s. Their routed netlists hold 15,188 and 40,127 cells and no register
+their RTL in 10 s and 38 s. Their routed netlists hold 15,188 and 41,284 cells and no register
 files. Each reference holds one unknown constant, and each netlist was proved to match whatever
 it holds.
 
@@ -209,7 +209,7 @@ not read keep their default values.
    * - ``BfaLayoutLockDualCfg``
      - ``syn/bfa_layout_lock_dual.sv``
      - ``num_threads`` 12, ``peer_threads`` 12, ``num_locks`` 8
-     - 33,926 (``make pnr-lock_dual``)
+     - 34,642 (``make pnr-lock_dual``)
    * - ``BfaLayoutIssueCfg``
      - ``syn/bfa_layout_issue.sv``
      - ``num_ops`` 16, ``num_lines`` 16, ``num_pages`` 16
@@ -352,26 +352,24 @@ peer flags are kept, and every input is registered as in ``bfa_layout_lock``. Wi
 16 peer threads the wrapper gave 46,260 cells (the same script as ``make synth-unit``, with the
 configuration edited), over the limit.
 
-The four worst paths between registers in ``make synth-dual`` lie in the lock engine. The layout
-keeps their logic but not their depth:
+The worst paths between registers in ``make synth-dual`` run from a walker's ``walk_q`` to
+``u_waiter_pool.node_q``, where a visit reaches the update of every waiter node. The layout keeps
+that logic and the rest of the pipeline, but not all of its depth:
 
-- The S1 reader flags (``s1_others_q`` and ``s1_reader_q``) select the lock's row of reader bits
-  and reduce it over the nodes. The row select is 3 levels deep here against 8, and the reduction
-  5 against 8.
-- The clean-up reads the holder and the peer readers of its lock and picks the lowest peer
-  reader (``u_cleanup.node_q``). The lock select is 3 levels deep here against 8, and the pick
-  covers 12 peer threads against 128.
-- The path to ``u_waiter_pool.node_q`` starts at the bit-15 flag of the S1 command
-  (``s1_cmd_q.forward``), which keeps a command for a lock of the peer die off this die's lock
-  state and so gates the update of every node. We did not trace which of its stages shrink with
-  the nodes.
+- The waiter node update is replicated for 24 nodes here against 256, so the walker's result has
+  about a tenth of its fan-out and a shallower buffer tree.
+- S1's registered lock number selects the lock's reader bits in every node's flags
+  (``u_node_flags.node_readers_q``) and the lock's row of reader sets
+  (``u_lock_table.readers_q``). The lock select is 3 levels deep here against 8.
+- The clean-up picks the lowest peer reader of its lock (``u_cleanup.node_q``) among 12 peer
+  threads here against 128.
 - The deadline compare and the send or drop of a bit-15 command on the peer-busy bit and the
   peer-down flag do not depend on the node count and keep their depth.
 
-The dual-die column comes from ``make synth-dual`` of the same lock engine RTL (1,262,148 cells,
-365.2 ps short of the clock). The routed slacks were timed in the router on the final database
-of ``make pnr-unit LAYOUT=lock_dual``, with its final constraints, its extracted parasitics and
-the slow-corner cells, and its worst path (``status_write_o``, 73.3 ps) is the layout check's.
+The dual-die column comes from ``make synth-dual`` of the same RTL (1,305,404 cells, 1.4 ps to
+spare). The routed slacks were timed in the router on the final database of ``make pnr-unit
+LAYOUT=lock_dual``, with its final constraints, its extracted parasitics and the slow-corner
+cells, and its worst path (``status_write_o``, 69.7 ps) is the layout check's.
 
 .. list-table:: Dual-die lock engine paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -381,26 +379,30 @@ the slow-corner cells, and its worst path (``status_write_o``, 73.3 ps) is the l
      - Dual-die top, ``make synth-dual`` estimate
      - Reduced, synthesis estimate
      - Reduced, routed
-   * - ``u_s1_regs.s1_others_q``
-     - -365.2, from ``s1_valid_q``
-     - not among the four worst, so above 79.1
-     - 313.8 from a walker, 348.0 from ``s1_valid_q``
-   * - ``u_s1_regs.s1_reader_q``
-     - -332.5, from ``s1_valid_q``
-     - not among the four worst, so above 79.1
-     - 319.1 from a walker, 353.3 from ``s1_valid_q``
-   * - ``u_cleanup.node_q``
-     - -146.1, from ``u_cleanup.lock_q``
-     - not among the four worst, so above 79.1
-     - 672.5 from the intake, 849.2 from ``u_cleanup.lock_q``
    * - ``u_waiter_pool.node_q``
-     - -142.8, from ``s1_cmd_q``
-     - 50.3, from a walker
-     - 110.2 from a walker, 190.4 from ``s1_cmd_q``
+     - 1.4, from a walker
+     - 59.9, from a walker
+     - 93.3 from a walker, 207.2 from ``s1_lock_q``
+   * - ``u_node_flags.node_readers_q``
+     - not among the four worst, so above 3.9
+     - not among the four worst, so above 60.4
+     - 247.4 from ``u_waiter_pool.node_q``, 250.8 from ``s1_lock_q``
+   * - ``u_lock_table.readers_q``
+     - not among the four worst, so above 3.9
+     - not among the four worst, so above 60.4
+     - 423.9 from a walker, 434.5 from ``s1_lock_q``
+   * - ``u_deadline_sched.reached_q``
+     - not among the four worst, so above 3.9
+     - 51.8, from a walker
+     - 105.0, from a walker
+   * - ``u_cleanup.node_q``
+     - not among the four worst, so above 3.9
+     - not among the four worst, so above 60.4
+     - 607.8, from ``u_waiter_pool.node_q``
    * - ``fwd_send_valid_o`` and ``fwd_drop_o`` (outputs)
      - inside the top
-     - not among the four worst, so above 44.6
-     - 208.2 and 159.0, from the peer-down flag
+     - not among the four worst, so above 47.4
+     - 226.1 and 251.2, from the peer-down flag
 
 Link unit
 ---------
@@ -424,7 +426,8 @@ that.
 The routed slacks below were timed in the router in the same way as for the dual-die lock engine.
 The wrappers' input registers stand in for the registers of the neighbouring units, so neither
 layout covers the logic that a path between the link unit, the lock engine and the ports passes
-in the neighbour.
+in the neighbour. One such path, from the link unit's answer register to a port's response order,
+is among the four worst of ``make synth-dual`` (3.7 ps).
 
 .. list-table:: Link unit paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -596,23 +599,21 @@ netlist.
 
 ``make test`` runs both entries on the RTL in the simulator, in about 5 s each.
 
-The netlist below came from ``make synth-dual`` of the RTL with the link unit's queues on
-``bfa_fifo`` and ``fwd_wake_o`` driven from its register, before any re-pipelining of the lock
-engine. It has 1,262,148 cells and misses the clock by 365.2 ps, which does not matter to these
-functional runs. The single-die part of the same ``make gates`` failed, because no single-die
-netlist of that RTL had been synthesized.
+The netlist below came from ``make synth-dual`` of the RTL after the lock engine's re-pipelining
+(1,305,404 cells, 1.4 ps to spare by the estimate). The single-die part of the same ``make gates``
+failed, because no single-die netlist of that RTL had been synthesized.
 
 ==================== ========================================================== =======
 Test                 Result                                                     Seconds
 ==================== ========================================================== =======
-``dual_smoke_ports`` passed, 2,425 checks, as on the RTL                             34
-``reset_x_dual``     passed, every control output known in all 500 cycles             6
+``dual_smoke_ports`` passed, 2,425 checks, as on the RTL                             22
+``reset_x_dual``     passed, every control output known in all 500 cycles             4
 ==================== ========================================================== =======
 
-Both had passed on the netlist of an earlier form of the link unit (1,260,949 cells), in 108 s
-and 18 s on a busier machine. As a check of the dual-die bench, a copy of that netlist with the
+Both had passed on the netlists of two earlier forms of the RTL, before the re-pipelining
+(1,260,949 and 1,262,148 cells). As a check of the dual-die bench, a copy of the first with the
 inverter that drives ``fwd_req_valid_o`` changed to a buffer failed ``dual_smoke_ports`` in
 reset, where the link checker found a link valid high. ``reset_x_dual`` passed on that copy,
-because the output stays known. We ran the single-die entries of ``make gates`` by hand on a single-die netlist of that
-earlier RTL (the target refused it as older than the files of ``rtl/`` in the working tree), and
-both passed with the present ``tb_reset_x``.
+because the output stays known. We ran the single-die entries of ``make gates`` by hand on a
+single-die netlist of the first of those forms (the target refused it as older than the files of
+``rtl/`` in the working tree), and both passed with the present ``tb_reset_x``.
