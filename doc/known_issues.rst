@@ -197,9 +197,12 @@ Lock forwarding is specified, reviewed, model-checked and built, and the dual-di
   1,667 ps by 137.8 ps (12,445 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
   configuration), on the path from a port's read stamp through the read order to
   ``read_ready_o``, which its constraints time from input to output.
-- **Not laid out.** ``make pnr`` has no layout of the link unit or of a reduced dual-die lock
-  engine yet, so ``make equiv`` and ``make gates`` do not cover them either, and ``make gates``
-  runs only the single-die netlist.
+- **Dual-die layouts at reduced depth.** ``make pnr`` lays out the link unit at full size and the
+  lock engine with 12 own and 12 peer threads (Layout, Dual-die lock engine). At that size the
+  fan-outs and lock selects on the worst paths of the dual-die synthesis are smaller, so no
+  layout confirms their margin, and no layout covers the paths between the link
+  unit, the lock engine and the ports. The single-die part of ``make gates`` has not run on the
+  present RTL.
 - **No mutant rows on the link unit's queues or the top's sync lane.** Rows m061 to m072 cover
   the rest of the forwarding lines. The hand-written queues of the link unit were left out of the
   draw because they were being replaced by ``bfa_fifo``, and the top was not drawn.

@@ -97,6 +97,11 @@ ones over 40,000 cells, are covered by the reduced layouts of the lock engine an
 - ``bfa_resp_slots``, ``bfa_resp_order`` and ``bfa_axi_read_path`` meet at their ports too, but
   they are laid out inside ``bfa_axi_port``. We leave their own runs out to keep ``make pnr``
   short.
+- ``bfa_peer_link``, the link unit of the dual-die configuration, is laid out at full size
+  (``peer_link``, the wrapper ``bfa_layout_link`` at ``BfaDualDieCfg``). The wrapper registers
+  the ports' peer reads, because the unit alone misses at its ports (see Link unit).
+- The lock engine of the dual-die configuration is laid out with 12 own and 12 peer threads
+  (``lock_dual``, the wrapper ``bfa_layout_lock_dual``). See Dual-die lock engine.
 
 Results
 -------
@@ -105,7 +110,11 @@ Slacks are in picoseconds and area is the standard-cell area. Every row but ``lo
 one ``make -k pnr`` of all ten layouts, one after another on three cores, which took 22 minutes
 on a machine shared with other jobs. The ``lock`` row comes from ``make pnr-unit LAYOUT=lock``
 on two cores, after the S1 timing change of the lock engine and the move of its S1 registers
-into ``bfa_lock_s1_regs``. Every layout ends with every net routed, no DRC violation and no
+into ``bfa_lock_s1_regs``. The ``peer_link`` row comes from ``make pnr-unit LAYOUT=peer_link``
+on three cores, with the link unit's queues on ``bfa_fifo`` and its next peer-down flag as an
+output. The ``lock_dual`` row comes from
+``make pnr-unit LAYOUT=lock_dual`` on three cores, after the lock engine's re-pipelining for the
+dual-die configuration. Every layout ends with every net routed, no DRC violation and no
 negative slack at either corner.
 
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
@@ -121,10 +130,12 @@ Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold B
 ``barrier_half``             38,573        51,958      7,144     33.2    42.7    182.2    28.9   0        0     2.4
 ``lock``                     37,606        46,377      5,745     62.2    61.5    250.2    27.2   0        0     3.6
 ``issue``                    26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     2.5
+``peer_link``                12,728        15,889      2,021     66.1    29.9    203.0    35.6   0        0     1.2
+``lock_dual``                34,642        42,804      5,293     69.7    52.8    255.3    31.2   0        0     2.4
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
 The 40,000-cell limit is applied to the synthesized count. The layout adds port buffers, hold
-buffers, tie cells and taps, which take five of the layouts past 40,000 cells.
+buffers, tie cells and taps, which take six of the layouts past 40,000 cells.
 
 ``make -k equiv`` proved all ten routed netlists of this run equal to their RTL (Verification,
 Gate level and equivalence), and ``make equiv-lock`` proved the ``lock`` layout again after the
@@ -132,13 +143,18 @@ lock engine's last change. The routed slacks by endpoint in Lock engine and Issu
 come from earlier runs and were not read again from this one. The full-size register block was
 synthesized (``make synth-unit UNIT=bfa_regs``) but not taken through the flow again.
 
+``make equiv-peer_link`` and ``make equiv-lock_dual`` proved the two dual-die layouts equal to
+their RTL in 10 s and 38 s. Their routed netlists hold 15,188 and 41,284 cells and no register
+files. Each reference holds one unknown constant, and each netlist was proved to match whatever
+it holds.
+
 Units not laid out
 ------------------
 
 The figures are from ``make synth-unit UNIT=NAME``, the synthesis estimate of the layout. The
 rows of the lock engine, its visitors, walker and waiter pool were measured after the lock
-engine's S1 timing change, and the others at release 1.0. Once a port path is out of reach,
-synthesis stops aiming at the clock for the rest of the unit, so other paths can miss as well.
+engine's S1 timing change, the link unit's with its queues on ``bfa_fifo``, and the others at
+release 1.0. Once a port path is out of reach, synthesis stops aiming at the clock for the rest of the unit, so other paths can miss as well.
 In its own run the lock engine also misses by 108 ps between registers (a walker's ``walk_q`` to
 ``u_waiter_pool.node_q``), a path that ``make synth`` of the whole block meets outside its four
 worst paths, so with more than 44.1 ps.
@@ -159,6 +175,7 @@ Unit                        Cells Reason
 ``bfa_op_table``           18,525 ``read_entry_i`` to ``read_control_o`` (-150 ps).
 ``bfa_line_store``         16,261 ``inflight_i`` to ``victim_slot_o`` (-60 ps).
 ``bfa_lock_walker``        14,554 ``inserted_insert_i`` to ``next_walk_o`` (-320 ps).
+``bfa_peer_link``          12,445 ``read_stamp_i`` to ``read_ready_o`` (-138 ps). See ``peer_link``.
 ``bfa_line_tracker``       10,823 ``join_tracker_i`` to ``link_from_o`` (-10 ps).
 ``bfa_dispatch``            6,201 ``req_i`` to ``req_ready_o`` (-47 ps).
 ``bfa_resp_read_return``    4,329 ``done_i`` to ``read_pop_slot_o`` (-77 ps).
@@ -189,6 +206,10 @@ not read keep their default values.
      - ``syn/bfa_layout_lock.sv``
      - ``num_threads`` 24, ``num_locks`` 8
      - 37,606 (``make pnr-lock``)
+   * - ``BfaLayoutLockDualCfg``
+     - ``syn/bfa_layout_lock_dual.sv``
+     - ``num_threads`` 12, ``peer_threads`` 12, ``num_locks`` 8
+     - 34,642 (``make pnr-lock_dual``)
    * - ``BfaLayoutIssueCfg``
      - ``syn/bfa_layout_issue.sv``
      - ``num_ops`` 16, ``num_lines`` 16, ``num_pages`` 16
@@ -213,7 +234,9 @@ from registers of the neighbouring units (the sync lane's output register drives
 engine's command), and the wrapper's registers stand in for them. The outputs leave the unit
 directly, and the SDC's output delay stands in for the logic of the unit that receives them.
 Without the input registers the lock engine could not meet its port delays, because a command is
-held or taken in the cycle it arrives, so ``cmd_ready_o`` follows ``cmd_i`` through logic.
+held or taken in the cycle it arrives, so ``cmd_ready_o`` follows ``cmd_i`` through logic. The
+dual-die lock wrapper registers the link unit's peer-busy bits, link-up and peer-down flags as
+well, which are registers of the link unit in the top.
 
 Every input register costs more than a flop in layout. The SDC's minimum input delay (83 ps) is
 shorter than the clock tree's delay to the register, so each input bit gets a chain of hold
@@ -317,6 +340,120 @@ on the path from the sync lane's command register to ``u_lock_engine.s1_others_q
 by hand from the routed database of ``make pnr-lock`` with the slow-corner cells and the
 extracted parasitics, timed in the router from registers alone. On every path that both listed
 at that read, routing gave more slack than the synthesis estimate, by 40 ps to 210 ps.
+
+Dual-die lock engine
+--------------------
+
+At ``BfaDualDieCfg`` the lock engine has 256 waiter nodes, 128 for its own threads and 128 for
+the peer die's. Its size grows with the nodes as the single-die engine's grows with the threads,
+so ``lock_dual`` keeps the 24 nodes and 8 locks of ``lock`` and gives half of the nodes to the
+peer die (``BfaLayoutLockDualCfg``). All four walkers, the bit-15 path, the home clean-up and the
+peer flags are kept, and every input is registered as in ``bfa_layout_lock``. With 16 own and
+16 peer threads the wrapper gave 46,260 cells (the same script as ``make synth-unit``, with the
+configuration edited), over the limit.
+
+The worst paths between registers in ``make synth-dual`` run from a walker's ``walk_q`` to
+``u_waiter_pool.node_q``, where a visit reaches the update of every waiter node. The layout keeps
+that logic and the rest of the pipeline, but not all of its depth:
+
+- The waiter node update is replicated for 24 nodes here against 256, so the walker's result has
+  about a tenth of its fan-out and a shallower buffer tree.
+- S1's registered lock number selects the lock's reader bits in every node's flags
+  (``u_node_flags.node_readers_q``) and the lock's row of reader sets
+  (``u_lock_table.readers_q``). The lock select is 3 levels deep here against 8.
+- The clean-up picks the lowest peer reader of its lock (``u_cleanup.node_q``) among 12 peer
+  threads here against 128.
+- The deadline compare and the send or drop of a bit-15 command on the peer-busy bit and the
+  peer-down flag do not depend on the node count and keep their depth.
+
+The dual-die column comes from ``make synth-dual`` of the same RTL (1,305,404 cells, 1.4 ps to
+spare). The routed slacks were timed in the router on the final database of ``make pnr-unit
+LAYOUT=lock_dual``, with its final constraints, its extracted parasitics and the slow-corner
+cells, and its worst path (``status_write_o``, 69.7 ps) is the layout check's.
+
+.. list-table:: Dual-die lock engine paths by endpoint (setup slack in ps, slow corner)
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Endpoint
+     - Dual-die top, ``make synth-dual`` estimate
+     - Reduced, synthesis estimate
+     - Reduced, routed
+   * - ``u_waiter_pool.node_q``
+     - 1.4, from a walker
+     - 59.9, from a walker
+     - 93.3 from a walker, 207.2 from ``s1_lock_q``
+   * - ``u_node_flags.node_readers_q``
+     - not among the four worst, so above 3.9
+     - not among the four worst, so above 60.4
+     - 247.4 from ``u_waiter_pool.node_q``, 250.8 from ``s1_lock_q``
+   * - ``u_lock_table.readers_q``
+     - not among the four worst, so above 3.9
+     - not among the four worst, so above 60.4
+     - 423.9 from a walker, 434.5 from ``s1_lock_q``
+   * - ``u_deadline_sched.reached_q``
+     - not among the four worst, so above 3.9
+     - 51.8, from a walker
+     - 105.0, from a walker
+   * - ``u_cleanup.node_q``
+     - not among the four worst, so above 3.9
+     - not among the four worst, so above 60.4
+     - 607.8, from ``u_waiter_pool.node_q``
+   * - ``fwd_send_valid_o`` and ``fwd_drop_o`` (outputs)
+     - inside the top
+     - not among the four worst, so above 47.4
+     - 226.1 and 251.2, from the peer-down flag
+
+Link unit
+---------
+
+The link unit is laid out whole at ``BfaDualDieCfg``, with its 8-entry forward table and the
+peer-busy bits, remembered wakes and status reads of all 128 threads, so every path inside it
+keeps its full depth.
+
+The requester ranks the waiting peer reads of the four ports by their stamps and gives each the
+free entry whose count of free entries before it equals its rank, so ``read_ready_o`` depends on
+the stamps through the age compares and the entry choice. In the top the ports drive these reads
+from their read queue registers. In the unit's own run the SDC leaves that path 333 ps between
+two ports, and it misses by 137.8 ps in synthesis. Before the unit's queues moved onto
+``bfa_fifo``, the same path missed by 150.2 ps in synthesis and by 105.6 ps at WC after routing.
+The wrapper ``bfa_layout_link`` therefore registers ``read_valid_i``,
+``read_thread_i``, ``read_slot_i`` and ``read_stamp_i`` and passes every other port straight
+through. The lane's take (``lane_take_i``) still reaches ``read_ready_o`` inside the unit, because
+in the top it comes late in the cycle from the lane's age pick, and the input delay stands in for
+that.
+
+The routed slacks below were timed in the router in the same way as for the dual-die lock engine.
+The wrappers' input registers stand in for the registers of the neighbouring units, so neither
+layout covers the logic that a path between the link unit, the lock engine and the ports passes
+in the neighbour. One such path, from the link unit's answer register to a port's response order,
+is among the four worst of ``make synth-dual`` (3.7 ps).
+
+.. list-table:: Link unit paths by endpoint (setup slack in ps, slow corner)
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Endpoint
+     - Synthesis estimate
+     - Routed
+   * - ``read_ready_o`` (output)
+     - 21.7, from the registered stamps
+     - 83.7, from ``lane_take_i``
+   * - ``remote_wake_o`` (output)
+     - 9.3, from ``fwd_wake_i``
+     - 66.1, from ``fwd_wake_i``
+   * - ``read_done_o`` (output)
+     - not among the eight worst, so above 26.3
+     - 115.7, from ``u_requester.answer_q``
+   * - ``peer_down_next_o`` (output)
+     - not among the eight worst, so above 26.3
+     - 97.5, from ``link_alive_i``
+   * - ``u_requester.state_q``
+     - not among the four worst, so above 47.2
+     - 164.7, from the registered stamps
+   * - ``u_requester.entry_q``
+     - 46.5, from the registered stamps
+     - 164.4, from the registered stamps
 
 Issue stage
 -----------
@@ -439,3 +576,44 @@ synthesis estimates differ by up to 64 ps on paths that do not depend on the con
 
 The error record's worst routed path starts at a lock count, because the commit of a write also
 clears the record, and the count compare decides the commit.
+
+Dual-die netlist
+================
+
+``make gates`` runs the netlist of ``make synth-dual``
+(``build/synth/bfa_dual_die_top/bfa_dual_die_top.v``) after the single-die one, in two entries
+of ``dv/tests.txt``. It fails when that netlist is missing or older than a file in ``rtl/`` or
+``syn/bfa_dual_die_top.sv``, and either part failing fails the target. The netlist has no
+parameters, so ``dv/gate/bfa_top_dual_netlist.sv`` gives it the name and ``Cfg`` parameter of
+the RTL top and refuses any configuration but ``BfaDualDieCfg``. That file is read only with the
+netlist.
+
+- ``dual_smoke_ports`` builds the dual-die testbench with ``GATE_LEVEL`` defined, around two
+  instances of the netlist, and runs ``dual_smoke``. As in ``gate_smoke_ports``, the probes of
+  the memory pipeline, the sync lane and the revoke slot rest, and each die's sync model
+  predicts its own lane from the ports. The link adapter, the link checkers and the package
+  model run unchanged. Its file list (``dv/gate/dual_tb.f``) repeats the bench files of
+  ``dv/dual/tb.f`` without the sync lane's bound checker, which reaches into the RTL.
+- ``reset_x_dual`` is ``reset_x`` at ``BfaDualDieCfg``. It also requires the 128 peer wake lines
+  (``fwd_wake_o``) to be known in each of the 500 cycles.
+
+``make test`` runs both entries on the RTL in the simulator, in about 5 s each.
+
+The netlist below came from ``make synth-dual`` of the RTL after the lock engine's re-pipelining
+(1,305,404 cells, 1.4 ps to spare by the estimate). The single-die part of the same ``make gates``
+failed, because no single-die netlist of that RTL had been synthesized.
+
+==================== ========================================================== =======
+Test                 Result                                                     Seconds
+==================== ========================================================== =======
+``dual_smoke_ports`` passed, 2,425 checks, as on the RTL                             22
+``reset_x_dual``     passed, every control output known in all 500 cycles             4
+==================== ========================================================== =======
+
+Both had passed on the netlists of two earlier forms of the RTL, before the re-pipelining
+(1,260,949 and 1,262,148 cells). As a check of the dual-die bench, a copy of the first with the
+inverter that drives ``fwd_req_valid_o`` changed to a buffer failed ``dual_smoke_ports`` in
+reset, where the link checker found a link valid high. ``reset_x_dual`` passed on that copy,
+because the output stays known. We ran the single-die entries of ``make gates`` by hand on a
+single-die netlist of the first of those forms (the target refused it as older than the files of
+``rtl/`` in the working tree), and both passed with the present ``tb_reset_x``.
