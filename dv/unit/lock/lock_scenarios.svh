@@ -838,6 +838,55 @@ task automatic acquire_beside_other_grant();
   end
 endtask
 
+// REJECTED COMMANDS OF A SLEEPING THREAD
+// A rejected command writes ERROR into the status word but leaves its thread waiting, so a
+// later command of that thread is rejected as well, also while its node sits in the requeue
+// slot and is linked nowhere.
+task automatic waiting_after_rejection();
+  int id;
+  int signal;
+  int filler;
+  set_mode(94, LockFifo);
+  set_mode(95, LockCondition, 94);
+  set_mode(96, LockFifo);
+
+  // Queued on a lock
+  acquire_now(94, 1);
+  id = send(SyncAcquire, 94, 2);
+  expect_state(id, StatusWaiting, "acquire behind the holder");
+  id = send(SyncRelease, 94, 2);
+  expect_error(id, SyncErrThreadWaiting, "RELEASE of a queued thread");
+  id = send(SyncAcquire, 94, 2);
+  expect_error(id, SyncErrThreadWaiting, "second acquire of a queued thread");
+  settle();
+  id = send(SyncRelease, 94, 1);
+  expect_handoff(2, id, 0, "queued thread after two rejections");
+
+  // Moved from a condition variable
+  id = send(SyncWait, 95, 2);
+  expect_state(id, StatusWaiting, "WAIT");
+  id = send(SyncSignal, 95, 2);
+  expect_error(id, SyncErrThreadWaiting, "SIGNAL of a waiting thread");
+  settle();
+  signal = send(SyncSignal, 95, 3);
+  filler = send(SyncAcquire, 96, 4);
+  id = send(SyncAcquire, 94, 2);
+  await(id);
+  checks++;
+  if (accepted_at[filler] != accepted_at[signal] + 1 || accepted_at[id] != accepted_at[signal] + 2)
+  begin
+    fail($sformatf(
+         "SIGNAL, filler and acquire accepted at %0d, %0d and %0d, planned consecutive",
+         accepted_at[signal],
+         accepted_at[filler],
+         accepted_at[id]
+         ));
+  end
+  expect_error(id, SyncErrThreadWaiting, "acquire while the node is in the requeue slot");
+  expect_handoff(2, signal, 2, "moved thread takes the free mutex");
+  release_everything();
+endtask
+
 // MODE AND HOLDER CHECKS OF THE NEW COMMANDS
 task automatic wait_errors();
   int id;

@@ -368,16 +368,18 @@ module tb_lock_engine_core
       void'(pending_id.pop_front());
     end
 
-    // Thread status as the status unit keeps it: a wake beats a status write. While the peer is
-    // down its nodes' wakes are dropped, and the clean-up's start ends their waits.
+    // Thread status as the status unit keeps it: a wake beats a status write. Only a wake ends a
+    // wait, because a rejected command writes ERROR while its thread stays asleep. While the peer
+    // is down its nodes' wakes are dropped, and the clean-up's start ends their waits.
     for (int n = 0; n < NumNodes; n++) begin
       bit wake_taken = n < OwnThreads || !peer_down;
       if (!rst_n) begin
         waiting[n] = 1'b0;
       end else if ((model.grant_wake[n] || model.timeout_wake[n]) && wake_taken) begin
         waiting[n] = 1'b0;
-      end else if (model.status_valid && model.status_thread == n) begin
-        waiting[n] = model.status.state == StatusWaiting;
+      end else if (model.status_valid && model.status_thread == n &&
+                   model.status.state == StatusWaiting) begin
+        waiting[n] = 1'b1;
       end
       if (n >= OwnThreads && model.cleanup_start) waiting[n] = 1'b0;
     end
@@ -673,6 +675,8 @@ module tb_lock_engine_core
     if (runs("directed")) begin
       note("acquire queued while two locks hand off");
       acquire_beside_other_grant();
+      note("rejected commands of a sleeping thread");
+      waiting_after_rejection();
     end
     if (PeerThreads == 0) return;
 
