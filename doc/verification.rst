@@ -762,32 +762,32 @@ dual-die part.
      - Every directed case of ``lock_engine``, then peer and own threads of one number on one
        lock, hand-offs both ways between the sets, an expired peer node skipped ahead of an
        own waiter, and the bit-15 and clean-up cases below. 256 timeout wakes in one cycle.
-     - 37,627 in 9,213
+     - 38,022 in 9,336
    * - ``lock_engine_peer_random_a``
      - ``dual``
      - Random phases 0 to 3 (24 threads on 4 locks)
-     - 72,492 in 16,416
+     - 73,178 in 16,505
    * - ``lock_engine_peer_random_b``
      - ``dual``
      - Random phases 4 and 5 (24 threads on 4 locks) and 6 (128 threads on 2 locks)
-     - 58,024 in 12,801
+     - 58,318 in 12,767
    * - ``lock_engine_peer_burst``
      - ``dual``
      - Random phases 7 to 10, with deadline bursts on 64 threads
-     - 54,878 in 12,475
+     - 54,442 in 12,726
    * - ``lock_engine_peer_nodes``
      - ``dual``
      - Random phases 11 to 14 over all 256 nodes
-     - 60,467 in 14,121
+     - 60,470 in 14,119
    * - ``lock_engine_peer_bit15``
      - ``dual``
      - Random traffic with bit-15 commands, peer-busy bits, link changes and peer falls
-     - 77,749 in 17,806
+     - 77,583 in 17,916
    * - ``lock_engine_peer_small``
      - ``small_peer`` alone
      - Random traffic over both sets, with thread numbers out of range, then random traffic with
        bit-15 commands and peer falls
-     - 218,759 in 50,290
+     - 223,109 in 50,381
 
 The seven tests hold every case and phase of the whole sequence and run the same checks in
 every cycle. The six dual-die parts differ from it in three ways:
@@ -800,8 +800,8 @@ every cycle. The six dual-die parts differ from it in three ways:
   7 holders and 3 readers.
 - A part needs at least 20,000 checks, where the whole sequence needed 60,000.
 
-The whole sequence made 360,649 checks in 83,019 cycles at the dual-die sizes, and the six
-dual-die parts together make 361,237 checks in 82,832 cycles in the simulator.
+The whole sequence made 357,030 checks in 82,725 cycles at the dual-die sizes, and the six
+dual-die parts together make 362,013 checks in 83,369 cycles in the simulator.
 
 We checked that the whole sequence, before it was split, fails on two faults planted in copies
 of ``rtl/``, with ``dv/run_test.sh -r COPY sim lock_engine_peer``:
