@@ -187,36 +187,42 @@ Mutants
 Lock forwarding between two dies
 --------------------------------
 
-Lock forwarding is specified, reviewed, model-checked and built, and the dual-die tests pass.
+Lock forwarding is specified, reviewed, model-checked, built and laid out in part, and the
+dual-die tests pass.
 
-- **Dual-die timing by the estimate only, with little margin.** ``make synth-dual`` meets
-  1,667 ps with 11.5 ps (1,304,839 cells) by the layout estimate of synthesis, on the path from
-  a walker's register to the waiter pool's nodes. The next paths, from S1's lock number to the
-  node flags, the reader sets and the waiter pool, have 22 ps to 26 ps. The link unit's path
-  from its flag register to ``fwd_wake_o`` has 51 ps. The dual-die top has not been laid out. The link unit alone misses
-  1,667 ps by 137.8 ps (12,445 cells, ``make synth-unit UNIT=bfa_peer_link`` at the dual-die
-  configuration), on the path from a port's read stamp through the read order to
-  ``read_ready_o``, which its constraints time from input to output.
-- **Dual-die layouts at reduced depth.** ``make pnr`` lays out the link unit at full size and the
-  lock engine with 12 own and 12 peer threads (Layout, Dual-die lock engine). At that size the
-  fan-outs and lock selects on the worst paths of the dual-die synthesis are smaller, so no
-  layout confirms their margin, and no layout covers the paths between the link
-  unit, the lock engine and the ports. The single-die part of ``make gates`` has not run on the
-  present RTL.
+- **Dual-die timing by the estimate only, with almost no margin.** ``make synth-dual`` meets
+  1,667 ps with 1.4 ps (1,305,404 cells) by the layout estimate of synthesis, on the path from a
+  walker's ``walk_q`` to the waiter pool's nodes. The same run on the re-pipelined lock engine
+  alone, before the link unit's queue change, the registered ``fwd_wake_o`` and the lane's age
+  cap were merged, met with 11.5 ps. Runs of similar logic move the estimate by about 30 ps, and
+  the path from the link unit's answer register to a port's response order has 3.7 ps, so the
+  dual-die clock is not safely met. The dual-die top is not laid out as one piece.
+- **Reduced layouts only.** The dual-die lock engine is laid out at 12 own and 12 peer threads
+  (``lock_dual``), 24 nodes against 256, so its layout does not confirm the full-size margins.
+  With 16 and 16 threads it is 46,260 cells, over the 40,000-cell limit. The link unit is laid
+  out at full size behind a wrapper that registers the ports' peer reads
+  (``make synth-unit UNIT=bfa_peer_link`` misses by 137.8 ps on its port-to-port path from
+  ``read_stamp_i`` to ``read_ready_o``, which lies inside the top's timed paths). No layout holds
+  the path from the link unit's answer register to a port's response order.
 - **No mutant rows on the link unit's queues or the top's sync lane.** Rows m061 to m072 cover
-  the rest of the forwarding lines. The hand-written queues of the link unit were left out of the
-  draw because they were being replaced by ``bfa_fifo``, and the top was not drawn.
-- **Forwarding cover points not in a coverage figure.** The four forwarding covergroups of the
-  dual-die bench were checked from the Verilator runs of the dual-die tests alone. ``make
-  coverage`` has not been run since they were added, so its figures do not count them.
+  the rest of the forwarding lines. The link unit's queues were left out of the draw because
+  they were being replaced by ``bfa_fifo``, and the top was not drawn. Rows m052, m053 and m058
+  left the table because their lines were rewritten, and m053, which had survived its test, was
+  never proved equivalent at the product's four walkers (see Verification, Mutants). Its
+  rewritten line has no row.
 - The bench's die-to-die adapter drops every message and wake in flight while either side's alive
   is low, and in the dual-die runs no message or ``fwd_wake_i`` pulse reached a die whose link was
-  down, so the block's own drop of such messages is not covered. No test holds a home clean-up long enough for a second fall of the
-  peer's alive to join it.
+  down, so the block's own drop of such messages is not covered. No test holds a home clean-up
+  long enough for a second fall of the peer's alive to join it.
 - **Formal.** The peer-down and bit-15 proofs are bounded and leave some cases to simulation
   (see Formal proofs).
 - A forwarded command presented at S0 while the peer-down flag is set is removed twice over, by
-  the lock engine and by the link unit's gating of the sync lane.
+  the lock intake and by the top's gating of the sync lane. The top's gating must stay, because
+  the acceptance observation point must not show the drop, so in the top the intake's copy is
+  dead. It was left in because its removal changes the lock engine bench and the lock proofs.
+- The home's answer FIFO is still written by hand, because it takes two answers in one cycle,
+  which ``bfa_fifo`` does not. The link unit's other queues are ``bfa_fifo`` instances with a
+  flush.
 - Found by reading, not run: bit-15 status reads that wait for a forward-table entry are ordered
   by their 16-bit stamps with no age cap, and a port queues further reads behind the one it
   presents. Reads that wait more than 32,768 cycles (fwd rsp held low with a full forward table)

@@ -106,11 +106,13 @@ ones over 40,000 cells, are covered by the reduced layouts of the lock engine an
 Results
 -------
 
-Slacks are in picoseconds and area is the standard-cell area. Every row but ``lock`` comes from
-one ``make -k pnr`` of all ten layouts, one after another on three cores, which took 22 minutes
-on a machine shared with other jobs. The ``lock`` row comes from ``make pnr-unit LAYOUT=lock``
-on two cores, after the S1 timing change of the lock engine and the move of its S1 registers
-into ``bfa_lock_s1_regs``. The ``peer_link`` row comes from ``make pnr-unit LAYOUT=peer_link``
+Slacks are in picoseconds and area is the standard-cell area. Every row but ``lock``,
+``thread_status`` and the two dual-die layouts comes from one ``make -k pnr`` of all ten layouts,
+one after another on three cores, which took 22 minutes on a machine shared with other jobs. The
+``lock`` and ``thread_status`` rows come from ``make pnr-unit`` on two cores on the final RTL,
+after the lock engine's re-pipelining and split and the registered ``fwd_wake_o``, at a load of
+about 20. ``coh_agent`` was laid out again the same way after its FIFOs gained a flush input
+tied low, and gave the same cells and slacks as its row. The ``peer_link`` row comes from ``make pnr-unit LAYOUT=peer_link``
 on three cores, with the link unit's queues on ``bfa_fifo`` and its next peer-down flag as an
 output. The ``lock_dual`` row comes from
 ``make pnr-unit LAYOUT=lock_dual`` on three cores, after the lock engine's re-pipelining for the
@@ -122,13 +124,13 @@ Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold B
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
 ``atomic_alu``                6,634         7,965        988     73.3    16.1    540.5    27.6   0        0     0.9
 ``snoop_intake``              2,542         3,203        440    273.3    23.1    647.5    27.7   0        0     0.7
-``thread_status``            16,488        23,895      3,039     54.5    15.0    528.1    24.7   0        0     2.2
+``thread_status``            16,560        24,214      3,077     65.3    17.2    532.3    26.4   0        0     5.2
 ``execute``                  21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     1.8
 ``regs_all_locks``           36,482        58,106      7,378    123.6    92.2    239.1    43.5   0        0     3.0
 ``coh_agent``                34,093        50,830      6,414    385.9    26.6    654.9    17.7   0        0     2.6
 ``axi_port``                 39,320        47,102      6,368    109.5    45.0    579.3    13.6   0        0     2.2
 ``barrier_half``             38,573        51,958      7,144     33.2    42.7    182.2    28.9   0        0     2.4
-``lock``                     37,606        46,377      5,745     62.2    61.5    250.2    27.2   0        0     3.6
+``lock``                     33,104        40,155      5,055     71.9    46.1    239.1    30.6   0        0    10.8
 ``issue``                    26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     2.5
 ``peer_link``                12,728        15,889      2,021     66.1    29.9    203.0    35.6   0        0     1.2
 ``lock_dual``                34,642        42,804      5,293     69.7    52.8    255.3    31.2   0        0     2.4
@@ -138,8 +140,8 @@ The 40,000-cell limit is applied to the synthesized count. The layout adds port 
 buffers, tie cells and taps, which take six of the layouts past 40,000 cells.
 
 ``make -k equiv`` proved all ten routed netlists of this run equal to their RTL (Verification,
-Gate level and equivalence), and ``make equiv-lock`` proved the ``lock`` layout again after the
-lock engine's last change. The routed slacks by endpoint in Lock engine and Issue stage below
+Gate level and equivalence), and ``make equiv-lock`` (192 s), ``make equiv-thread_status``
+(46 s) and ``make equiv-coh_agent`` (13 s) proved the three layouts again on the final RTL. The routed slacks by endpoint in Lock engine and Issue stage below
 come from earlier runs and were not read again from this one. The full-size register block was
 synthesized (``make synth-unit UNIT=bfa_regs``) but not taken through the flow again.
 

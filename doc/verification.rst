@@ -1384,6 +1384,12 @@ with other jobs. The cells are the instances of the routed netlist. The referenc
 defaults of FIFO counters' if-else chains, and the netlists were proved to match whatever these
 hold.
 
+With lock forwarding we proved the two new layouts, ``peer_link`` in 10 s and ``lock_dual`` in
+38 s, and ``lock`` (192 s), ``thread_status`` (46 s) and ``coh_agent`` (13 s) again on the final
+RTL, one at a time with
+``make equiv-NAME``. The table below is the earlier run of all ten, and ``doc/layout.rst`` gives
+the new layouts.
+
 .. list-table:: Equivalence of routed netlists (``make equiv``)
    :header-rows: 1
    :widths: 18 22 12 12 22 10
@@ -1493,6 +1499,15 @@ which ``gate_smoke_ports`` took 11 s and ``reset_x`` 8 s, compile included. ``ma
 before it took 351 s on three threads on a machine that ran the CI checks beside it. As checks of the benches, a netlist with the inverter
 that drives ``wake_o[5]`` changed to a buffer failed ``gate_smoke_ports`` already in reset,
 and ``reset_x`` with reset never asserted failed all 500 cycles on the netlist.
+
+``make gates`` also runs the dual-die netlist of ``make synth-dual``, which must be newer than
+``rtl/`` and the wrapper ``syn/bfa_dual_die_top.sv``. ``dual_smoke_ports`` builds the dual-die
+testbench with ``GATE_LEVEL``, two netlist instances in place of the two tops, and runs
+``dual_smoke`` with its package model's checks unchanged, and ``reset_x_dual`` is the reset
+check on one dual-die netlist. On the final RTL (1,305,404 cells) the four entries passed:
+``gate_smoke_ports`` in 11 s, ``reset_x`` in 5 s, ``dual_smoke_ports`` in 44 s and
+``reset_x_dual`` in 8 s. A netlist with the inverter that drives ``fwd_req_valid_o`` changed to a
+buffer failed ``dual_smoke_ports``. ``doc/layout.rst`` says more of the dual-die part.
 
 Beyond ``make gates``, three longer tests passed with the probes off on the netlist of an earlier
 form of the RTL (738,629 cells), before the snoop fairness change. They ran one at a time with

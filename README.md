@@ -24,10 +24,12 @@ and condition variables have been added since. They are tested at the top level,
 design with them meets the clock in `make synth`, and every layout of `syn/layouts.txt` is
 placed, routed and proved equal to its RTL again.
 
-Lock forwarding between two instances on a dual-die package is in the RTL and passes its
-dual-die tests, but it is not yet synthesized or laid out at the dual-die size, and its mutant
-rows and cover points are not written (see `doc/known_issues.rst`). The single-die
-configuration is unchanged, with the link inert.
+Lock forwarding between two instances on a dual-die package has been added since. It passes its
+dual-die tests, the top at the dual-die configuration meets the clock in `make synth-dual` by
+1.4 ps, the link unit and a reduced dual-die lock engine are placed, routed and proved equal to
+their RTL, and two netlists of the dual-die top pass a short test together in `make gates`. The
+dual-die margin is too small to trust, and other open items are in `doc/known_issues.rst`. The
+single-die configuration is unchanged in behaviour, with the link inert.
 
 The specification is `doc/interface.rst`. Design-review findings and their tests are in
 `doc/design_review.rst`, and open items are in `doc/known_issues.rst`.
@@ -72,16 +74,18 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Timed and counting barriers | all participants in one cycle at max(R, a + 3) | 157 of 157 wakes on target, 128 in one cycle | `make test` (sync_barrier) |
 | Peer hand-off and timeout across two dies, link latency L of 3 and 9 | the local cycle of each rule + L + 2 | every wake on target in the dual-die tests, 157 of 157 hand-offs in one random run | `make test` (dual_handoff_chain, dual_timeout_peer, dual_peer_modes, dual_random) |
 | Progress while the home snoops in every cycle its rules allow | every operation within the bound of the specification | every operation executed, longest wait 172 cycles, at most 0.011 of its bound | `make test` (top_snoop_storm) |
-| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 46.9 ps by the layout estimate of synthesis (832,512 cells); with semaphores and condition variables 38.5 ps (821,044 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
-| Clock, dual-die configuration | 1,667 ps | not run; the lock engine alone misses by up to 92.6 ps at the dual-die sizes | `make synth` at `BfaDualDieCfg` |
-| Clock after layout, WC and BC, ten unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all ten met, worst setup 33.2 ps (WC, `barrier_half`), worst hold 10.5 ps (BC, `issue`); the register block is laid out with 8 of its 64 barriers | `make pnr` |
+| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 46.2 ps by the layout estimate of synthesis (837,331 cells); before the lock engine's re-pipelining for the dual die 46.9 ps (832,512 cells); with semaphores and condition variables 38.5 ps (821,044 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
+| Clock, dual-die configuration | 1,667 ps | met with 1.4 ps by the layout estimate of synthesis (1,305,404 cells); the lock engine's re-pipelining alone gave 11.5 ps, and the unchanged lock engine missed by 376.9 ps | `make synth-dual` |
+| Clock after layout, WC and BC, twelve unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all twelve met, worst setup 33.2 ps (WC, `barrier_half`), worst hold 10.5 ps (BC, `issue`); the register block is laid out with 8 of its 64 barriers, and the dual-die lock engine (`lock_dual`) with 12 own and 12 peer threads; `lock`, `thread_status` and `coh_agent` laid out again on the final RTL | `make pnr` |
 | Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
 | Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.9% of lines (1,615 of 1,617), 100% of branches (979 of 979), all 407 cover bins hit | `make coverage` |
-| Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns, fresh queue nodes and no grant or second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 14 and 15 for condition-variable moves, 19 memory); the lock runs with four local and four peer threads, and no peer node granted once the peer-down flag is set (depth 11); 10 of 10 runs pass in about 10 minutes on a loaded machine | `make formal` |
+| Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns, fresh queue nodes and no grant or second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 14 and 15 for condition-variable moves, 19 memory); the lock runs with four local and four peer threads, every lock property also with the peer-down flag set at a free time, no peer node granted or timed out once it is set, and bit-15 commands that change no local state and are sent or refused exactly once (depth 11); 11 of 11 runs passed in 8 minutes at a load of about 20, and in 14 minutes at 28 to 40 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 58 rows: 49 killed, 7 proved equivalent, 2 waived, the 36 rows before m051 last run on an earlier RTL | `make mutants` |
-| Equivalence of each routed netlist to its RTL | proved | all ten proved, 284 s, and `lock` again after the lock engine's last change, 45 s | `make equiv` |
-| Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 4 s | `make gates` |
-| Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 4 s | `make gates` |
+| Equivalence of each routed netlist to its RTL | proved | all twelve proved: the ten earlier layouts in 284 s, `peer_link` in 10 s, `lock_dual` in 38 s, and `lock` (192 s), `thread_status` (46 s) and `coh_agent` (13 s) again on the final RTL | `make equiv` |
+| Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 11 s | `make gates` |
+| Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 5 s | `make gates` |
+| Two synthesized dual-die netlists, short dual-die test with the package model | passes | passed, 44 s | `make gates` |
+| Synthesized dual-die netlist started from X, control outputs after reset | known in every cycle | known in every cycle checked, 8 s | `make gates` |
 
 The full-design clock figure is the synthesis tool's estimate of the layout. The block is about
 820,000 cells, so it is routed unit by unit, each layout under 40,000 cells as synthesized, and
@@ -89,9 +93,12 @@ The full-design clock figure is the synthesis tool's estimate of the layout. The
 registered and that fit: `bfa_axi_port`, `bfa_coh_agent`, `bfa_execute`, `bfa_thread_status`,
 and `bfa_atomic_alu` and `bfa_snoop_intake` as short flow checks. The barrier unit is laid out
 with 32 of its 64 barriers, since each barrier has the same logic, and the register block with
-all 256 locks and 8 barriers, which keeps its lock-mode path whole. The lock engine (24 threads, 8 locks, all four walkers) and the issue stage with its tables (32
-trackers, 16 operations, 16 lines) hold the worst paths of the full synthesis and are laid out at
-reduced sizes, behind wrappers in `syn/` that register their inputs. No configuration brings the
+all 256 locks and 8 barriers, which keeps its lock-mode path whole. The lock engine (24 threads,
+8 locks, all four walkers, and at the dual-die configuration 12 own and 12 peer threads) and the
+issue stage with its tables (32 trackers, 16 operations, 16 lines) hold the worst paths of the
+full synthesis and are laid out at reduced sizes, behind wrappers in `syn/` that register their
+inputs. The link unit is laid out at full size behind a wrapper that registers the ports' peer
+reads. No configuration brings the
 whole top under 40,000 cells, so it is not laid out as one piece.
 
 The coverage figures count only procedural code and `?:` operators, as Verilator measures them,
@@ -103,11 +110,12 @@ and `doc/verification.rst` says what that leaves out. Open items are in `doc/kno
 needs and calls it). `make coverage` reads the Verilator runs that `make test` leaves behind, so it
 runs after it. `make model` runs the Murphi models of the coherence messages, the memory
 pipeline and the lock forwarding protocol (43 minutes on a heavily loaded machine for the first
-two, and 184 s for the third with `make -C model fwd`), `make synth` synthesizes the full design and
-`make synth-unit UNIT=name` one unit. `make pnr` places and routes every layout of
+two, and 184 s for the third with `make -C model fwd`), `make synth` synthesizes the full design,
+`make synth-dual` the top at the dual-die configuration (`BfaDualDieCfg`, behind
+`syn/bfa_dual_die_top.sv`) and `make synth-unit UNIT=name` one unit. `make pnr` places and routes every layout of
 `syn/layouts.txt` and checks each from the router's reports (22 minutes on three cores), and
 `make pnr-unit LAYOUT=name` one of them. `make equiv` proves the routed netlists equal to their
-RTL (284 s), and `make gates` runs the netlist of `make synth` (about three minutes) in a short
-top-level test and a reset check from unknown state (8 s). These four run outside CI, and the
+RTL, and `make gates` runs the netlists of `make synth` and `make synth-dual` in a short test and
+a reset check from unknown state each (about a minute and a half in all). These four run outside CI, and the
 times were taken on a machine shared with other jobs. The tools behind each step, and their versions,
 are listed in `tools/README.rst`.
