@@ -63,9 +63,8 @@ ever made.
 Figures
 -------
 
-We measured these after a CI run (``.ci/run`` in a clean clone, with an empty HOME), in which
-the data files of all 109 ``v`` tests were merged, with the exclusion of the node-set class
-header added to that run's list.
+We measured these in a CI run (``.ci/run`` in a clean clone, with an empty HOME) on the RTL with
+lock forwarding, in which the data files of all 159 Verilator runs were merged.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -77,20 +76,21 @@ header added to that run's list.
      - Make target
    * - Lines
      - at least 90%
-     - 99.9% (1,615 of 1,617)
+     - 99.8% (1,938 of 1,941)
      - ``make coverage``
    * - Branches
      - at least 90%
-     - 100.0% (979 of 979)
+     - 100.0% (1,199 of 1,199)
      - ``make coverage``
    * - Cover point bins
      - every bin
-     - 407 of 407 in 14 covergroups
+     - 501 of 501 in 18 covergroups
      - ``make coverage``
 
-The four forwarding covergroups of the dual-die bench were added after these figures were
-measured, and ``make coverage`` has not been run with them (see `Forwarding cover points`_).
-The two missed lines are the saturation of ErrCount, which needs 2^32 errors. The missed lines
+The four forwarding covergroups of the dual-die bench are among them (see `Forwarding cover
+points`_). Two of the three missed lines are the saturation of ErrCount, which needs 2^32
+errors. The third is the default arm of the home clean-up's revoke-slot state, which no state
+value reaches. The missed lines
 and branches are listed in ``build/coverage/missed.txt`` after each run.
 
 Two branches that earlier runs missed are now taken. A closing ARRIVE whose release time is
@@ -168,6 +168,9 @@ for the two peer lock engine benches and 120 s for the other unit benches. For t
 the 31 minutes of the last CI run's test stage. After them it takes 16 minutes. In registry
 order the new registry would still take 28 minutes, because the Verilator runs of the peer lock
 engine would wait behind its build, so most of the gain comes from starting the builds first.
+
+The CI run on the final RTL measured it. Its test stage took 1,264 s (21 minutes) with 163
+tests, at a load of 5 to 25 from other work, and the whole ``.ci/run`` took 1,824 s.
 
 
 Cover points
@@ -1216,10 +1219,9 @@ has one now. m053, the only row that had, has left it (see below).
 Results
 -------
 
-The table holds 58 rows, and ``make mutants`` in CI runs all of them. The last full run,
-``JOBS=3 make mutants`` in a clean clone of the RTL with the lock engine in node space, its
-bit-15 path and home clean-up, the link unit and the ports' bit-15 path, ran the 36 rows that
-the table held before m051. Rows m016 and m031 left the table earlier, because the lock
+The table holds 55 rows, and ``make mutants`` in CI runs all of them. The last full run was
+part of ``.ci/run`` in a clean clone of the final RTL with lock forwarding, and gave 47 killed,
+6 proved equivalent and 2 waived. Rows m016 and m031 left the table earlier, because the lock
 engine's split rewrote their lines. Row m043 left it because the S1 timing change removed its line (the unlinker no longer masks
 S1's match with the S1 valid bits). Row m029 left it because thread status now holds a word
 per node, m041 because a bit-15 command in S1 no longer counts as a change of lock state, and
@@ -1267,9 +1269,9 @@ slots (one each), six of them in control logic.
 We ran the twelve rows with ``JOBS=2 dv/mutants/run.sh -i 'ID...'``. Ten were killed by their
 tests. m061 survived ``axi_port_peer`` because its line sits in the read path's single-die
 branch, which a bench with peer threads does not build. Its test is now ``axi_port``, the
-single-die port bench, which kills it. m065 survived and was proved equivalent. The 36 rows
-before m051 were not run again on this RTL, so the table below counts them as the last full run
-left them.
+single-die port bench, which kills it. m065 survived and was proved equivalent. Once the lock
+engine's peer bench was split, the lock rows took its parts as their tests: m051 the small
+configuration (``lock_engine_peer_small``) and the others ``lock_engine_peer_bit15``.
 
 .. list-table:: Mutant rows
    :header-rows: 1
@@ -1279,12 +1281,12 @@ left them.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 49
+     - 47
      - every row not listed below
    * - Proved equivalent
-     - 7
+     - 6
      - m010 (dispatcher), m028 (response slots), m037 (response read path), m044 and m046
-       (lock intake), m053 (lock table), m065 (home clean-up)
+       (lock intake), m065 (home clean-up)
    * - Waived
      - 2
      - m013 and m014 (issue stage), with their reasons in the table
