@@ -106,13 +106,14 @@ ones over 40,000 cells, are covered by the reduced layouts of the lock engine an
 Results
 -------
 
-Slacks are in picoseconds and area is the standard-cell area. Every row but ``lock``,
-``thread_status`` and the two dual-die layouts comes from one ``make -k pnr`` of all ten layouts,
-one after another on three cores, which took 22 minutes on a machine shared with other jobs. The
-``lock`` and ``thread_status`` rows come from ``make pnr-unit`` on two cores on the final RTL,
-after the lock engine's re-pipelining and split and the registered ``fwd_wake_o``, at a load of
-about 20. ``coh_agent`` was laid out again the same way after its FIFOs gained a flush input
-tied low, and gave the same cells and slacks as its row. The ``peer_link`` row comes from ``make pnr-unit LAYOUT=peer_link``
+Slacks are in picoseconds and area is the standard-cell area. The rows of ``atomic_alu``,
+``snoop_intake``, ``execute``, ``regs_all_locks``, ``coh_agent`` and ``issue`` come from one
+``make -k pnr`` of all ten layouts, one after another on three cores, which took 22 minutes on a
+machine shared with other jobs. The rows of ``lock``, ``thread_status``, ``axi_port`` and
+``barrier_half`` come from ``make pnr-unit`` on the final RTL with lock forwarding, on two or
+three cores at a load of about 5 to 20. ``coh_agent`` and ``regs_all_locks`` were laid out again
+the same way on the final RTL and gave the same cells and slacks as their rows, because their
+changes are tied off or absent at their configurations. The ``peer_link`` row comes from ``make pnr-unit LAYOUT=peer_link``
 on three cores, with the link unit's queues on ``bfa_fifo`` and its next peer-down flag as an
 output. The ``lock_dual`` row comes from
 ``make pnr-unit LAYOUT=lock_dual`` on three cores, after the lock engine's re-pipelining for the
@@ -128,8 +129,8 @@ Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold B
 ``execute``                  21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     1.8
 ``regs_all_locks``           36,482        58,106      7,378    123.6    92.2    239.1    43.5   0        0     3.0
 ``coh_agent``                34,093        50,830      6,414    385.9    26.6    654.9    17.7   0        0     2.6
-``axi_port``                 39,320        47,102      6,368    109.5    45.0    579.3    13.6   0        0     2.2
-``barrier_half``             38,573        51,958      7,144     33.2    42.7    182.2    28.9   0        0     2.4
+``axi_port``                 39,398        47,183      6,384     66.3    36.1    561.2    13.2   0        0     1.8
+``barrier_half``             38,583        51,598      7,135     40.2    65.4    190.6    34.1   0        0     1.9
 ``lock``                     33,104        40,155      5,055     71.9    46.1    239.1    30.6   0        0    10.8
 ``issue``                    26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     2.5
 ``peer_link``                12,728        15,889      2,021     66.1    29.9    203.0    35.6   0        0     1.2
@@ -140,8 +141,9 @@ The 40,000-cell limit is applied to the synthesized count. The layout adds port 
 buffers, tie cells and taps, which take six of the layouts past 40,000 cells.
 
 ``make -k equiv`` proved all ten routed netlists of this run equal to their RTL (Verification,
-Gate level and equivalence), and ``make equiv-lock`` (192 s), ``make equiv-thread_status``
-(46 s) and ``make equiv-coh_agent`` (13 s) proved the three layouts again on the final RTL. The routed slacks by endpoint in Lock engine and Issue stage below
+Gate level and equivalence). On the final RTL, ``make equiv-NAME`` proved ``lock`` (192 s),
+``thread_status`` (46 s), ``coh_agent`` (13 s), ``axi_port`` (47 s), ``regs_all_locks`` (32 s) and
+``barrier_half`` (19 s) again. The routed slacks by endpoint in Lock engine and Issue stage below
 come from earlier runs and were not read again from this one. The full-size register block was
 synthesized (``make synth-unit UNIT=bfa_regs``) but not taken through the flow again.
 

@@ -1387,8 +1387,8 @@ defaults of FIFO counters' if-else chains, and the netlists were proved to match
 hold.
 
 With lock forwarding we proved the two new layouts, ``peer_link`` in 10 s and ``lock_dual`` in
-38 s, and ``lock`` (192 s), ``thread_status`` (46 s) and ``coh_agent`` (13 s) again on the final
-RTL, one at a time with
+38 s, and ``lock`` (192 s), ``thread_status`` (46 s), ``coh_agent`` (13 s), ``axi_port`` (47 s),
+``regs_all_locks`` (32 s) and ``barrier_half`` (19 s) again on the final RTL, one at a time with
 ``make equiv-NAME``. The table below is the earlier run of all ten, and ``doc/layout.rst`` gives
 the new layouts.
 

@@ -76,12 +76,12 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Progress while the home snoops in every cycle its rules allow | every operation within the bound of the specification | every operation executed, longest wait 172 cycles, at most 0.011 of its bound | `make test` (top_snoop_storm) |
 | Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 46.2 ps by the layout estimate of synthesis (837,331 cells); before the lock engine's re-pipelining for the dual die 46.9 ps (832,512 cells); with semaphores and condition variables 38.5 ps (821,044 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
 | Clock, dual-die configuration | 1,667 ps | met with 1.4 ps by the layout estimate of synthesis (1,305,404 cells); the lock engine's re-pipelining alone gave 11.5 ps, and the unchanged lock engine missed by 376.9 ps | `make synth-dual` |
-| Clock after layout, WC and BC, twelve unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all twelve met, worst setup 33.2 ps (WC, `barrier_half`), worst hold 10.5 ps (BC, `issue`); the register block is laid out with 8 of its 64 barriers, and the dual-die lock engine (`lock_dual`) with 12 own and 12 peer threads; `lock`, `thread_status` and `coh_agent` laid out again on the final RTL | `make pnr` |
+| Clock after layout, WC and BC, twelve unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all twelve met, worst setup 40.2 ps (WC, `barrier_half`), worst hold 10.5 ps (BC, `issue`); the register block is laid out with 8 of its 64 barriers, and the dual-die lock engine (`lock_dual`) with 12 own and 12 peer threads; every layout whose RTL changed with lock forwarding laid out again on the final RTL, one at a time | `make pnr` |
 | Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
 | Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.8% of lines (1,938 of 1,941), 100% of branches (1,199 of 1,199), all 501 cover bins in 18 covergroups hit, the forwarding groups included | `make coverage` |
 | Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns, fresh queue nodes and no grant or second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 14 and 15 for condition-variable moves, 19 memory); the lock runs with four local and four peer threads, every lock property also with the peer-down flag set at a free time, no peer node granted or timed out once it is set, and bit-15 commands that change no local state and are sent or refused exactly once (depth 11); 11 of 11 runs passed in 8 minutes at a load of about 20, and in 14 minutes at 28 to 40 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 55 rows: 47 killed, 6 proved equivalent, 2 waived, 12 of them on the forwarding lines | `make mutants` |
-| Equivalence of each routed netlist to its RTL | proved | all twelve proved: the ten earlier layouts in 284 s, `peer_link` in 10 s, `lock_dual` in 38 s, and `lock` (192 s), `thread_status` (46 s) and `coh_agent` (13 s) again on the final RTL | `make equiv` |
+| Equivalence of each routed netlist to its RTL | proved | all twelve proved: the ten earlier layouts in 284 s, `peer_link` in 10 s, `lock_dual` in 38 s, and `lock`, `thread_status`, `coh_agent`, `axi_port`, `regs_all_locks` and `barrier_half` again on the final RTL, 349 s together | `make equiv` |
 | Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 11 s | `make gates` |
 | Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 5 s | `make gates` |
 | Two synthesized dual-die netlists, short dual-die test with the package model | passes | passed, 44 s | `make gates` |
