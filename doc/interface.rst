@@ -532,7 +532,8 @@ the sync aperture gets code SyncAtomic before any of these checks.
 Every atomic with read data (AtomicLoad, AtomicSwap and AtomicCompare) returns R beats even when
 it fails, as AXI5 requires. A well-formed one returns exactly one beat. A failed one returns
 AWLEN + 1 beats for AtomicLoad and AtomicSwap and ``ceil((AWLEN + 1) / 2)`` beats for
-AtomicCompare, each with RDATA zero and the same RRESP as its BRESP. AtomicStore returns B only.
+AtomicCompare, each with RDATA zero and the same RRESP as its BRESP. AtomicStore and an atomic
+with a reserved AWATOP value return B only.
 
 Sync aperture
 -------------
@@ -1850,13 +1851,17 @@ only bit-15 commands and the commands behind them at their ports, and the home's
 drains.
 
 A bit-15 status read of a thread below ``num_threads`` whose AR handshake is in cycle r wants an
-entry from r + 1 while the link is up. In each cycle the lane is served first, and then the waiting reads in the order of their AR
-handshakes, equal cycles in port order. A read therefore takes the last free entry only in a cycle
-in which the lane takes no bit-15 command. An entry whose answer is taken on fwd rsp in cycle c is
-free again from c + 2. One whose command S1 rejects in cycle s is free from s + 1, and one that the
-requester's clean-up answers is free from f + 2. An entry taken in cycle c is in use from c + 1.
-Because each entry is also a credit for the home's answer FIFO, the home never waits for room for
-an answer.
+entry from r + 1 while the link is up. Each port offers its waiting reads one at a time in the
+order of their AR handshakes, each from the cycle after the port's previous read took an entry or
+was let go without one because the link was down. In each cycle the lane is served first, and
+then the offered reads in the order of their AR handshakes, equal cycles in port order. A port's
+later reads therefore wait for its older ones, even behind a younger read of another port, and a
+read takes the last free entry only in a cycle in which the lane takes no bit-15 command.
+
+An entry whose answer is taken on fwd rsp in cycle c is free again from c + 2. One whose command
+S1 rejects in cycle s is free from s + 1, and one that the requester's clean-up answers is free
+from f + 2. An entry taken in cycle c is in use from c + 1. Because each entry is also a credit
+for the home's answer FIFO, the home never waits for room for an answer.
 
 The answer taken on fwd rsp in cycle c is the command's done in cycle c + 1. B is OKAY when
 ``error`` is clear and SLVERR when it is set, and it leaves through the response slot that the

@@ -223,11 +223,11 @@ dual-die tests pass.
 - The home's answer FIFO is still written by hand, because it takes two answers in one cycle,
   which ``bfa_fifo`` does not. The link unit's other queues are ``bfa_fifo`` instances with a
   flush.
-- Found by reading, not run: bit-15 status reads that wait for a forward-table entry are ordered
-  by their 16-bit stamps with no age cap, and a port queues further reads behind the one it
-  presents. Reads that wait more than 32,768 cycles (fwd rsp held low with a full forward table)
-  can therefore take entries out of the order of their AR handshakes. Because the lane is served
-  first, a read can also wait for as long as bit-15 commands keep taking every freed entry.
+- Found by reading, not run: the bit-15 status reads that the ports offer to the forward table
+  are ranked by their 16-bit stamps with no age cap. A read that is still waiting more than
+  32,768 cycles after its AR handshake, counting its wait behind its own port's older reads (fwd
+  rsp held low with a full forward table), looks younger than it is, so younger reads of other
+  ports can take entries ahead of it.
 - The sync lane's age cap for local commands held by a clean-up longer than 16,384 cycles is not
   tested (review case LN-05). Such a test needs more than 16,384 reader bits of peer nodes, set
   by forwarded ACQUIRE_SHARED commands, and was not written.
@@ -242,7 +242,7 @@ dual-die tests pass.
   walker to be busy when the revocations arrive.
 - A clean-up has no bound on its length, because local commands can delay it (see the
   specification's home clean-up), and a bit-15 status read can wait as long as bit-15 commands
-  keep the forward table full.
+  keep the forward table full, because the lane is served first.
 - The package model takes 16 for the hold of alive after a reset, which is the ``link_latency``
   of ``BfaDualDieCfg``, and does not read the field.
 
