@@ -900,3 +900,41 @@ and the lane, and two stay open in the known issues. The tests named are directe
      - None. The memory lane is signed off and stays as it is, and the case is listed in the
        known issues.
      - not covered
+
+
+Bit-15 status read order and reserved atomics
+---------------------------------------------
+
+Two passages of the specification were corrected to describe the block as built: each port
+offers its bit-15 status reads to the forward table one at a time, and an atomic with a reserved
+AWATOP value returns B only. A fresh reviewer who read only the requirements and the
+specification checked the new text and found the two faults below.
+
+.. list-table:: Status read and atomic response faults and fixes
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-01
+     - medium
+     - Port 0 queues many bit-15 status reads behind a full forward table, and the peer is reset
+       for one cycle. A pacing rule that lets a port's next read go in the cycle after its
+       previous one was let go for a down link forwards the last reads after the link is up
+       again, against the outcome "a read still waiting for an entry when the link goes down
+       returns zero".
+     - The pacing rule now speaks only of reads that take an entry, and the outcome stands. The
+       block does forward such late reads, which is listed in the known issues.
+     - not covered
+   * - SR-02
+     - low
+     - An atomic with a reserved AWATOP to the sync aperture (AWATOP 0x32). The SyncAtomic
+       clause said that every write with AWATOP[5:4] other than 0 returns R beats, against the
+       new rule of B only.
+     - The clause now names AtomicLoad, AtomicSwap and AtomicCompare as the ones with R beats.
+     - Not covered for the sync aperture, whose random atomics draw no reserved value. A reserved
+       AWATOP to the atomic region is drawn at random in ``top_refused_access``.
+

@@ -562,9 +562,9 @@ status read with offset bit 15 set returns the thread's status word at the peer 
 `Requester`_).
 
 Every other access to the aperture gets SLVERR and has no effect. It is captured in class ACCESS
-with code SyncAtomic (any write with AWATOP[5:4] other than 0, which also returns R beats as
-described above), SyncWrite (any other write, the strobe check included) or SyncRead (any
-read). A refused write has all its W
+with code SyncAtomic (any write with AWATOP[5:4] other than 0, of which an AtomicLoad,
+AtomicSwap or AtomicCompare also returns R beats as described above), SyncWrite (any other
+write, the strobe check included) or SyncRead (any read). A refused write has all its W
 beats taken and one B. A
 refused read returns ARLEN + 1 beats with RDATA zero and RRESP SLVERR.
 
@@ -1852,11 +1852,11 @@ drains.
 
 A bit-15 status read of a thread below ``num_threads`` whose AR handshake is in cycle r wants an
 entry from r + 1 while the link is up. Each port offers its waiting reads one at a time in the
-order of their AR handshakes, each from the cycle after the port's previous read took an entry or
-was let go without one because the link was down. In each cycle the lane is served first, and
-then the offered reads in the order of their AR handshakes, equal cycles in port order. A port's
-later reads therefore wait for its older ones, even behind a younger read of another port, and a
-read takes the last free entry only in a cycle in which the lane takes no bit-15 command.
+order of their AR handshakes, each from the cycle after the port's previous read took an entry.
+In each cycle the lane is served first, and then the offered reads in the order of their AR
+handshakes, equal cycles in port order. A port's later reads therefore wait for its older ones,
+even behind a younger read of another port, and a read takes the last free entry only in a cycle
+in which the lane takes no bit-15 command.
 
 An entry whose answer is taken on fwd rsp in cycle c is free again from c + 2. One whose command
 S1 rejects in cycle s is free from s + 1, and one that the requester's clean-up answers is free

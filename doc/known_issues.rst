@@ -228,6 +228,14 @@ dual-die tests pass.
   32,768 cycles after its AR handshake, counting its wait behind its own port's older reads (fwd
   rsp held low with a full forward table), looks younger than it is, so younger reads of other
   ports can take entries ahead of it.
+- Found by review, not run: while the link is down, the requester lets the waiting bit-15 status
+  reads go without an entry one per cycle over all ports, after the clean-up's answers to reads.
+  A read still queued at its port when the link is up again is offered then and forwarded, but
+  the specification says that a read still waiting when the link goes down returns zero. The
+  link stays down for about 2 x ``link_latency`` + 4 cycles after a short peer reset, and each
+  port can queue eight such reads, so the case can be reached at a short ``link_latency``. The
+  design's answer is a correct status word, but the reference model expects zero. No test
+  queues that many reads across a fall of the peer's alive.
 - The sync lane's age cap for local commands held by a clean-up longer than 16,384 cycles is not
   tested (review case LN-05). Such a test needs more than 16,384 reader bits of peer nodes, set
   by forwarded ACQUIRE_SHARED commands, and was not written.
