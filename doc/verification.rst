@@ -994,7 +994,7 @@ link handshakes and levels from the ports and does the rest:
 - it checks ``fwd_wake_o`` of each home in every cycle, one cycle after the local wake of each
   peer node, and expects the requester's ``wake_o`` one cycle after ``fwd_wake_i``, which
   together give L + 2 after the local cycle,
-- it gives each bit-15 status read its forward-table entry after the lane's in the same cycle,
+- it gives each port's offered bit-15 status read its forward-table entry after the lane's,
   and predicts its R word, RESET or the SLVERR of a clean-up,
 - it checks ``link_alive_o`` and ``link_ready_o`` in every cycle and LinkStatus at every read,
   keeps the link-up state of each die, and runs both clean-ups from the fall of the peer's alive: the SLVERR answers and the

@@ -198,9 +198,10 @@ class dual_model;
                       ));
   endfunction
 
-  // After the lane, the waiting reads take free entries in the order of their AR handshakes, and a
-  // read that finds the link down takes none
+  // After the lane, each port's oldest waiting read takes a free entry in AR order, equal cycles in
+  // port order, and no waiting read takes one while the link is down
   function void serve_reads(int die);
+    dual_forward offered[sync_model::NumPorts];
     for (int index = 0; index < reads[die].size(); index++) begin
       dual_forward item = reads[die][index];
       if (item.entry != null || item.no_entry || item.ar_time >= now) continue;
@@ -208,8 +209,17 @@ class dual_model;
         item.no_entry = 1;
         continue;
       end
-      if (home[die].entries_free() <= 0) continue;
-      item.entry = home[die].take_entry();
+      if (offered[item.txn.port] == null) offered[item.txn.port] = item;
+    end
+
+    while (home[die].entries_free() > 0) begin
+      int pick = -1;
+      foreach (offered[port])
+        if (offered[port] != null && (pick < 0 || offered[port].ar_time < offered[pick].ar_time))
+          pick = port;
+      if (pick < 0) break;
+      offered[pick].entry = home[die].take_entry();
+      offered[pick] = null;
     end
   endfunction
 
