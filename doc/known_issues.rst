@@ -236,6 +236,10 @@ dual-die tests pass.
   port can queue eight such reads, so the case can be reached at a short ``link_latency``. The
   design's answer is a correct status word, but the reference model expects zero. No test
   queues that many reads across a fall of the peer's alive.
+- The dual-die tests hold a port's later bit-15 status reads behind its oldest one, but none
+  gives an entry to a younger read of another port while a port's later read waits, or leaves
+  an entry free because a port's next read is not offered yet. No test therefore tells the
+  one-at-a-time offer of each port from a single AR order over all waiting reads.
 - The sync lane's age cap for local commands held by a clean-up longer than 16,384 cycles is not
   tested (review case LN-05). Such a test needs more than 16,384 reader bits of peer nodes, set
   by forwarded ACQUIRE_SHARED commands, and was not written.
