@@ -215,8 +215,8 @@ class dual_model;
     while (home[die].entries_free() > 0) begin
       int pick = -1;
       foreach (offered[port])
-        if (offered[port] != null && (pick < 0 || offered[port].ar_time < offered[pick].ar_time))
-          pick = port;
+      if (offered[port] != null && (pick < 0 || offered[port].ar_time < offered[pick].ar_time))
+        pick = port;
       if (pick < 0) break;
       offered[pick].entry = home[die].take_entry();
       offered[pick] = null;
