@@ -2105,10 +2105,11 @@ No bound on the clean-up's length is therefore given under local sync traffic.
 
 The home captures one error in class PEER each time its flag is set (see `Error capture`_).
 
-For example, die A is reset in cycles 1000 to 1004 with L = 8, so its alive is low in 1000 to 1005
-and B sees it low in 1008 to 1013. At B, node 130 (thread 2 of A) holds lock 7, an exclusive FIFO
-lock, and nodes 132 (thread 4 of A) and 9 are queued on it in that order. There is no other sync
-traffic, and the revoke slot happens to have its revocation ready in 1012.
+For example, die A is reset in cycles 1000 to 1004, with ``link_latency`` and the adapter's L both
+8, so its alive is low in 1000 to 1022 and B sees it low in 1008 to 1030. At B, node 130 (thread 2
+of A) holds lock 7, an exclusive FIFO lock, and nodes 132 (thread 4 of A) and 9 are queued on it
+in that order. There is no other sync traffic, and the revoke slot happens to have its revocation
+ready in 1012.
 
 .. list-table:: Example of a home clean-up at B
    :header-rows: 1
@@ -2138,11 +2139,13 @@ traffic, and the revoke slot happens to have its revocation ready in 1012.
    * - 1015
      - Flag clear.
    * - 1016
-     - ``wake_o`` bit 9 of B and status GRANTED (t + 4). ``link_ready_o`` of B high.
-   * - 1017
-     - The link is up at B, which has seen A's ready high since 1014.
-   * - 1025
-     - The link is up at A, which has seen B's ready low in 1017 to 1023 and high in 1024.
+     - ``wake_o`` bit 9 of B and status GRANTED (t + 4).
+   * - 1032
+     - ``link_ready_o`` of B high, because B has seen A's alive high since 1031.
+   * - 1033
+     - The link is up at B, which has seen A's ready high since 1032.
+   * - 1041
+     - The link is up at A, which has seen B's ready low in 1017 to 1039 and high in 1040.
 
 Reset of one die alone
 ~~~~~~~~~~~~~~~~~~~~~~
