@@ -1851,8 +1851,9 @@ only bit-15 commands and the commands behind them at their ports, and the home's
 drains.
 
 A bit-15 status read of a thread below ``num_threads`` whose AR handshake is in cycle r wants an
-entry from r + 1 while the link is up. Each port offers its waiting reads one at a time in the
-order of their AR handshakes, each from the cycle after the port's previous read took an entry.
+entry from r + 1 while the link is up, and it waits for one until it takes one or returns zero.
+Each port offers its waiting reads one at a time in the order of their AR handshakes, each from
+the later of r + 1 and the cycle after the port's previous waiting read took an entry.
 In each cycle the lane is served first, and then the offered reads in the order of their AR
 handshakes, equal cycles in port order. A port's later reads therefore wait for its older ones,
 even behind a younger read of another port, and a read takes the last free entry only in a cycle
@@ -1878,6 +1879,14 @@ outcomes:
 - A read that finds the link down in r + 1, or that is still waiting for an entry when the link
   goes down, takes no entry and returns zero, which is the RESET word, with RRESP OKAY.
 - A read whose entry the requester's clean-up answers returns RDATA zero with RRESP SLVERR.
+
+The forward table takes no read in a cycle in which the link is down. In such a cycle, every bit-15
+status read of a thread below ``num_threads`` whose AR handshake came before it, and that has
+neither taken an entry nor returned zero, returns zero, whatever its place in its port's order. Its
+outcome is fixed in that cycle, and its R beat then waits only for the response order of its own
+port, never for a read of another port. For a read that finds the link down in r + 1 with nothing
+else open at its port and RREADY high, the number of cycles from the AR handshake to the R handshake
+is the same whatever the other ports do.
 
 A read from a thread number at or above ``num_threads`` returns zero and is not forwarded, as a
 local status read does.
