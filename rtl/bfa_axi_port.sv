@@ -43,6 +43,7 @@ module bfa_axi_port
     output logic               [   StampWidth-1:0] fwd_read_stamp_o,
     input  logic                                   fwd_read_done_valid_i,
     input  bfa_fwd_read_done_t                     fwd_read_done_i,
+    input  logic                                   link_up_i,
 
     // Errors
     output logic           error_valid_o,
@@ -120,6 +121,7 @@ module bfa_axi_port
       .fwd_read_stamp_o     (fwd_read_stamp_o),
       .fwd_read_done_valid_i(fwd_read_done_valid_i),
       .fwd_read_done_i      (fwd_read_done_i),
+      .link_up_i            (link_up_i),
       .answer_valid_o       (read_answer_valid),
       .answer_slot_o        (read_answer_slot),
       .answer_error_o       (read_answer_error),

@@ -55,6 +55,7 @@ module bfa_axi_read_path
     output logic               [   StampWidth-1:0] fwd_read_stamp_o,
     input  logic                                   fwd_read_done_valid_i,
     input  bfa_fwd_read_done_t                     fwd_read_done_i,
+    input  logic                                   link_up_i,
 
     // Answer of a peer status read whose slot is already allocated
     output logic                        answer_valid_o,
@@ -361,7 +362,9 @@ module bfa_axi_read_path
   // A bit-15 read is offered to the link from the cycle after its AR handshake, ahead of the
   // bursts before it on this port. The ring holds it, in AR order, until both its answer and its
   // slot are there, and the link returns the ring index as the answer's tag. An answer that
-  // comes before the slot waits in the ring and is written at allocation.
+  // comes before the slot waits in the ring and is written at allocation. In a cycle in which
+  // the link is down, every read that the link has not taken reads zero, answered here so that
+  // it waits for no other port.
   localparam int unsigned PeerDepth = 8;
   localparam int unsigned PeerIndexWidth = $clog2(PeerDepth);
 
@@ -374,9 +377,10 @@ module bfa_axi_read_path
       bfa_status_t              word;
     } peer_read_t;
 
-    peer_read_t                    entries_q                           [PeerDepth];
+    peer_read_t                    entries_q                                      [PeerDepth];
     logic       [   PeerDepth-1:0] allocated_q;
     logic       [   PeerDepth-1:0] answered_q;
+    logic       [   PeerDepth-1:0] zero_q;  // never taken by the link, reads zero
     logic       [PeerIndexWidth:0] push_q;  // pointers with a wrap bit
     logic       [PeerIndexWidth:0] hand_q;
     logic       [PeerIndexWidth:0] alloc_q;
@@ -401,6 +405,20 @@ module bfa_axi_read_path
     assign count = push_q - retire_q;
     assign retire = count != '0 && allocated_q[retire_index] && answered_q[retire_index];
 
+    // Link down
+    logic [PeerIndexWidth:0] untaken;
+    logic [   PeerDepth-1:0] link_zero;
+
+    assign untaken = push_q - hand_q;
+
+    always_comb begin
+      for (int index = 0; index < PeerDepth; index++) begin
+        logic [PeerIndexWidth-1:0] offset;
+        offset = PeerIndexWidth'(index) - hand_index;
+        link_zero[index] = !link_up_i && {1'b0, offset} < untaken;
+      end
+    end
+
     // Every handshake is counted as a push, which keeps the decode off ARREADY
     assign count_bound = count - (PeerIndexWidth + 1)'(retire) + (PeerIndexWidth + 1)'(handshake);
     assign peer_space_next = count_bound < (PeerIndexWidth + 1)'(PeerDepth);
@@ -411,6 +429,9 @@ module bfa_axi_read_path
     logic                             answer_error_q;
     bfa_status_t                      answer_word_q;
     logic                             answer_bypass;
+    logic        [     PeerDepth-1:0] zero_owed;
+    logic        [PeerIndexWidth-1:0] zero_pick;
+    logic                             zero_answer;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -428,16 +449,33 @@ module bfa_axi_read_path
       end
     end
 
-    // An answer in the cycle of its allocation goes with the allocation
+    // An answer in the cycle of its allocation goes with the allocation, and so does a zero
+    // that is already known
     assign answer_bypass = answer_q && alloc_o && forward && answer_index_q == alloc_index;
-    assign forward_answered = answered_q[alloc_index] || answer_bypass;
-    assign forward_error = answered_q[alloc_index] ? entries_q[alloc_index].error : answer_error_q;
-    assign forward_word = answered_q[alloc_index] ? entries_q[alloc_index].word : answer_word_q;
+    assign forward_answered = answered_q[alloc_index] || zero_q[alloc_index] || answer_bypass;
+    assign forward_error = !zero_q[alloc_index] &&
+                           (answered_q[alloc_index] ? entries_q[alloc_index].error : answer_error_q);
+    assign forward_word = zero_q[alloc_index] ? '0 :
+                          answered_q[alloc_index] ? entries_q[alloc_index].word : answer_word_q;
 
-    assign answer_valid_o = answer_q && allocated_q[answer_index_q];
-    assign answer_slot_o = entries_q[answer_index_q].slot;
-    assign answer_error_o = answer_error_q;
-    assign answer_word_o = answer_word_q;
+    // A zero for a read whose slot is already allocated uses the answer write when the link's
+    // answers leave it free
+    assign zero_owed = zero_q & allocated_q & ~answered_q;
+    assign zero_answer = !answer_q && zero_owed != '0;
+
+    always_comb begin
+      zero_pick = '0;
+      for (int index = PeerDepth - 1; index >= 0; index--) begin
+        if (zero_owed[index]) begin
+          zero_pick = PeerIndexWidth'(index);
+        end
+      end
+    end
+
+    assign answer_valid_o = (answer_q && allocated_q[answer_index_q]) || zero_answer;
+    assign answer_slot_o  = answer_q ? entries_q[answer_index_q].slot : entries_q[zero_pick].slot;
+    assign answer_error_o = answer_q && answer_error_q;
+    assign answer_word_o  = answer_q ? answer_word_q : '0;
 
     // Ring
     always_ff @(posedge clk_i) begin
@@ -458,27 +496,38 @@ module bfa_axi_read_path
       if (!rst_ni) begin
         allocated_q <= '0;
         answered_q  <= '0;
+        zero_q      <= '0;
         push_q      <= '0;
         hand_q      <= '0;
         alloc_q     <= '0;
         retire_q    <= '0;
       end else begin
+        zero_q <= zero_q | link_zero;
         if (retire) begin
           allocated_q[retire_index] <= 1'b0;
           answered_q[retire_index]  <= 1'b0;
+          zero_q[retire_index]      <= 1'b0;
           retire_q                  <= retire_q + 1'b1;
         end
         if (alloc_o && forward) begin
           allocated_q[alloc_index] <= 1'b1;
           alloc_q                  <= alloc_q + 1'b1;
+          if (zero_q[alloc_index]) begin
+            answered_q[alloc_index] <= 1'b1;
+          end
         end
         if (answer_q) begin
           answered_q[answer_index_q] <= 1'b1;
         end
+        if (zero_answer) begin
+          answered_q[zero_pick] <= 1'b1;
+        end
         if (push) begin
           push_q <= push_q + 1'b1;
         end
-        if (take) begin
+        if (!link_up_i) begin
+          hand_q <= push_q;
+        end else if (take) begin
           hand_q <= hand_q + 1'b1;
         end
       end
@@ -491,7 +540,7 @@ module bfa_axi_read_path
   end else begin : g_single_die
     logic unused_link;
     assign unused_link = ^{fwd_read_ready_i, fwd_read_done_valid_i, fwd_read_done_i,
-                           arrival_stamp_i};
+                           arrival_stamp_i, link_up_i};
     assign peer_space_next = 1'b1;
     assign forward_answered = 1'b0;
     assign forward_error = 1'b0;
@@ -540,11 +589,13 @@ module bfa_axi_read_path
   logic fwd_stalled;
   assign fwd_stalled = fwd_read_valid_o && !fwd_read_ready_i;
 
+  // A read offered while the link is down reads zero and is withdrawn
   ForwardHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_stalled |=> fwd_read_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_stalled && link_up_i |=> fwd_read_valid_o);
 
   ForwardStable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_stalled |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_stalled && link_up_i |=> $stable(
       {fwd_read_thread_o, fwd_read_slot_o}
   ));
 
@@ -568,6 +619,13 @@ module bfa_axi_read_path
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       g_peer.answer_q |-> !g_peer.answered_q[g_peer.answer_index_q] &&
                           (PeerIndexWidth + 1)'(answer_offset) < handed);
+
+    TakeWhileUp :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) g_peer.take |-> link_up_i);
+
+    ZeroNeverTaken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_peer.answer_q |-> !g_peer.zero_q[g_peer.answer_index_q]);
   end
 
   if (!PeerEnabled) begin : g_single_die_checks

@@ -164,8 +164,6 @@ module bfa_peer_link_requester
   logic      [         1:0][  NumPorts-1:0]                 read_take_case;
   logic      [         1:0][  NumPorts-1:0][EntryWidth-1:0] read_entry_case;
   entry_id_t                                                lane_entry;
-  logic      [NumPorts-1:0]                                 read_down;
-  logic                                                     read_bus_busy;
 
   always_comb begin
     lane_entry = '0;
@@ -192,18 +190,8 @@ module bfa_peer_link_requester
     read_take_entry = read_entry_case[lane_take_i];
   end
 
-  // A read that finds the link down takes no entry and reads RESET, one per cycle. Such reads
-  // have no order among themselves, so the lowest port goes first.
-  always_comb begin
-    logic taken;
-    taken = read_bus_busy || link_up_i;
-    for (int port = 0; port < NumPorts; port++) begin
-      read_down[port] = !taken && read_valid_i[port];
-      taken = taken || read_valid_i[port];
-    end
-  end
-
-  assign read_ready_o = read_take | read_down;
+  // A read offered while the link is down is answered at its port
+  assign read_ready_o = read_take;
 
   // TAKEN ORDER
   // Bit-15 commands reach S1 in the order the lane took them, so S1 sends or drops the
@@ -498,25 +486,15 @@ module bfa_peer_link_requester
     end
   end
 
-  // Reads that find the link down only use the bus when nothing else does
-  assign read_bus_busy = answer_read || |pending_reads;
-
   always_comb begin
-    read_done_valid_o = answer_read || emit_read || |read_down;
+    read_done_valid_o = answer_read || emit_read;
     read_done_o = '0;
     if (answer_read) begin
       read_done_o.tag    = entry_q[answer_entry].tag;
       read_done_o.status = answer_q.status;
-    end else if (emit_read) begin
+    end else begin
       read_done_o.tag   = pending_tag_q[read_answer_pick];
       read_done_o.error = 1'b1;
-    end else begin
-      for (int port = 0; port < NumPorts; port++) begin
-        if (read_down[port]) begin
-          read_done_o.tag.port = PortIdWidth'(port);
-          read_done_o.tag.slot = read_slot_i[port];
-        end
-      end
     end
   end
 
@@ -646,10 +624,8 @@ module bfa_peer_link_requester
   a_read_ready_when_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (read_ready_o & ~read_valid_i) == '0);
 
-  a_one_read_answer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      read_down
-  ) && !(answer_read && |read_down));
+  a_no_read_while_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_i |-> read_ready_o == '0);
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

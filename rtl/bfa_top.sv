@@ -111,6 +111,7 @@ module bfa_top
   logic               [        NumPorts-1:0][   StampWidth-1:0] fwd_read_stamp;
   logic                                                         fwd_read_done_valid;
   bfa_fwd_read_done_t                                           fwd_read_done;
+  logic                                                         fwd_link_up;
 
   logic               [   NumErrSources-1:0]                    error_valid;
   bfa_err_event_t     [   NumErrSources-1:0]                    error_event;
@@ -146,6 +147,7 @@ module bfa_top
         .fwd_read_stamp_o     (fwd_read_stamp[port]),
         .fwd_read_done_valid_i(fwd_read_done_valid),
         .fwd_read_done_i      (fwd_read_done),
+        .link_up_i            (fwd_link_up),
         .error_valid_o        (error_valid[port]),
         .error_o              (error_event[port])
     );
@@ -465,7 +467,6 @@ module bfa_top
 
   // Bit-15 commands and the home clean-up, joined to the link on a dual die
   logic [NumThreads-1:0] fwd_peer_busy;
-  logic fwd_link_up;
   logic fwd_peer_down;
   logic fwd_send_valid;
   bfa_sync_cmd_t fwd_send;

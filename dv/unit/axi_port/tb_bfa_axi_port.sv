@@ -49,6 +49,12 @@ module tb_bfa_axi_port
     bit sync;  // a command the sync units see
     bit forward;  // a bit-15 command, for a lock of the peer die
     bit fwd_read;  // a bit-15 status read, answered by the link
+    bit ar_link_down;  // AR handshake in a cycle with the link down
+    int take_cycle;  // the link took the bit-15 read
+    bit link_zero;  // answered zero at the port because the link went down
+    int zero_cycle;
+    bit zero_met_answer;  // a link answer for this port came in zero_cycle
+    int alloc_cycle;  // slot allocation of a bit-15 read
     bit sync_error;
     int done_cycle;
     bit exact_b;  // B must leave exactly one cycle after done
@@ -185,6 +191,7 @@ module tb_bfa_axi_port
   logic               [     StampWidth-1:0] fwd_read_stamp;
   logic                                     fwd_read_done_valid;
   bfa_fwd_read_done_t                       fwd_read_done;
+  logic                                     link_up;
   logic                                     error_valid;
   bfa_err_event_t                           error_event;
 
@@ -218,6 +225,7 @@ module tb_bfa_axi_port
       .fwd_read_stamp_o     (fwd_read_stamp),
       .fwd_read_done_valid_i(fwd_read_done_valid),
       .fwd_read_done_i      (fwd_read_done),
+      .link_up_i            (link_up),
       .error_valid_o        (error_valid),
       .error_o              (error_event)
   );
@@ -246,6 +254,12 @@ module tb_bfa_axi_port
   int unsigned done_delay_max = 6;
   int unsigned link_delay_max = 40;  // answers of the link, commands and reads
   int unsigned fwd_stall = 30;
+  int unsigned link_up_min = 10;  // cycles between outages
+  int unsigned link_up_max = 200;
+  int unsigned link_down_max = 30;
+  int unsigned link_flicker = 20;  // percent of up and down periods cut to 1 to 3 cycles
+  int          outage_start;  // first cycle of an outage that a sequence asks for
+  int          read_budget;  // reads the link takes before it stalls, when not negative
   int          read_answer_delay = -1;  // fixed delay of the link's read answers when not negative
   bit          b_always_ready;
 
@@ -277,7 +291,16 @@ module tb_bfa_axi_port
   pending_read_c       read_answers         [  $];
   int unsigned         forwarded_commands;
   int unsigned         forwarded_reads;
-  int unsigned         link_down_reads;
+  txn_c                fwd_allocations      [  $];
+  txn_c                zero_reads           [  $];
+  int unsigned         link_outages;
+  int unsigned         zero_count;
+  int unsigned         zero_after_alloc;
+  int unsigned         zero_at_alloc;
+  int unsigned         zero_before_alloc;
+  int unsigned         zero_behind_answer;
+  int unsigned         zero_together;
+  int unsigned         taken_after_down;
   int unsigned         failed_reads;
   int unsigned         refused_peer_arrives;
   logic          [7:0] memory               [logic                                     [43:0]];
@@ -605,6 +628,7 @@ module tb_bfa_axi_port
       read_order[t.id].push_back(t);
       if (t.fwd_read) begin
         fwd_reads.push_back(t);
+        fwd_allocations.push_back(t);
       end
     end
     if (t.event_expected) begin
@@ -824,6 +848,7 @@ module tb_bfa_axi_port
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
       ar_current.ar_cycle = cycle;
       ar_current.ar_stamp = stamp;
+      ar_current.ar_link_down = !link_up;
       ar_current = null;
       axi_req.ar_valid <= 1'b0;
     end
@@ -1167,30 +1192,95 @@ module tb_bfa_axi_port
   end
 
   // LINK MODEL
-  // Takes the bit-15 status reads and answers each after a random delay with a word, a
-  // link-down zero at once, or an error. Answers of one port may pass each other. A read must
-  // be offered from the cycle after its AR handshake, or from the cycle after the read ahead of
-  // it was taken, with the stamp of the first of those cycles after the handshake.
+  // The link is up most of the time and goes down for a few cycles now and then, at times
+  // several short periods in a row. It takes no read while down, and in every down cycle each
+  // bit-15 read that came before that cycle and was not taken reads zero with OKAY. The reads it
+  // takes are answered after a random delay with a word or an error, and those still open when
+  // it goes down get the error of the clean-up. Answers of one port may pass each other. A read
+  // must be offered from the cycle after its AR handshake, or from the cycle after the read ahead
+  // of it was taken, with the stamp of the first of those cycles after the handshake.
   logic [RespSlotWidth-1:0] held_slot;
   logic [ThreadIdWidth-1:0] held_thread;
   bit                       read_held;
   bit                       slot_open   [2**RespSlotWidth];
+  int                       link_left;
 
   always @(posedge clk) begin
-    fwd_read_ready <= rst_n && (!PeerEnabled || !chance(fwd_stall));
+    bit up_next;
+    up_next = link_up;
+    if (!rst_n || !PeerEnabled) begin
+      up_next   = 1'b0;
+      link_left = pick(1, 40);
+    end else if (cycle + 1 == outage_start) begin
+      up_next   = 1'b0;
+      link_left = pick(1, 4);
+      if (link_up) begin
+        link_outages++;
+      end
+    end else if (link_left > 1) begin
+      link_left--;
+    end else begin
+      up_next = !link_up;
+      if (chance(link_flicker)) begin
+        link_left = pick(1, 3);
+      end else begin
+        link_left = up_next ? pick(link_up_min, link_up_max) : pick(1, link_down_max);
+      end
+      if (!up_next) begin
+        link_outages++;
+      end
+    end
+    if (fwd_read_valid && fwd_read_ready && read_budget > 0) begin
+      read_budget--;
+    end
+    link_up <= up_next;
+    fwd_read_ready <= up_next && read_budget != 0 && !chance(fwd_stall);
   end
+
+  // Bit-15 reads still waiting for the link in a down cycle
+  function automatic void answer_link_down();
+    int unsigned count;
+    count = 0;
+    while (fwd_reads.size() != 0 && fwd_reads[0].ar_cycle > 0 && fwd_reads[0].ar_cycle < cycle) begin
+      txn_c t;
+      t = fwd_reads.pop_front();
+      t.link_zero = 1'b1;
+      t.zero_cycle = cycle;
+      t.zero_met_answer = fwd_read_done_valid && fwd_read_done.tag.port == 2'(PortIndex);
+      t.rdata[0] = '0;
+      t.rresp = RespOkay;
+      t.rknown[0] = 1'b1;
+      zero_reads.push_back(t);
+      count++;
+    end
+    zero_count += count;
+    if (count > 1) begin
+      zero_together++;
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       read_held = 1'b0;
+    end else if (!PeerEnabled) begin
+      check(!fwd_read_valid, "status read offered to the link on a single die");
     end else begin
       if (read_held) begin
         check(fwd_read_valid && fwd_read_thread == held_thread && fwd_read_slot == held_slot,
               "forwarded read withdrawn or changed before the link took it");
       end
-      read_held   = fwd_read_valid && !fwd_read_ready;
+      read_held   = link_up && fwd_read_valid && !fwd_read_ready;
       held_thread = fwd_read_thread;
       held_slot   = fwd_read_slot;
+      if (!link_up) begin
+        answer_link_down();
+        foreach (read_answers[index]) begin
+          if (!read_answers[index].error) begin
+            read_answers[index].error = 1'b1;
+            failed_reads++;
+          end
+        end
+      end
       if (fwd_reads.size() != 0 && fwd_reads[0].ar_cycle > 0 && cycle > fwd_reads[0].ar_cycle) begin
         if (!tally(fwd_read_valid && fwd_read_thread == fwd_reads[0].user))
           fail($sformatf(
@@ -1209,6 +1299,22 @@ module tb_bfa_axi_port
     end
 
     if (rst_n && fwd_read_valid && fwd_read_ready) begin
+      // A read that read zero is looked for by its stamp until the stamp can come round again
+      for (int index = zero_reads.size() - 1; index >= 0; index--) begin
+        txn_c t;
+        t = zero_reads[index];
+        if (cycle - t.zero_cycle > 30000) begin
+          zero_reads.delete(index);
+        end else if (!tally(
+                !(fwd_read_stamp == 16'(t.ar_stamp + 1) && fwd_read_thread == t.user)
+            )) begin
+          fail($sformatf(
+               "forwarded read of transaction %0d taken after it read zero in cycle %0d",
+               t.number,
+               t.zero_cycle
+               ));
+        end
+      end
       if (fwd_reads.size() == 0) begin
         fail($sformatf("unexpected forwarded read of thread %0d", fwd_read_thread));
       end else begin
@@ -1226,6 +1332,10 @@ module tb_bfa_axi_port
         check(t.ar_cycle > 0 && cycle > t.ar_cycle, "forwarded read before its AR");
         slot_open[fwd_read_slot] = 1'b1;
         forwarded_reads++;
+        t.take_cycle = cycle;
+        if (t.ar_link_down) begin
+          taken_after_down++;
+        end
         a = new;
         a.txn = t;
         a.slot = fwd_read_slot;
@@ -1233,12 +1343,6 @@ module tb_bfa_axi_port
             0, 9
         ))
           0, 1: begin
-            a.error = 1'b0;
-            a.word  = '0;
-            a.due   = cycle;
-            link_down_reads++;
-          end
-          2, 3: begin
             a.error = 1'b1;
             a.word  = bfa_status_t'($urandom);
             a.due   = cycle + pick(0, link_delay_max);
@@ -1287,6 +1391,20 @@ module tb_bfa_axi_port
         fwd_read_done.tag.slot <= 6'($urandom);
         fwd_read_done.error <= 1'($urandom);
         fwd_read_done.status <= bfa_status_t'($urandom);
+      end
+    end
+  end
+
+  // Bit-15 reads take their slots in AR order. The cycle is kept only to sort the link-down
+  // cases for the covers.
+  always @(posedge clk) begin
+    if (rst_n && dut.u_read_path.alloc_o && dut.u_read_path.forward) begin
+      if (fwd_allocations.size() == 0) begin
+        fail("slot allocated for a bit-15 read that is not open");
+      end else begin
+        txn_c t;
+        t = fwd_allocations.pop_front();
+        t.alloc_cycle = cycle;
       end
     end
   end
@@ -1360,6 +1478,19 @@ module tb_bfa_axi_port
         if (t.rseen == t.rbeats) begin
           void'(read_order[id].pop_front());
           finish_if_done(t);
+          if (t.link_zero) begin
+            if (t.alloc_cycle < t.zero_cycle) begin
+              zero_after_alloc++;
+            end else if (t.alloc_cycle == t.zero_cycle) begin
+              zero_at_alloc++;
+            end else begin
+              zero_before_alloc++;
+            end
+            // Owed from the next cycle, in which the link's answer takes the answer write
+            if (t.alloc_cycle <= t.zero_cycle && t.zero_met_answer) begin
+              zero_behind_answer++;
+            end
+          end
         end
       end
     end
@@ -1454,9 +1585,12 @@ module tb_bfa_axi_port
     barrier_done.delete();
     link_done.delete();
     fwd_reads.delete();
+    fwd_allocations.delete();
+    zero_reads.delete();
     read_answers.delete();
     foreach (slot_open[slot]) slot_open[slot] = 1'b0;
     batch.delete();
+    read_budget = -1;
     open_txns = 0;
     r_burst = null;
     saw_op = 1'b0;
@@ -1669,6 +1803,70 @@ module tb_bfa_axi_port
     read_answer_delay = -1;
   endtask
 
+  // Bit-15 reads while the link goes up and down every few cycles. The link takes every read
+  // it is offered, some or none, and some reads wait behind a plain burst for their slots.
+  task automatic directed_peer_link_down();
+    link_up_min   = 1;
+    link_up_max   = 6;
+    link_down_max = 4;
+    for (int round = 0; round < 300; round++) begin
+      int unsigned reads;
+      fwd_stall = 50 * (round % 3);
+      read_answer_delay = chance(50) ? int'(pick(0, 12)) : -1;
+      if (chance(40)) begin
+        batch.push_back(new_txn(1'b0, 8'h05, AtomicBase + 44'h2000, 8'(pick(0, 15)), 3'd4, BurstIncr
+                        ));
+      end
+      reads = pick(1, 5);
+      for (int index = 0; index < reads; index++) begin
+        batch.push_back(
+            new_txn(1'b0, 8'(pick(5, 8)), SyncBase + 44'h8000, 8'd0, 3'(pick(2, 4)), BurstIncr));
+        batch[$].user = 7'(pick(0, NumThreads - 1));
+      end
+      wait_idle();
+    end
+    link_up_min = 10;
+    link_up_max = 200;
+    link_down_max = 30;
+    fwd_stall = 30;
+    read_answer_delay = -1;
+  endtask
+
+  // Two bit-15 reads of which the link takes the first. The second gets its slot while the link
+  // holds it, and the link goes down in the cycle in which the first one's answer comes back.
+  task automatic directed_peer_zero_behind_answer();
+    link_up_min  = 100000;
+    link_up_max  = 100000;
+    link_flicker = 0;
+    for (int round = 0; round < 20; round++) begin
+      txn_c first;
+      int unsigned delay;
+      while (!link_up || link_left < 1000) @(posedge clk);
+      delay = pick(6, 12);
+      read_answer_delay = int'(delay);
+      fwd_stall = 0;
+      read_budget = 1;
+      for (int index = 0; index < 2; index++) begin
+        batch.push_back(new_txn(1'b0, 8'(5 + index), SyncBase + 44'h8000, 8'd0, 3'd2, BurstIncr));
+        batch[$].user = 7'(pick(0, NumThreads - 1));
+      end
+      first = batch[0];
+      flush_batch();
+      while (first.take_cycle == 0 && !first.link_zero) @(posedge clk);
+      if (!first.link_zero) begin
+        outage_start = first.take_cycle + int'(delay) + 1;
+      end
+      wait_idle();
+      read_budget = -1;
+    end
+    link_up_min = 10;
+    link_up_max = 200;
+    link_flicker = 20;
+    link_left = 1;
+    fwd_stall = 30;
+    read_answer_delay = -1;
+  endtask
+
   // Sync commands one at a time, with BREADY held high, so B timing is exact
   task automatic directed_sync_timing();
     b_always_ready = 1'b1;
@@ -1759,6 +1957,8 @@ module tb_bfa_axi_port
     fwd_read_ready = 1'b0;
     fwd_read_done_valid = 1'b0;
     fwd_read_done = '0;
+    link_up = 1'b0;
+    read_budget = -1;
     cycle = 0;
     release_next = 1'b0;
     rst_n = 1'b0;
@@ -1786,6 +1986,9 @@ module tb_bfa_axi_port
     if (PeerEnabled) begin
       directed_peer_answer_timing();
       $display("peer answer timing done at cycle %0d, %0d checks", cycle, checks);
+      directed_peer_link_down();
+      directed_peer_zero_behind_answer();
+      $display("peer link down done at cycle %0d, %0d checks", cycle, checks);
     end
 
     directed_sync_timing();
@@ -1848,13 +2051,25 @@ module tb_bfa_axi_port
 
     check(reset_transfers == 3, "first-cycle transfers taken after every reset");
     if (PeerEnabled) begin
-      $display(
-          "forwarded %0d commands and %0d reads (%0d link down, %0d failed), refused %0d ARRIVEs",
-          forwarded_commands, forwarded_reads, link_down_reads, failed_reads, refused_peer_arrives);
+      $display("forwarded %0d commands and %0d reads (%0d failed), refused %0d ARRIVEs",
+               forwarded_commands, forwarded_reads, failed_reads, refused_peer_arrives);
+      $display("link down %0d times, %0d reads read zero, %0d reads taken after an AR while down",
+               link_outages, zero_count, taken_after_down);
+      $display("zero reads: %0d after, %0d at and %0d before allocation, %0d behind an answer",
+               zero_after_alloc, zero_at_alloc, zero_before_alloc, zero_behind_answer);
+      $display("%0d down cycles with several zero reads", zero_together);
       check(
-          forwarded_commands >= 50 && forwarded_reads >= 50 && link_down_reads >= 5 &&
-                failed_reads >= 5 && refused_peer_arrives >= 3,
+          forwarded_commands >= 50 && forwarded_reads >= 50 && failed_reads >= 5 &&
+                refused_peer_arrives >= 3,
           "too few forwarded commands, reads or refused ARRIVEs");
+      check(link_outages >= 100 && zero_count >= 100, "too few link outages or zero reads");
+      check(zero_after_alloc != 0,
+            "no zero read with its slot allocated before the link went down");
+      check(zero_before_alloc != 0, "no zero read ahead of its slot allocation");
+      check(zero_at_alloc != 0, "no zero read in the cycle of its slot allocation");
+      check(zero_behind_answer != 0, "no zero read meeting a link answer of this port");
+      check(zero_together != 0, "no down cycle with several zero reads");
+      check(taken_after_down != 0, "no read taken after an AR in the last down cycle");
     end else begin
       check(forwarded_commands == 0 && forwarded_reads == 0, "peer traffic on a single die");
     end

@@ -776,35 +776,26 @@ module tb_bfa_peer_link;
         end
       end
       for (int port = 0; port < NumPorts; port++) begin
-        if (!read_valid[side][port]) begin
+        if (!m_up[side]) begin
+          check(!read_ready[side][port], $sformatf(
+                "side %0d port %0d read taken while the link is down", side, port));
+        end else if (!read_valid[side][port]) begin
           check(!read_ready[side][port], "read taken while none waits");
-        end else if (m_up[side]) begin
+        end else begin
           position = rank[port] + (lane_take[side] ? 1 : 0);
           check(read_ready[side][port] == (position < NumEntries - in_use[side]), $sformatf(
                 "side %0d port %0d read take %0b", side, port, read_ready[side][port]));
-        end else begin
-          check(!read_ready[side][port] || read_ready[side] == (1 << port),
-                "one read taken while the link is down");
         end
-        if (read_valid[side][port] && read_ready[side][port]) begin
-          int id;
-          id = read_id[side][port];
-          if (m_up[side]) begin
-            messages[id].open = 1'b1;
-            pending_take[side]++;
-          end else begin
-            answer_t answer;
-            answer.id = id;
-            answer.port = port;
-            answer.slot = messages[id].slot;
-            answer.error = 1'b0;
-            answer.exact = 1'b0;
-            answer.cycle = cycle + 4;
-            answer.read = 1'b1;
-            answer.status = '0;
-            expected_reads[side].push_back(answer);
-            cover_down_read++;
-          end
+
+        // A read offered while the link is down is withdrawn, because its port answers it with
+        // zero. Any answer of it on read done is then a stray one.
+        if (read_valid[side][port] && !m_up[side]) begin
+          messages.delete(read_id[side][port]);
+          read_id[side][port] = 0;
+          cover_down_read++;
+        end else if (read_valid[side][port] && read_ready[side][port]) begin
+          messages[read_id[side][port]].open = 1'b1;
+          pending_take[side]++;
           read_id[side][port] = 0;
         end
       end
@@ -1430,13 +1421,13 @@ module tb_bfa_peer_link;
     check(cover_early_wake > 0, "cover: peer wake before its answer");
     check(cover_waiting_answer > 0, "cover: WAITING answer before its wake");
     check(cover_cleanup_answers > 0, "cover: requester clean-up with open entries");
-    check(cover_down_read > 0, "cover: status read while the link is down");
+    check(cover_down_read > 0, "cover: status read withdrawn while the link is down");
     check(cover_relink[0] > 4 && cover_relink[1] > 4, "cover: link up again after resets");
     check(cover_fifo_full > 0, "cover: answer FIFO holding F answers");
     check(latency < 2 || cover_stale_dropped > 0, "cover: message dropped while the link is down");
     $display("covers: no credit %0d, early wake %0d, waiting answer %0d, clean-ups %0d,",
              cover_no_credit, cover_early_wake, cover_waiting_answer, cover_cleanup_answers);
-    $display("        down reads %0d, stale answers dropped %0d, full answer FIFO %0d",
+    $display("        down reads withdrawn %0d, stale answers dropped %0d, full answer FIFO %0d",
              cover_down_read, cover_stale_dropped, cover_fifo_full);
 
     if (errors == 0) begin
