@@ -170,6 +170,12 @@ class dual_model;
     word = txn.rdata[txn.rdata.size()-1][31:0];
     resp = txn.rresp[txn.rresp.size()-1];
     reads_checked++;
+
+    // The port may answer a read in the first cycle of the link being down, which the model
+    // has not stepped yet when the R beat is seen
+    if (item.entry == null && !item.no_entry && now + 1 == cycle && item.ar_time < cycle &&
+        !link_up_now[die])
+      item.no_entry = 1;
     bfa_report::check(txn.rdata[txn.rdata.size()-1] == {4{word}}, $sformatf(
                       "%s: status not in all four lanes", item.describe()));
     if (item.cut) begin
@@ -264,6 +270,22 @@ class dual_model;
                          seen.index,
                          item.command.describe()
                          ));
+    end
+    if (item == null && seen.read) begin
+      string found_down = "";
+      foreach (reads[die][index])
+      if (reads[die][index].no_entry && reads[die][index].thread == int'(seen.thread))
+        found_down = $sformatf(
+            " (the one with AR at %0d found the link down)", reads[die][index].ar_time
+        );
+      bfa_report::fail($sformatf(
+                       "die %0d: fwd req at %0d carries a status read of thread %0d, but none of its reads holds an entry%s",
+                       die,
+                       now,
+                       seen.thread,
+                       found_down
+                       ));
+      return;
     end
     if (item == null) begin
       bfa_report::fail($sformatf(

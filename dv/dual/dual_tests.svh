@@ -1657,6 +1657,187 @@ class dual_lane_capped_rotation extends dual_test;
   endtask
 endclass
 
+// Bit-15 status reads of die A in every cycle on all four ports while die B resets for 2 to 8
+// cycles, again and again. Die B holds its answers before each reset, so the forward table is
+// full and every port has reads waiting for an entry when the link goes down.
+class dual_down_reads extends dual_test;
+  localparam int Depth = 12;
+  localparam int Rounds = 8;
+  bit stop;  // a member for the same reason as in dual_double_reset
+  int streams;
+  int falls;
+
+  function new();
+    min_checks = 2000;
+  endfunction
+
+  // A read is offered at the port whenever fewer than Depth are open
+  task automatic stream(int port);
+    bfa_axi_manager manager = env.die[DieA].axi[port];
+    streams++;
+    fork
+      begin
+        while (!stop) begin
+          while (manager.outstanding() < Depth) void'(post_read(DieA, $urandom_range(127), port));
+          @(negedge env.link.clk);
+        end
+        manager.wait_idle();
+        streams--;
+      end
+    join_none
+  endtask
+
+  // Reads of each port that wanted an entry and have none, after the model's last cycle
+  function void count_waiting(ref int waiting[4]);
+    foreach (waiting[port]) waiting[port] = 0;
+    foreach (env.model.reads[DieA][index]) begin
+      dual_forward item = env.model.reads[DieA][index];
+      if (item.entry == null && !item.no_entry && item.ar_time < env.model.now)
+        waiting[item.txn.port]++;
+    end
+  endfunction
+
+  // The requester's clean-up settles the waiting reads in the cycle of the fall, so each fall is
+  // checked against the counts of the cycle before
+  task automatic watch();
+    fork
+      begin
+        int previous[4];
+        int waiting[4];
+        bit was_up = 0;
+        while (!stop) begin
+          @(posedge env.link.clk);
+          count_waiting(waiting);
+          if (was_up && !env.model.link_up_now[DieA]) begin
+            falls++;
+            foreach (previous[port])
+            bfa_report::check(previous[port] != 0, $sformatf(
+                              "link of die A down from %0d with no read waiting at port %0d",
+                              env.model.now + 1,
+                              port
+                              ));
+          end
+          was_up   = env.model.link_up_now[DieA];
+          previous = waiting;
+        end
+      end
+    join_none
+  endtask
+
+  virtual task body();
+    for (int port = 0; port < 4; port++) stream(port);
+    watch();
+    for (int round = 0; round < Rounds; round++) begin
+      wait_cycles($urandom_range(80, 20));
+
+      // Table full, then a short reset of die B
+      stall_answers(DieB, 1);
+      wait_cycles(2 * int'(env.link.latency) + 30);
+      reset_die(DieB, $urandom_range(8, 2));
+      stall_answers(DieB, 0);
+      env.wait_link_up();
+    end
+    wait_cycles(50);
+    stop = 1;
+    while (streams != 0) @(posedge env.link.clk);
+    bfa_report::check(falls == Rounds, $sformatf(
+                      "link of die A went down %0d times for %0d resets", falls, Rounds));
+  endtask
+endclass
+
+// Die B held in reset while die A reads through bit 15. A read of port 1 alone is timed from its
+// AR handshake to its R handshake, and then timed again while port 0 reads in every cycle. Both
+// take the same number of cycles.
+class dual_down_read_alone extends dual_test;
+  localparam int Depth = 12;
+  localparam int ResetCycles = 3000;
+  localparam int BusyCycles = 1000;
+
+  // Members, not locals of body(), for the same reason as in dual_double_reset
+  bit stop;
+  bit reading;
+  bit beside_done;
+  longint beside;
+
+  function new();
+    min_checks = 1000;
+  endfunction
+
+  task automatic timed_read(string what, output longint cycles);
+    bfa_axi_txn txn = post_read(DieA, $urandom_range(127), 1);
+    env.die[DieA].axi[1].wait_done(txn);
+    cycles = txn.r_cycle[0] - txn.addr_cycle;
+    bfa_report::check(txn.rdata[0] == '0 && txn.rresp[0] == RespOkay, $sformatf(
+                      "%s: %s returned %032h with RRESP %0d, expected zero with OKAY",
+                      what,
+                      txn.describe(),
+                      txn.rdata[0],
+                      txn.rresp[0]
+                      ));
+  endtask
+
+  virtual task body();
+    bfa_axi_manager busy_port = env.die[DieA].axi[0];
+    longint alone;
+    int unsigned busy_reads;
+    int waited = 0;
+    foreach (env.die[DieA].axi[port]) env.die[DieA].axi[port].r_ready_percent = 100;
+
+    running++;
+    fork
+      begin
+        reset_die(DieB, ResetCycles);
+        running--;
+      end
+    join_none
+    while (env.model.link_up_now[DieA]) @(negedge env.link.clk);
+    wait_cycles(10);
+
+    // Port 1 alone
+    timed_read("read alone", alone);
+
+    // Port 1 beside port 0 reading in every cycle
+    reading = 1;
+    fork
+      begin
+        while (!stop) begin
+          while (busy_port.outstanding() < Depth) void'(post_read(DieA, $urandom_range(127), 0));
+          @(negedge env.link.clk);
+        end
+        busy_port.wait_idle();
+        reading = 0;
+      end
+    join_none
+    wait_cycles(10);
+    busy_reads = busy_port.finished;
+    fork
+      begin
+        timed_read("read beside port 0", beside);
+        beside_done = 1;
+      end
+    join_none
+    wait_cycles(BusyCycles);
+    busy_reads = busy_port.finished - busy_reads;
+    bfa_report::check(!env.model.link_up_now[DieA], "link of die A up again while port 0 reads");
+    stop = 1;
+    while ((reading || !beside_done) && waited < BusyCycles) begin
+      @(posedge env.link.clk);
+      waited++;
+    end
+    bfa_report::check(beside_done, $sformatf(
+                      "read of port 1 not answered %0d cycles after port 0 stopped", BusyCycles));
+
+    bfa_report::check(busy_reads >= BusyCycles / 2, $sformatf(
+                      "port 0 finished only %0d reads in %0d cycles", busy_reads, BusyCycles));
+    if (beside_done)
+      bfa_report::check(
+          beside == alone, $sformatf(
+          "read of port 1 took %0d cycles from AR to R beside port 0, %0d alone", beside, alone));
+    while (running != 0) @(posedge env.link.clk);
+    env.wait_link_up();
+  endtask
+endclass
+
 class dual_tests;
   static function dual_test create(string name);
     case (name)
@@ -1766,6 +1947,14 @@ class dual_tests;
       end
       "dual_lane_stamp_wrap": begin
         dual_lane_stamp_wrap test = new();
+        return test;
+      end
+      "dual_down_reads": begin
+        dual_down_reads test = new();
+        return test;
+      end
+      "dual_down_read_alone": begin
+        dual_down_read_alone test = new();
         return test;
       end
       default: return null;
