@@ -927,8 +927,9 @@ specification checked the new text and found the two faults below.
        again, against the outcome "a read still waiting for an entry when the link goes down
        returns zero".
      - The pacing rule now speaks only of reads that take an entry, and the outcome stands. The
-       block does forward such late reads, which is listed in the known issues.
-     - not covered
+       ports return zero for such reads themselves (see Bit-15 status reads while the link is
+       down).
+     - ``dual_down_reads``
    * - SR-02
      - low
      - An atomic with a reserved AWATOP to the sync aperture (AWATOP 0x32). The SyncAtomic
@@ -938,3 +939,57 @@ specification checked the new text and found the two faults below.
      - Not covered for the sync aperture, whose random atomics draw no reserved value. A reserved
        AWATOP to the atomic region is drawn at random in ``top_refused_access``.
 
+
+Bit-15 status reads while the link is down
+------------------------------------------
+
+The ports now return zero themselves for every bit-15 status read that is still waiting for a
+forward-table entry in a cycle in which the link is down, and the requester takes no read in such
+a cycle. Before, the requester let such reads go one per cycle over all ports, lowest port first,
+so a read queued behind its port's older reads could be forwarded once the link was up again,
+and a port's read could wait for as long as a lower port kept reading. A fresh reviewer who read
+only the requirements and the specification checked the new text of Requester and found the four
+faults below.
+
+.. list-table:: Link-down status read faults and fixes
+   :header-rows: 1
+   :widths: 7 8 33 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - LD-01
+     - medium
+     - A single bit-15 read at port 0 finds the link down in r + 1. The text said that its R beat
+       "comes in the same cycle whatever the other ports do", with no cycle to compare with. A
+       read that waited for an entry behind other ports' reads and then returned zero has an
+       outcome that depends on those ports anyway.
+     - The rule now compares the cycles from the AR handshake to the R handshake, and only for a
+       read that finds the link down in r + 1 with nothing else open at its port.
+     - ``dual_down_read_alone``
+   * - LD-02
+     - medium
+     - A read of a thread above ``num_threads``, or a read that has already returned zero, is
+       still open in a later down cycle. The text answered every bit-15 read without an entry in
+       every down cycle, so such reads would be answered again.
+     - The rule now names bit-15 status reads of a thread below ``num_threads`` that have
+       neither taken an entry nor returned zero.
+     - ``dual_down_reads``, and ``axi_port_peer`` for threads at or above ``num_threads``
+   * - LD-03
+     - medium
+     - A read returns zero while the link is down, and the port's next read comes after the link
+       is up again. Its first offer was tied to the cycle after the previous read took an entry,
+       which never happened.
+     - Each read is offered from the later of r + 1 and the cycle after the port's previous
+       waiting read took an entry.
+     - ``axi_port_peer``
+   * - LD-04
+     - low
+     - A plain read with ARID 3 waits for its data when a status read with ARID 3 behind it
+       returns zero. "Answers with zero" read as if the R beat left at once, against the
+       response order of the port.
+     - The outcome is fixed in the down cycle, and the R beat then waits for the response order
+       of its own port.
+     - ``axi_port_peer``

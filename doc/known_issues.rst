@@ -228,15 +228,6 @@ dual-die tests pass.
   32,768 cycles after its AR handshake, counting its wait behind its own port's older reads (fwd
   rsp held low with a full forward table), looks younger than it is, so younger reads of other
   ports can take entries ahead of it.
-- Found by review, not run: while the link is down, the requester lets the waiting bit-15 status
-  reads go without an entry one per cycle over all ports, after the clean-up's answers to reads.
-  A read still queued at its port when the link is up again is offered then and forwarded, but
-  the specification says that a read still waiting when the link goes down returns zero. The
-  link can be down for as little as 2 x ``link_latency`` + 3 cycles plus the length of the
-  peer's reset, and each port can queue eight such reads, so by this count the case can be
-  reached at a short ``link_latency``. The design's answer is a correct status word, but the
-  reference model expects zero. No test queues that many reads across a fall of the peer's
-  alive.
 - The dual-die tests hold a port's later bit-15 status reads behind its oldest one, but none
   gives an entry to a younger read of another port while a port's later read waits, or leaves
   an entry free because a port's next read is not offered yet. No test therefore tells the

@@ -898,9 +898,9 @@ handed to the thread status, including the clean-up pulses in f + 2. It also che
   read that waited behind another at its port does
 - the home's intake (presence, order, fields and stamp h + 1), the answer FIFO's contents and the
   S1 order of command answers, and that both are emptied when the flag is set
-- one SLVERR answer for every entry open at a requester's clean-up, the RESET word for reads that
-  find the link down, and one PEER capture per setting of the flag with the count of those
-  answers
+- one SLVERR answer for every entry open at a requester's clean-up, no read taken while the
+  link is down (the bench withdraws such a read, as its port does), and one PEER capture per
+  setting of the flag with the count of those answers
 - that no home runs a command that its requester has already answered or lost, except the ones
   accepted before the home saw the requester's alive fall, and that no clean-up answers a
   command that the home's current life has run.
@@ -915,8 +915,8 @@ one side for 300 cycles with many bit-15 commands (no free entry, early wakes, a
 FIFO), a home reset and a requester reset shorter than L, two resets of one side within 2L,
 a reset longer than 12L, one-cycle resets under the late adapter and sixteen random rounds of
 resets of either side. The run fails unless it has seen no free entry, a peer wake before its
-answer, a WAITING answer before its wake, a clean-up with open entries, a read while the link is
-down, a full answer FIFO, a message dropped while the link is down and at least five link-ups
+answer, a WAITING answer before its wake, a clean-up with open entries, a read withdrawn while
+the link is down, a full answer FIFO, a message dropped while the link is down and at least five link-ups
 after resets at each side.
 
 We checked by hand on copies of the RTL that the bench fails on a requester that forgets a
@@ -1094,6 +1094,18 @@ Tests
        reset, and again with their answers held at a home that resets. Then a home reset after
        two of four revocations, a reset of the home and of the requester right after a peer
        wake left the home, and requester resets starting one to four cycles after a fwd req handshake
+   * - ``dual_down_reads``
+     - Review cases SR-01 and LD-02: bit-15 status reads on all four ports of die A in every
+       cycle in which ARREADY is high, up to 12 open per port, across eight resets of die B of 2
+       to 8 cycles, each after the link is up again. Before each reset die B holds its answers
+       for 2L + 30 cycles, so that reads wait for an entry at every port when the link goes down,
+       which the test checks. Every read that finds the link down or still waits when it goes
+       down must return zero with RRESP OKAY and never leave on fwd req.
+   * - ``dual_down_read_alone``
+     - Review case LD-01: die B held in reset for 3,000 cycles. A bit-15 status read of port 1
+       alone, and then one ten cycles after port 0 has started a bit-15 status read in every
+       cycle, which it keeps up for 1,000 cycles more. Both return zero with RRESP OKAY, with the
+       same number of cycles from AR to R.
    * - ``dual_random``
      - 48 threads of both dies working on the locks of both homes (FIFO, priority,
        reader-writer and a semaphore of two units) with memory traffic on all eight ports and
@@ -1102,7 +1114,8 @@ Tests
 ``dual_smoke``, ``dual_handoff_chain``, ``dual_peer_modes``, ``dual_timeout_peer``,
 ``dual_one_wait`` and ``dual_random`` run at L = 3 and again at L = 9 (the ``_l9`` entries). ``dual_requester_reset`` and
 ``dual_short_reset`` run at L = 9, so that resets shorter than L are reached, and the others at L = 3.
-``dual_forward_cases`` also runs at L = 1 (``dual_forward_cases_l1``).
+``dual_forward_cases`` also runs at L = 1 (``dual_forward_cases_l1``), and ``dual_down_reads`` at L = 8
+(``dual_down_reads_l8``).
 
 Forwarding cover points
 -----------------------
