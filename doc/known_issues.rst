@@ -286,6 +286,10 @@ Testbench
   model gives each WRITE_CLEAN to the first operation of its line that could have sent it, so an
   unsure operation with the same mask and data as a later one can take that one's WRITE_CLEAN
   and make the later one look silent.
+- ``dv/run_test.sh`` keeps one Verilator build for each RTL folder, bench top and file list,
+  and rebuilds it only when that folder is deleted, not when a source file changes. After an
+  edit, a test run in the same working tree can therefore run the old build. CI starts from a
+  clean clone and is not affected.
 - No test drives WLAST wrong. AXI requires it on the last beat only, and the port's assertion
   ``LastMatchesLength`` fires on a manager that breaks that rule. In a trial run of
   ``mem_random`` with a quarter of the beats' WLAST inverted, the data path ignored WLAST as the
