@@ -72,16 +72,32 @@ module bfa_lock_cleanup
   // LOCK PICK
   // The per-lock bits are registered, and the pick waits until they show the table after the
   // last revocation's S1. From the start no peer hold is added, so the locks come in order.
+  // The lowest lock is found by a tree of pairs, each keeping the lower number that is set,
+  // because synthesis can build a priority loop over 256 locks as a chain of that length.
+  localparam int unsigned LockSteps = NumLocks > 1 ? $clog2(NumLocks) : 1;
+  localparam int unsigned LockPickWidth = 1 << LockSteps;
+
   logic [NumLocks-1:0] peer_holds_q;
   logic [LockIdWidth-1:0] pick_lock;
   logic pick_found;
 
   always_comb begin
-    pick_lock  = '0;
-    pick_found = |peer_holds_q;
-    for (int index = NumLocks - 1; index >= 0; index--) begin
-      if (peer_holds_q[index]) pick_lock = LockIdWidth'(index);
+    logic [LockPickWidth-1:0]                  valid;
+    logic [LockPickWidth-1:0][LockIdWidth-1:0] index;
+    valid = '0;
+    index = '0;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      valid[lock] = peer_holds_q[lock];
+      index[lock] = LockIdWidth'(lock);
     end
+    for (int unsigned step = 0; step < LockSteps; step++) begin
+      for (int unsigned pair = 0; pair < (LockPickWidth >> (step + 1)); pair++) begin
+        index[pair] = valid[2*pair] ? index[2*pair] : index[2*pair+1];
+        valid[pair] = valid[2*pair] || valid[2*pair+1];
+      end
+    end
+    pick_found = valid[0];
+    pick_lock  = valid[0] ? index[0] : '0;
   end
 
   // NODE READ
@@ -192,6 +208,21 @@ module bfa_lock_cleanup
   a_find_has_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == SlotFind |-> holder_valid_q || readers_q != '0);
+
+  logic [NumLocks-1:0] below_pick;
+  logic [NumLocks-1:0] at_pick;
+
+  always_comb begin
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      below_pick[lock] = lock < 32'(pick_lock);
+      at_pick[lock] = lock == 32'(pick_lock);
+    end
+  end
+
+  a_pick_lowest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_found == |peer_holds_q && (!pick_found ||
+        |(peer_holds_q & at_pick) && (peer_holds_q & below_pick) == '0));
 
   a_read_finds_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -89,6 +89,7 @@ module bfa_lock_queues
   logic             [NumVisitors-1:0]               reader_grant;
   logic             [NumVisitors-1:0][NumNodes-1:0] cut_nodes;
   bfa_queue_cut_t   [NumVisitors-1:0]               cuts;
+  logic             [NumVisitors-1:0][NumNodes-1:0] cut_prior_hits;
   bfa_waiter_node_t [NumVisitors-1:0]               cut_priors;
   node_set_t                                        granted_all;
   node_set_t                                        s1_match;
@@ -144,7 +145,9 @@ module bfa_lock_queues
       .cut_i               (cuts),
       .cut_nodes_i         (cut_nodes),
       .cut_run_i           (reader_grant),
+      .cut_prior_hit_i     (cut_prior_hits),
       .cut_prior_i         (cut_priors),
+      .cut_walk_i          (walks),
       .moved_i             (moved_nodes_i),
       .moved_mutex_i       (moved_mutex_i),
       .unlink_valid_i      (unlink_valid_i),
@@ -229,6 +232,7 @@ module bfa_lock_queues
       .granted_all_o    (granted_all),
       .cuts_o           (cuts),
       .cut_nodes_o      (cut_nodes),
+      .cut_prior_hits_o (cut_prior_hits),
       .cut_priors_o     (cut_priors),
       .visiting_o       (visiting_o)
   );

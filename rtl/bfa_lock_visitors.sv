@@ -45,6 +45,7 @@ module bfa_lock_visitors
     output logic [NumNodes-1:0] granted_all_o,
     output bfa_queue_cut_t [NumVisitors-1:0] cuts_o,
     output logic [NumVisitors-1:0][NumNodes-1:0] cut_nodes_o,
+    output logic [NumVisitors-1:0][NumNodes-1:0] cut_prior_hits_o,
     output bfa_waiter_node_t [NumVisitors-1:0] cut_priors_o,
     output logic [NumVisitors-1:0] visiting_o  // on next_lock_i
 );
@@ -110,6 +111,7 @@ module bfa_lock_visitors
         .run_granted_o           (run_granted_o[v]),
         .cut_o                   (cuts_o[v]),
         .cut_nodes_o             (cut_nodes_o[v]),
+        .cut_prior_hit_o         (cut_prior_hits_o[v]),
         .cut_prior_o             (cut_priors_o[v])
     );
   end

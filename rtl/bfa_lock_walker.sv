@@ -46,6 +46,7 @@ module bfa_lock_walker
     output logic [NumNodes-1:0] run_granted_o,  // granted_o if the visit grants readers
     output bfa_queue_cut_t cut_o,
     output logic [NumNodes-1:0] cut_nodes_o,
+    output logic [NumNodes-1:0] cut_prior_hit_o,  // node before the cut, one-hot
     output bfa_waiter_node_t cut_prior_o  // state of the node before the cut
 );
 
@@ -239,7 +240,8 @@ module bfa_lock_walker
 
   // NODE BEFORE THE CUT
   // Found by matching next pointers against the first node taken (the run's number for a reader
-  // run), so its state does not wait for the cut's pointer to be decoded.
+  // run). The waiter pool updates the node from this set rather than from the cut's pointer,
+  // which would take the leader's pick and a decode in series.
   node_set_t run_prior;
   node_set_t node_prior;
 
@@ -249,12 +251,13 @@ module bfa_lock_walker
           nodes_i[n].next == walk_q.state.run;
       node_prior[n] = nodes_i[n].linked && nodes_i[n].next_valid && nodes_i[n].next == walk.node;
     end
-    cut_prior_o = '0;
+    cut_prior_hit_o = '0;
     if (reader_grant_o) begin
-      cut_prior_o = node_sets::pick(nodes_i, run_prior);
+      cut_prior_hit_o = run_prior;
     end else if (writer_grant_o || moved_o) begin
-      cut_prior_o = node_sets::pick(nodes_i, node_prior);
+      cut_prior_hit_o = node_prior;
     end
+    cut_prior_o = node_sets::pick(nodes_i, cut_prior_hit_o);
   end
 
   // WALK REGISTER
@@ -330,6 +333,11 @@ module bfa_lock_walker
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_prior_o == (cut_o.prior_valid ? node_sets::pick(
       nodes_i, node_sets::decode(cut_o.prior)
   ) : '0));
+
+  a_cut_prior_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_prior_hit_o == (node_sets::decode(
+      cut_o.prior
+  ) & {NumNodes{cut_o.valid && cut_o.prior_valid}}));
 
   a_granted_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (granted_o & expired_i) == '0);

@@ -43,7 +43,12 @@ module bfa_waiter_pool
     input bfa_queue_cut_t [NumCuts-1:0] cut_i,
     input logic [NumCuts-1:0][NumNodes-1:0] cut_nodes_i,
     input logic [NumCuts-1:0] cut_run_i,
-    input bfa_waiter_node_t [NumCuts-1:0] cut_prior_i,  // node before each cut
+    input logic [NumCuts-1:0][NumNodes-1:0] cut_prior_hit_i,  // node before each cut, one-hot
+    input bfa_waiter_node_t [NumCuts-1:0] cut_prior_i,
+    // Only the visited node and the run's number are read of each visit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bfa_walk_t [NumCuts-1:0] cut_walk_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // A node cut by a move takes the mutex as its lock
     input logic [NumNodes-1:0] moved_i,
@@ -88,62 +93,52 @@ module bfa_waiter_pool
   node_set_t first;
   node_set_t last;
   node_set_t removed;
-  node_set_t removed_runs;
-  node_set_t cut_prior;  // the node ahead of a cut
-  node_set_t next_removed;  // the node behind goes with a cut
 
-  // A cut takes one node or one whole reader run, so the node behind a node goes exactly when
-  // the node is ahead of the cut or inside a run cut and not its last member.
   always_comb begin
     removed = '0;
-    removed_runs = '0;
-    cut_prior = '0;
-    for (int unsigned k = 0; k < NumCuts; k++) begin
-      removed |= cut_nodes_i[k];
-      if (cut_run_i[k]) removed_runs |= cut_nodes_i[k];
-      for (int unsigned n = 0; n < NumNodes; n++) begin
-        if (cut_i[k].valid && cut_i[k].prior_valid && cut_i[k].prior == NodeIdWidth'(n)) begin
-          cut_prior[n] = 1'b1;
-        end
-      end
-    end
+    for (int unsigned k = 0; k < NumCuts; k++) removed |= cut_nodes_i[k];
     for (int unsigned n = 0; n < NumNodes; n++) begin
       linked[n] = node_q[n].linked;
-      first[n] = !node_q[n].prev_valid;
-      last[n] = !node_q[n].next_valid;
-      next_removed[n] = cut_prior[n] || removed_runs[n] && node_q[n].next_same_run;
+      first[n]  = !node_q[n].prev_valid;
+      last[n]   = !node_q[n].next_valid;
     end
   end
 
   // LOOKUP FOR S1
   // Whole nodes are selected below and only some of their fields are read
   /* verilator lint_off UNUSEDSIGNAL */
-  bfa_waiter_node_t head;
-  bfa_waiter_node_t anchor;
-  bfa_waiter_node_t lookup_prior;
-  bfa_waiter_node_t prev_node;
-  bfa_waiter_node_t gone;
-  bfa_waiter_node_t gone_prev;
+  bfa_waiter_node_t                   head;
+  bfa_waiter_node_t                   anchor;
+  bfa_waiter_node_t                   lookup_prior;
+  bfa_waiter_node_t                   prev_node;
+  bfa_waiter_node_t                   gone;
+  bfa_waiter_node_t                   gone_prev;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  node_set_t        match;
-  node_set_t        level_last;
-  node_set_t        head_hit;
-  node_set_t        anchor_hit;
-  node_set_t        follow_hit;
-  node_set_t        prev_hit;
-  node_set_t        next_hit;
-  logic             anchor_valid;
-  logic             anchor_removed;
-  logic             follow_removed;
-  bfa_queue_cut_t   lookup_cut;
+  node_set_t                          match;
+  node_set_t                          level_last;
+  node_set_t                          head_hit;
+  node_set_t                          anchor_hit;
+  node_set_t                          follow_hit;
+  node_set_t                          prev_hit;
+  node_set_t                          next_hit;
+  node_set_t                          lookup_prior_hit;
+  logic                               anchor_valid;
+  logic             [NodeIdWidth-1:0] anchor_node;
+  logic             [NodeIdWidth-1:0] head_node;
+  logic                               anchor_removed;
+  logic                               follow_removed;
+  logic             [    NumCuts-1:0] anchor_taken;  // the cut takes the anchor
+  logic             [    NumCuts-1:0] anchor_ahead;  // the anchor is the node before the cut
+  logic             [    NumCuts-1:0] head_taken;
+  bfa_queue_cut_t                     lookup_cut;
 
   // Node lock fields of linked nodes change only by insertion, so the match taken at acceptance
   // holds in S1. It is empty while S1 is, so it needs no S1 valid bit where it keeps the
   // unlinker off S1's lock.
-  node_set_t        match_q;
-  node_set_t        match_d;
-  node_set_t        second_match;
+  node_set_t                          match_q;
+  node_set_t                          match_d;
+  node_set_t                          second_match;
 
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
@@ -193,32 +188,52 @@ module bfa_waiter_pool
     end
     head_hit = match & first;
     head = node_sets::pick(node_q, head_hit);
+    head_node = encode(head_hit);
 
     // A priority queue inserts after the last node at or above the new level, others at the tail
     anchor_hit = (lookup_i.mode == LockPriority) ? level_last : (match & last);
     anchor_valid = |anchor_hit;
     anchor = node_sets::pick(node_q, anchor_hit);
+    anchor_node = encode(anchor_hit);
 
     follow_hit = anchor_valid ? (node_sets::decode(anchor.next) & {NumNodes{anchor.next_valid}}) :
         head_hit;
 
-    // The cut on the lookup's lock is the one that takes a node of its queue, so S1's own
-    // flags and lock compares stay out of the select
+    // The cut on the lookup's lock is chosen by lock numbers from flops, not by its nodes, which
+    // settle late. A cut that is not valid holds zeros but for its lock.
     lookup_cut = '0;
     lookup_prior = '0;
+    lookup_prior_hit = '0;
     for (int unsigned k = 0; k < NumCuts; k++) begin
-      if (|(cut_nodes_i[k] & match)) begin
+      if (cut_i[k].lock == lookup_i.lock) begin
         lookup_cut |= cut_i[k];
         lookup_prior |= cut_prior_i[k];
+        lookup_prior_hit |= cut_prior_hit_i[k];
       end
     end
-    anchor_removed = |(anchor_hit & removed);
-    // Whether the node behind the anchor goes is read at the anchor, beside its pointer
-    follow_removed = anchor_valid ? |(anchor_hit & next_removed) : |(head_hit & removed);
+    // Whether a cut takes the anchor or the head, or the node behind the anchor, is found by
+    // comparing the picked node with each visit's node or run number, rather than by reducing
+    // the cuts' node sets, which settle late. A cut takes one node or one whole reader run, so
+    // the node behind the anchor goes exactly when the anchor is ahead of a cut or inside a run
+    // cut and not its last member.
+    for (int unsigned k = 0; k < NumCuts; k++) begin
+      if (cut_run_i[k]) begin
+        anchor_taken[k] = anchor.reader && anchor.run == cut_walk_i[k].state.run;
+        anchor_ahead[k] = anchor.next_valid && anchor.next == cut_walk_i[k].state.run;
+        head_taken[k]   = head.reader && head.run == cut_walk_i[k].state.run;
+      end else begin
+        anchor_taken[k] = cut_i[k].valid && anchor_node == cut_walk_i[k].node;
+        anchor_ahead[k] = cut_i[k].valid && anchor.next_valid && anchor.next == cut_walk_i[k].node;
+        head_taken[k]   = cut_i[k].valid && head_node == cut_walk_i[k].node;
+      end
+    end
+    anchor_removed = anchor_valid && |anchor_taken;
+    follow_removed = anchor_valid ?
+        |(anchor_ahead | anchor_taken & cut_run_i & {NumCuts{anchor.next_same_run}}) :
+        |head_hit && |head_taken;
 
     // Neighbours taken by a grant in this cycle are bridged by the cut
-    prev_hit = anchor_removed ?
-        (node_sets::decode(lookup_cut.prior) & {NumNodes{lookup_cut.prior_valid}}) : anchor_hit;
+    prev_hit = anchor_removed ? lookup_prior_hit : anchor_hit;
     next_hit = follow_removed ? (node_sets::decode(lookup_cut.following) &
                                  {NumNodes{lookup_cut.following_valid}}) : follow_hit;
     // Both candidates for the node before the new one are read in parallel, and whether the
@@ -228,12 +243,25 @@ module bfa_waiter_pool
 
   assign head_valid_o = |head_hit;
   assign head_hit_o = head_hit;
-  assign head_o = encode(head_hit);
+  assign head_o = head_node;
   assign head_node_o = head;
   // A grant that meets S1 on its lock is a reader run, and only while readers hold it do these
   // two count. A release that would start a hand-off never meets a grant.
   assign linked_o = |match;
-  assign live_o = |(match & ~removed_runs & ~expired_i);
+
+  // Each run cut is taken out of the queue's live nodes apart, and the late grants only select
+  // at the end. Visitors walk different locks, so at most one run cut meets S1's queue.
+  node_set_t               live_nodes;
+  logic      [NumCuts-1:0] live_beside;  // a live node of the queue lies outside the run cut
+
+  always_comb begin
+    live_nodes = match & ~expired_i;
+    for (int unsigned k = 0; k < NumCuts; k++) begin
+      live_beside[k] = !cut_run_i[k] || |(live_nodes & ~cut_nodes_i[k]);
+    end
+  end
+
+  assign live_o = |live_nodes && &live_beside;
   assign tail_o = encode(match & last);
 
   // NEW NODE
@@ -244,7 +272,7 @@ module bfa_waiter_pool
     fresh = '0;
     fresh.prev_valid = anchor_removed ? lookup_cut.prior_valid : anchor_valid;
     fresh.prev = anchor_removed ? lookup_cut.prior & {NodeIdWidth{lookup_cut.prior_valid}} :
-        encode(anchor_hit);
+        anchor_node;
     if (follow_removed) begin
       fresh.next_valid = lookup_cut.following_valid;
       fresh.next = lookup_cut.following & {NodeIdWidth{lookup_cut.following_valid}};
@@ -288,7 +316,7 @@ module bfa_waiter_pool
     walk_fresh_o.reader = lookup_i.reader;
     walk_fresh_o.run = lookup_i.node;
     walk_fresh_o.prev_valid = anchor_valid;
-    walk_fresh_o.prev = encode(anchor_hit);
+    walk_fresh_o.prev = anchor_node;
     walk_fresh_o.next_valid = |follow_hit;
     walk_fresh_o.next = encode(follow_hit);
     walk_fresh_o.next_level = anchor_valid ? anchor.next_level : head.level;
@@ -370,40 +398,53 @@ module bfa_waiter_pool
   assign gone_o = gone;
 
   // NODE UPDATE
-  // Changes from grants and the unlinker never meet on one lock. An insertion can meet a grant
-  // on its lock, and its pointer writes win because the new node sits across the cut.
+  // Changes from grants and the unlinker never meet on one lock, and a node is beside at most
+  // one cut on either side, so their pointer writes are merged by AND-OR instead of a chain of
+  // selects. An insertion can meet a grant on its lock, and its pointer writes win because the
+  // new node sits across the cut.
+  node_set_t                     cut_ahead;  // the node is ahead of a cut
+  node_set_t                     cut_behind;  // the node follows a cut
+  bfa_queue_cut_t [NumNodes-1:0] ahead_cut;
+  bfa_queue_cut_t [NumNodes-1:0] behind_cut;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      cut_ahead[n]  = 1'b0;
+      cut_behind[n] = 1'b0;
+      ahead_cut[n]  = '0;
+      behind_cut[n] = '0;
+      for (int unsigned k = 0; k < NumCuts; k++) begin
+        if (cut_prior_hit_i[k][n]) begin
+          cut_ahead[n] = 1'b1;
+          ahead_cut[n] |= cut_i[k];
+        end
+        if (cut_i[k].valid && cut_i[k].following_valid &&
+            cut_i[k].following == NodeIdWidth'(n)) begin
+          cut_behind[n] = 1'b1;
+          behind_cut[n] |= cut_i[k];
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned n = 0; n < NumNodes; n++) begin
       node_d[n] = node_q[n];
 
       if (removed[n] || unlink_hit[n]) node_d[n].linked = 1'b0;
 
-      for (int unsigned k = 0; k < NumCuts; k++) begin
-        if (cut_i[k].valid && cut_i[k].prior_valid && cut_i[k].prior == NodeIdWidth'(n)) begin
-          node_d[n].next_valid = cut_i[k].following_valid;
-          node_d[n].next = cut_i[k].following;
-          node_d[n].next_level = cut_i[k].following_level;
-          node_d[n].next_reader = cut_i[k].following_reader;
-          node_d[n].next_same_run = 1'b0;
-        end
-        if (cut_i[k].valid && cut_i[k].following_valid &&
-            cut_i[k].following == NodeIdWidth'(n)) begin
-          node_d[n].prev_valid = cut_i[k].prior_valid;
-          node_d[n].prev = cut_i[k].prior;
-        end
+      if (cut_ahead[n] || before_gone[n]) begin
+        node_d[n].next_valid = ahead_cut[n].following_valid || before_gone[n] && gone.next_valid;
+        node_d[n].next = ahead_cut[n].following | gone.next & {NodeIdWidth{before_gone[n]}};
+        node_d[n].next_level = ahead_cut[n].following_level |
+            gone.next_level & {LevelWidth{before_gone[n]}};
+        node_d[n].next_reader = ahead_cut[n].following_reader || before_gone[n] && gone.next_reader;
+        node_d[n].next_same_run = before_gone[n] &&
+            (gone.reader ? node_q[n].next_same_run && gone.next_same_run : runs_merge[chosen]);
       end
-
-      if (before_gone[n]) begin
-        node_d[n].next_valid = gone.next_valid;
-        node_d[n].next = gone.next;
-        node_d[n].next_level = gone.next_level;
-        node_d[n].next_reader = gone.next_reader;
-        node_d[n].next_same_run = gone.reader ? node_q[n].next_same_run && gone.next_same_run
-                                              : runs_merge[chosen];
-      end
-      if (after_gone[n]) begin
-        node_d[n].prev_valid = gone.prev_valid;
-        node_d[n].prev = gone.prev;
+      if (cut_behind[n] || after_gone[n]) begin
+        node_d[n].prev_valid = behind_cut[n].prior_valid || after_gone[n] && gone.prev_valid;
+        node_d[n].prev = behind_cut[n].prior | gone.prev & {NodeIdWidth{after_gone[n]}};
       end
 
       if (retag_hit[n]) node_d[n].run = retag_to;
@@ -576,6 +617,77 @@ module bfa_waiter_pool
   ) && fresh.next_valid == |next_hit && fresh.next == encode(
       next_hit
   ));
+
+  // The match of an insertion holds exactly the linked nodes of the lookup's lock, so the cut
+  // chosen by its lock is the one that takes nodes of that queue
+  node_set_t               lookup_lock_nodes;
+  logic      [NumCuts-1:0] lookup_cut_meets;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      lookup_lock_nodes[n] = linked[n] && node_q[n].lock == lookup_i.lock;
+    end
+    for (int unsigned k = 0; k < NumCuts; k++) begin
+      lookup_cut_meets[k] = |(cut_nodes_i[k] & match) ==
+          (cut_i[k].valid && cut_i[k].lock == lookup_i.lock);
+    end
+  end
+
+  a_match_on_lookup_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !insert_valid_i || (match == lookup_lock_nodes && &lookup_cut_meets));
+
+  node_set_t removed_runs;
+  node_set_t cut_prior;  // the node ahead of a cut
+  node_set_t next_removed;  // the node behind goes with a cut
+
+  always_comb begin
+    removed_runs = '0;
+    cut_prior = '0;
+    for (int unsigned k = 0; k < NumCuts; k++) begin
+      if (cut_run_i[k]) removed_runs |= cut_nodes_i[k];
+      cut_prior |= cut_prior_hit_i[k];
+    end
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      next_removed[n] = cut_prior[n] || removed_runs[n] && node_q[n].next_same_run;
+    end
+  end
+
+  a_anchor_removed_by_nodes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    anchor_removed == |(anchor_hit & removed) &&
+    follow_removed == (anchor_valid ? |(anchor_hit & next_removed) : |(head_hit & removed)));
+
+  logic [NumNodes-1:0] sides_apart;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      int unsigned aheads;
+      int unsigned behinds;
+      aheads  = 0;
+      behinds = 0;
+      for (int unsigned k = 0; k < NumCuts; k++) begin
+        if (cut_prior_hit_i[k][n]) aheads++;
+        if (cut_i[k].valid && cut_i[k].following_valid && cut_i[k].following == NodeIdWidth'(n)) begin
+          behinds++;
+        end
+      end
+      sides_apart[n] = aheads <= 1 && behinds <= 1 && !(cut_ahead[n] && before_gone[n]) &&
+          !(cut_behind[n] && after_gone[n]);
+    end
+  end
+
+  a_cut_sides_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &sides_apart);
+
+  a_live_by_runs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_o == |(match & ~removed_runs & ~expired_i));
+
+  a_lookup_prior_by_pointer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_prior_hit == (node_sets::decode(
+      lookup_cut.prior
+  ) & {NumNodes{lookup_cut.prior_valid}}));
 
   a_follow_removed_by_pointer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) follow_removed == |(follow_hit & removed));
