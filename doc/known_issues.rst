@@ -9,10 +9,13 @@ Testbench with the fault they show.
 Timing margins
 --------------
 
-- **Full design: 46.2 ps of margin by the estimate only.** ``make synth`` of the single-die
-  design with the link inert meets the clock at the slow corner with 46.2 ps (837,331 cells), by
-  the synthesis estimate of the layout (wires, clock tree and port buffers), on a barrier path
-  from ``close_period_q`` into ``release_time_q``. Before the lock engine was re-pipelined for
+- **Full design: 40.4 ps of margin by the estimate only.** ``make synth`` of the single-die
+  design with the link inert meets the clock at the slow corner with 40.4 ps (817,244 cells), by
+  the synthesis estimate of the layout (wires, clock tree and port buffers), on a lock engine
+  path from ``u_intake.index_q`` into ``s1_alt_holder_q``. Before the waiter pool's change for
+  the dual-die paths it met with 46.2 ps (837,331 cells) on a barrier path, and one trial form of
+  that change missed by 14.0 ps on the same barrier path, which it does not touch. Before the
+  lock engine was re-pipelined for
   the dual die it met with 46.9 ps (832,512 cells) on a walker's ``walk_q`` into the waiter
   pool's node update. With semaphores and condition variables alone
   it met with 38.5 ps (821,044 cells) on a memory-pipeline path from the line tracker's slot
@@ -190,18 +193,18 @@ Lock forwarding between two dies
 Lock forwarding is specified, reviewed, model-checked, built and laid out in part, and the
 dual-die tests pass.
 
-- **Dual-die timing by the estimate only, with almost no margin.** ``make synth-dual`` meets
-  1,667 ps with 1.4 ps (1,305,404 cells) by the layout estimate of synthesis, on the path from a
-  walker's ``walk_q`` to the waiter pool's nodes. The same run on the re-pipelined lock engine
-  alone, before the link unit's queue change, the registered ``fwd_wake_o`` and the lane's age
-  cap were merged, met with 11.5 ps. Runs of similar logic move the estimate by about 30 ps, and
-  the path from the link unit's answer register to a port's response order has 3.7 ps, so the
-  dual-die clock is not safely met. The dual-die top is not laid out as one piece.
+- **Dual-die timing by the estimate only.** ``make synth-dual`` meets 1,667 ps with 34.7 ps
+  (1,286,629 cells) by the layout estimate of synthesis, on the path from the link unit's
+  peer-down flag to a walker's ``walk_q``. The RTL before the waiter pool's change for the
+  dual-die paths met with 1.4 ps (1,305,404 cells), and with the ports' own zero answers for
+  reads that find the link down it missed by 9.0 ps on a walker's ``walk_q`` into the waiter
+  pool's nodes, a path that change did not touch. Runs of similar logic move the estimate by
+  about 30 ps, so the margin is not large either. The dual-die top is not laid out as one piece.
 - **Reduced layouts only.** The dual-die lock engine is laid out at 12 own and 12 peer threads
   (``lock_dual``), 24 nodes against 256, so its layout does not confirm the full-size margins.
   With 16 and 16 threads it is 46,260 cells, over the 40,000-cell limit. The link unit is laid
   out at full size behind a wrapper that registers the ports' peer reads
-  (``make synth-unit UNIT=bfa_peer_link`` misses by 137.8 ps on its port-to-port path from
+  (``make synth-unit UNIT=bfa_peer_link`` misses by 144.6 ps on its port-to-port path from
   ``read_stamp_i`` to ``read_ready_o``, which lies inside the top's timed paths). No layout holds
   the path from the link unit's answer register to a port's response order.
 - **No mutant rows on the link unit's queues or the top's sync lane.** Rows m061 to m072 cover

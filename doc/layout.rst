@@ -109,15 +109,16 @@ Results
 Slacks are in picoseconds and area is the standard-cell area. The rows of ``atomic_alu``,
 ``snoop_intake``, ``execute``, ``regs_all_locks``, ``coh_agent`` and ``issue`` come from one
 ``make -k pnr`` of all ten layouts, one after another on three cores, which took 22 minutes on a
-machine shared with other jobs. The rows of ``lock``, ``thread_status``, ``axi_port`` and
-``barrier_half`` come from ``make pnr-unit`` on the final RTL with lock forwarding, on two or
-three cores at a load of about 5 to 20. ``coh_agent`` and ``regs_all_locks`` were laid out again
-the same way on the final RTL and gave the same cells and slacks as their rows, because their
-changes are tied off or absent at their configurations. The ``peer_link`` row comes from ``make pnr-unit LAYOUT=peer_link``
-on three cores, with the link unit's queues on ``bfa_fifo`` and its next peer-down flag as an
-output. The ``lock_dual`` row comes from
-``make pnr-unit LAYOUT=lock_dual`` on three cores, after the lock engine's re-pipelining for the
-dual-die configuration. Every layout ends with every net routed, no DRC violation and no
+machine shared with other jobs. The rows of ``thread_status`` and ``barrier_half`` come from
+``make pnr-unit`` on the final RTL with lock forwarding, on two or three cores at a load of about
+5 to 20. ``coh_agent`` and ``regs_all_locks`` were laid out again the same way on
+the final RTL and gave the same cells and slacks as their rows, because their changes are tied
+off or absent at their configurations. The ``peer_link`` and ``axi_port`` rows come from ``make
+pnr-unit`` on three cores, on the RTL in which each port returns zero itself for the bit-15
+status reads that find the link down. An earlier run of each, before a fix in the ports'
+peer-read ring that neither layout holds, gave the same figures. The ``lock`` and ``lock_dual``
+rows come from ``make pnr-unit`` on three cores, after the waiter pool's change for the dual-die
+paths (see Dual-die lock engine). Every layout ends with every net routed, no DRC violation and no
 negative slack at either corner.
 
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
@@ -129,36 +130,37 @@ Layout             Cells, synthesis Cells, layout Area (um²) WC setup WC hold B
 ``execute``                  21,621        31,793      3,910     41.4    27.9    193.4    18.5   0        0     1.8
 ``regs_all_locks``           36,482        58,106      7,378    123.6    92.2    239.1    43.5   0        0     3.0
 ``coh_agent``                34,093        50,830      6,414    385.9    26.6    654.9    17.7   0        0     2.6
-``axi_port``                 39,398        47,183      6,384     66.3    36.1    561.2    13.2   0        0     1.8
+``axi_port``                 39,275        47,350      6,415    115.4    44.3    577.7    14.4   0        0     1.9
 ``barrier_half``             38,583        51,598      7,135     40.2    65.4    190.6    34.1   0        0     1.9
-``lock``                     33,104        40,155      5,055     71.9    46.1    239.1    30.6   0        0    10.8
+``lock``                     31,575        38,474      4,922    113.3    44.0    229.7    28.4   0        0     1.4
 ``issue``                    26,249        39,784      4,937     55.7    41.7    525.6    10.5   0        0     2.5
-``peer_link``                12,728        15,889      2,021     66.1    29.9    203.0    35.6   0        0     1.2
-``lock_dual``                34,642        42,804      5,293     69.7    52.8    255.3    31.2   0        0     2.4
+``peer_link``                12,710        15,874      2,022     57.1    30.6    199.9    36.0   0        0     1.0
+``lock_dual``                32,934        40,300      5,113     63.1    43.3    248.6    18.1   0        0     2.2
 ================== ================ ============= ========== ======== ======= ======== ======= === ======== =======
 
 The 40,000-cell limit is applied to the synthesized count. The layout adds port buffers, hold
 buffers, tie cells and taps, which take six of the layouts past 40,000 cells.
 
 ``make -k equiv`` proved all ten routed netlists of this run equal to their RTL (Verification,
-Gate level and equivalence). On the final RTL, ``make equiv-NAME`` proved ``lock`` (192 s),
-``thread_status`` (46 s), ``coh_agent`` (13 s), ``axi_port`` (47 s), ``regs_all_locks`` (32 s) and
-``barrier_half`` (19 s) again. The routed slacks by endpoint in Lock engine and Issue stage below
+Gate level and equivalence). On the final RTL with lock forwarding, ``make equiv-NAME`` proved
+``thread_status`` (46 s), ``coh_agent`` (13 s), ``regs_all_locks`` (32 s) and ``barrier_half``
+(19 s) again, and it proved the ``axi_port`` (55 s), ``lock`` (29 s), ``peer_link`` (8 s) and
+``lock_dual`` (30 s) layouts of the table. The routed slacks by endpoint in Lock engine and Issue stage below
 come from earlier runs and were not read again from this one. The full-size register block was
 synthesized (``make synth-unit UNIT=bfa_regs``) but not taken through the flow again.
 
-``make equiv-peer_link`` and ``make equiv-lock_dual`` proved the two dual-die layouts equal to
-their RTL in 10 s and 38 s. Their routed netlists hold 15,188 and 41,284 cells and no register
-files. Each reference holds one unknown constant, and each netlist was proved to match whatever
-it holds.
+The routed netlists of the two dual-die layouts, ``peer_link`` and ``lock_dual``, hold no
+register files. Each reference holds one unknown constant, and each netlist was proved to match
+whatever it holds.
 
 Units not laid out
 ------------------
 
 The figures are from ``make synth-unit UNIT=NAME``, the synthesis estimate of the layout. The
 rows of the lock engine, its visitors, walker and waiter pool were measured after the lock
-engine's S1 timing change, the link unit's with its queues on ``bfa_fifo``, and the others at
-release 1.0. Once a port path is out of reach, synthesis stops aiming at the clock for the rest of the unit, so other paths can miss as well.
+engine's S1 timing change and before the waiter pool's change for the dual-die paths, those of
+the link unit and the port's read path after the ports began to return zero themselves for
+bit-15 status reads that find the link down, and the others at release 1.0. Once a port path is out of reach, synthesis stops aiming at the clock for the rest of the unit, so other paths can miss as well.
 In its own run the lock engine also misses by 108 ps between registers (a walker's ``walk_q`` to
 ``u_waiter_pool.node_q``), a path that ``make synth`` of the whole block meets outside its four
 worst paths, so with more than 44.1 ps.
@@ -179,7 +181,7 @@ Unit                        Cells Reason
 ``bfa_op_table``           18,525 ``read_entry_i`` to ``read_control_o`` (-150 ps).
 ``bfa_line_store``         16,261 ``inflight_i`` to ``victim_slot_o`` (-60 ps).
 ``bfa_lock_walker``        14,554 ``inserted_insert_i`` to ``next_walk_o`` (-320 ps).
-``bfa_peer_link``          12,445 ``read_stamp_i`` to ``read_ready_o`` (-138 ps). See ``peer_link``.
+``bfa_peer_link``          12,355 ``read_stamp_i`` to ``read_ready_o`` (-145 ps). See ``peer_link``.
 ``bfa_line_tracker``       10,823 ``join_tracker_i`` to ``link_from_o`` (-10 ps).
 ``bfa_dispatch``            6,201 ``req_i`` to ``req_ready_o`` (-47 ps).
 ``bfa_resp_read_return``    4,329 ``done_i`` to ``read_pop_slot_o`` (-77 ps).
@@ -188,7 +190,7 @@ Unit                        Cells Reason
 ``bfa_arrival_arbiter``       354 ``in_stamp_i`` to ``in_ready_o`` (-42 ps).
 ``bfa_resp_slots``         32,499 Meets (+35 ps). Laid out inside ``bfa_axi_port``.
 ``bfa_resp_order``         17,655 Meets (+0.1 ps). Laid out inside ``bfa_axi_port``.
-``bfa_axi_read_path``       1,646 Meets (+8 ps). Laid out inside ``bfa_axi_port``.
+``bfa_axi_read_path``       1,726 Meets (+29 ps). Laid out inside ``bfa_axi_port``.
 ========================= ======= ==================================================================================
 
 Reduced configurations
@@ -309,7 +311,10 @@ gives 821,044 cells and 38.5 ps to spare, on a memory pipeline path (``u_line_tr
 ``make pnr-lock`` of the same RTL, whose worst routed path (62.2 ps) runs between two registers of
 ``u_waiter_pool.node_q``. The routed column by endpoint was read before the two reads of the lock
 table shared one function, and was not read again. Release 1.0 met with 4.6 ps (742,242 cells),
-on the path from the sync lane's command register to ``u_lock_engine.s1_others_q``.
+on the path from the sync lane's command register to ``u_lock_engine.s1_others_q``. The table was
+not read again after the waiter pool's change for the dual-die paths, after which ``make synth``
+gives 817,244 cells and 40.4 ps to spare on a lock engine path (``u_intake.index_q`` to
+``u_s1_regs.s1_alt_holder_q``), and ``make pnr-lock`` the ``lock`` row of Results.
 
 .. list-table:: Lock engine paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -356,9 +361,11 @@ peer flags are kept, and every input is registered as in ``bfa_layout_lock``. Wi
 16 peer threads the wrapper gave 46,260 cells (the same script as ``make synth-unit``, with the
 configuration edited), over the limit.
 
-The worst paths between registers in ``make synth-dual`` run from a walker's ``walk_q`` to
-``u_waiter_pool.node_q``, where a visit reaches the update of every waiter node. The layout keeps
-that logic and the rest of the pipeline, but not all of its depth:
+The deepest lock engine logic in ``make synth-dual`` runs from a walker's ``walk_q`` to
+``u_waiter_pool.node_q``, where a visit reaches the update of every waiter node. It missed the
+clock by 9.0 ps in one run, until the walker handed the pool the node before each cut as a
+one-hot set and the pool stopped reducing the cuts' node sets on its way to the new node's
+pointers. The layout keeps that logic and the rest of the pipeline, but not all of its depth:
 
 - The waiter node update is replicated for 24 nodes here against 256, so the walker's result has
   about a tenth of its fan-out and a shallower buffer tree.
@@ -370,10 +377,11 @@ that logic and the rest of the pipeline, but not all of its depth:
 - The deadline compare and the send or drop of a bit-15 command on the peer-busy bit and the
   peer-down flag do not depend on the node count and keep their depth.
 
-The dual-die column comes from ``make synth-dual`` of the same RTL (1,305,404 cells, 1.4 ps to
-spare). The routed slacks were timed in the router on the final database of ``make pnr-unit
-LAYOUT=lock_dual``, with its final constraints, its extracted parasitics and the slow-corner
-cells, and its worst path (``status_write_o``, 69.7 ps) is the layout check's.
+The dual-die column comes from ``make synth-dual`` of the same RTL (1,286,629 cells, 34.7 ps to
+spare on the path from the link unit's peer-down flag to a walker's ``walk_q``). The routed slacks
+were timed in the router on the final database of ``make pnr-unit LAYOUT=lock_dual``, with its
+final constraints, its extracted parasitics and the slow-corner cells, and its worst path
+(``status_write_o``, 63.1 ps) is the layout check's.
 
 .. list-table:: Dual-die lock engine paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -384,29 +392,29 @@ cells, and its worst path (``status_write_o``, 69.7 ps) is the layout check's.
      - Reduced, synthesis estimate
      - Reduced, routed
    * - ``u_waiter_pool.node_q``
-     - 1.4, from a walker
-     - 59.9, from a walker
-     - 93.3 from a walker, 207.2 from ``s1_lock_q``
+     - not among the four worst, so above 39.0
+     - 79.6, from a walker
+     - 110.8, from S1's command register
    * - ``u_node_flags.node_readers_q``
-     - not among the four worst, so above 3.9
-     - not among the four worst, so above 60.4
-     - 247.4 from ``u_waiter_pool.node_q``, 250.8 from ``s1_lock_q``
+     - not among the four worst, so above 39.0
+     - not among the four worst, so above 79.6
+     - 265.2, from ``u_waiter_pool.node_q``
    * - ``u_lock_table.readers_q``
-     - not among the four worst, so above 3.9
-     - not among the four worst, so above 60.4
-     - 423.9 from a walker, 434.5 from ``s1_lock_q``
+     - 35.7, from ``s1_lock_q``
+     - not among the four worst, so above 79.6
+     - 380.4, from ``s1_thread_q``
    * - ``u_deadline_sched.reached_q``
-     - not among the four worst, so above 3.9
-     - 51.8, from a walker
-     - 105.0, from a walker
+     - not among the four worst, so above 39.0
+     - 69.4, from a walker
+     - 213.9, from a walker
    * - ``u_cleanup.node_q``
-     - not among the four worst, so above 3.9
-     - not among the four worst, so above 60.4
-     - 607.8, from ``u_waiter_pool.node_q``
+     - not among the four worst, so above 39.0
+     - not among the four worst, so above 79.6
+     - 743.7, from ``s1_thread_q``
    * - ``fwd_send_valid_o`` and ``fwd_drop_o`` (outputs)
      - inside the top
-     - not among the four worst, so above 47.4
-     - 226.1 and 251.2, from the peer-down flag
+     - not among the four worst, so above 63.0
+     - 196.5 and 233.7, from ``s1_thread_q``
 
 Link unit
 ---------
@@ -419,7 +427,7 @@ The requester ranks the waiting peer reads of the four ports by their stamps and
 free entry whose count of free entries before it equals its rank, so ``read_ready_o`` depends on
 the stamps through the age compares and the entry choice. In the top the ports drive these reads
 from their read queue registers. In the unit's own run the SDC leaves that path 333 ps between
-two ports, and it misses by 137.8 ps in synthesis. Before the unit's queues moved onto
+two ports, and it misses by 144.6 ps in synthesis. Before the unit's queues moved onto
 ``bfa_fifo``, the same path missed by 150.2 ps in synthesis and by 105.6 ps at WC after routing.
 The wrapper ``bfa_layout_link`` therefore registers ``read_valid_i``,
 ``read_thread_i``, ``read_slot_i`` and ``read_stamp_i`` and passes every other port straight
@@ -427,11 +435,13 @@ through. The lane's take (``lane_take_i``) still reaches ``read_ready_o`` inside
 in the top it comes late in the cycle from the lane's age pick, and the input delay stands in for
 that.
 
-The routed slacks below were timed in the router in the same way as for the dual-die lock engine.
+The routed slacks below were timed in the router in the same way as for the dual-die lock engine,
+on the layout of the table in Results, and the synthesis estimates come from its synthesis.
 The wrappers' input registers stand in for the registers of the neighbouring units, so neither
 layout covers the logic that a path between the link unit, the lock engine and the ports passes
 in the neighbour. One such path, from the link unit's answer register to a port's response order,
-is among the four worst of ``make synth-dual`` (3.7 ps).
+was among the four worst of ``make synth-dual`` before the lock engine change above (3.7 ps), and
+is no longer among them, so it has more than 39.0 ps.
 
 .. list-table:: Link unit paths by endpoint (setup slack in ps, slow corner)
    :header-rows: 1
@@ -441,23 +451,23 @@ is among the four worst of ``make synth-dual`` (3.7 ps).
      - Synthesis estimate
      - Routed
    * - ``read_ready_o`` (output)
-     - 21.7, from the registered stamps
-     - 83.7, from ``lane_take_i``
+     - 6.0, from the registered stamps
+     - 82.1, from the registered stamps
    * - ``remote_wake_o`` (output)
-     - 9.3, from ``fwd_wake_i``
-     - 66.1, from ``fwd_wake_i``
+     - 10.8, from ``fwd_wake_i``
+     - 57.1, from ``fwd_wake_i``
    * - ``read_done_o`` (output)
-     - not among the eight worst, so above 26.3
-     - 115.7, from ``u_requester.answer_q``
+     - not among the eight worst, so above 18.6
+     - 157.5, from ``u_requester.pending_read_q``
    * - ``peer_down_next_o`` (output)
-     - not among the eight worst, so above 26.3
-     - 97.5, from ``link_alive_i``
+     - not among the eight worst, so above 18.6
+     - 63.5, from ``link_alive_i``
    * - ``u_requester.state_q``
-     - not among the four worst, so above 47.2
-     - 164.7, from the registered stamps
+     - 56.0, from ``send_valid_i``
+     - 238.6, from the registered stamps
    * - ``u_requester.entry_q``
-     - 46.5, from the registered stamps
-     - 164.4, from the registered stamps
+     - 54.1, from the registered stamps
+     - 165.2, from the registered stamps
 
 Issue stage
 -----------
@@ -603,18 +613,20 @@ netlist.
 
 ``make test`` runs both entries on the RTL in the simulator, in about 5 s each.
 
-The netlist below came from ``make synth-dual`` of the RTL after the lock engine's re-pipelining
-(1,305,404 cells, 1.4 ps to spare by the estimate). The single-die part of the same ``make gates``
-failed, because no single-die netlist of that RTL had been synthesized.
+The netlist below came from ``make synth-dual`` of the RTL with the ports' own zero answers for
+bit-15 status reads that find the link down and the waiter pool's change for the dual-die paths
+(1,286,629 cells, 34.7 ps to spare by the estimate). The single-die part of the same ``make
+gates`` passed too.
 
 ==================== ========================================================== =======
 Test                 Result                                                     Seconds
 ==================== ========================================================== =======
-``dual_smoke_ports`` passed, 2,425 checks, as on the RTL                             22
-``reset_x_dual``     passed, every control output known in all 500 cycles             4
+``dual_smoke_ports`` passed, 2,425 checks, as on the RTL                             18
+``reset_x_dual``     passed, every control output known in all 500 cycles             3
 ==================== ========================================================== =======
 
-Both had passed on the netlists of two earlier forms of the RTL, before the re-pipelining
+Both had passed on the netlist of the RTL after the lock engine's re-pipelining (1,305,404
+cells), and on those of two earlier forms of the RTL, before the re-pipelining
 (1,260,949 and 1,262,148 cells). As a check of the dual-die bench, a copy of the first with the
 inverter that drives ``fwd_req_valid_o`` changed to a buffer failed ``dual_smoke_ports`` in
 reset, where the link checker found a link valid high. ``reset_x_dual`` passed on that copy,

@@ -1519,9 +1519,11 @@ and ``reset_x`` with reset never asserted failed all 500 cycles on the netlist.
 ``rtl/`` and the wrapper ``syn/bfa_dual_die_top.sv``. ``dual_smoke_ports`` builds the dual-die
 testbench with ``GATE_LEVEL``, two netlist instances in place of the two tops, and runs
 ``dual_smoke`` with its package model's checks unchanged, and ``reset_x_dual`` is the reset
-check on one dual-die netlist. On the final RTL (1,305,404 cells) the four entries passed:
-``gate_smoke_ports`` in 11 s, ``reset_x`` in 5 s, ``dual_smoke_ports`` in 44 s and
-``reset_x_dual`` in 8 s. A netlist with the inverter that drives ``fwd_req_valid_o`` changed to a
+check on one dual-die netlist. On the RTL with the ports' own zero answers for bit-15 status
+reads that find the link down and the waiter pool's change for the dual-die paths (817,244 and
+1,286,629 cells) the four entries passed: ``gate_smoke_ports`` (734 checks) and ``reset_x`` in
+3 s each, ``dual_smoke_ports`` (2,425 checks) in 18 s and ``reset_x_dual`` in 3 s. On the RTL
+before those changes (837,331 and 1,305,404 cells) they had passed in 11 s, 5 s, 44 s and 8 s. A netlist with the inverter that drives ``fwd_req_valid_o`` changed to a
 buffer failed ``dual_smoke_ports``. ``doc/layout.rst`` says more of the dual-die part.
 
 Beyond ``make gates``, three longer tests passed with the probes off on the netlist of an earlier

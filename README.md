@@ -26,10 +26,10 @@ placed, routed and proved equal to its RTL again.
 
 Lock forwarding between two instances on a dual-die package has been added since. It passes its
 dual-die tests, the top at the dual-die configuration meets the clock in `make synth-dual` by
-1.4 ps, the link unit and a reduced dual-die lock engine are placed, routed and proved equal to
-their RTL, and two netlists of the dual-die top pass a short test together in `make gates`. The
-dual-die margin is too small to trust, and other open items are in `doc/known_issues.rst`. The
-single-die configuration is unchanged in behaviour, with the link inert.
+34.7 ps, the link unit and a reduced dual-die lock engine are placed, routed and proved equal to
+their RTL, and two netlists of the dual-die top pass a short test together in `make gates`. Open
+items are in `doc/known_issues.rst`. The single-die configuration is unchanged in behaviour, with
+the link inert.
 
 The specification is `doc/interface.rst`. Design-review findings and their tests are in
 `doc/design_review.rst`, and open items are in `doc/known_issues.rst`.
@@ -74,18 +74,18 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Timed and counting barriers | all participants in one cycle at max(R, a + 3) | 157 of 157 wakes on target, 128 in one cycle | `make test` (sync_barrier) |
 | Peer hand-off and timeout across two dies, link latency L of 3 and 9 | the local cycle of each rule + L + 2 | every wake on target in the dual-die tests, 157 of 157 hand-offs in one random run | `make test` (dual_handoff_chain, dual_timeout_peer, dual_peer_modes, dual_random) |
 | Progress while the home snoops in every cycle its rules allow | every operation within the bound of the specification | every operation executed, longest wait 172 cycles, at most 0.011 of its bound | `make test` (top_snoop_storm) |
-| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 46.2 ps by the layout estimate of synthesis (837,331 cells); before the lock engine's re-pipelining for the dual die 46.9 ps (832,512 cells); with semaphores and condition variables 38.5 ps (821,044 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
-| Clock, dual-die configuration | 1,667 ps | met with 1.4 ps by the layout estimate of synthesis (1,305,404 cells); the lock engine's re-pipelining alone gave 11.5 ps, and the unchanged lock engine missed by 376.9 ps | `make synth-dual` |
-| Clock after layout, WC and BC, twelve unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all twelve met, worst setup 40.2 ps (WC, `barrier_half`), worst hold 10.5 ps (BC, `issue`); the register block is laid out with 8 of its 64 barriers, and the dual-die lock engine (`lock_dual`) with 12 own and 12 peer threads; every layout whose RTL changed with lock forwarding laid out again on the final RTL, one at a time | `make pnr` |
+| Clock, ASAP7 slow corner, full design | about 600 MHz (1,667 ps) | met with 40.4 ps by the layout estimate of synthesis (817,244 cells); before the waiter pool's change for the dual-die paths 46.2 ps (837,331 cells); before the lock engine's re-pipelining for the dual die 46.9 ps (832,512 cells); with semaphores and condition variables 38.5 ps (821,044 cells); release 1.0 met with 4.6 ps (742,242 cells) | `make synth` |
+| Clock, dual-die configuration | 1,667 ps | met with 34.7 ps by the layout estimate of synthesis (1,286,629 cells); before the waiter pool's change for the dual-die paths 1.4 ps (1,305,404 cells), and -9.0 ps once the ports returned zero themselves for status reads that find the link down; the lock engine's re-pipelining alone gave 11.5 ps, and the unchanged lock engine missed by 376.9 ps | `make synth-dual` |
+| Clock after layout, WC and BC, twelve unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all twelve met, worst setup 40.2 ps (WC, `barrier_half`), worst hold 10.5 ps (BC, `issue`); the register block is laid out with 8 of its 64 barriers, and the dual-die lock engine (`lock_dual`) with 12 own and 12 peer threads; every layout whose RTL changed with lock forwarding laid out again on the final RTL, one at a time, and `peer_link`, `axi_port`, `lock` and `lock_dual` again after the ports began to return zero for status reads that find the link down | `make pnr` |
 | Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
 | Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.8% of lines (1,938 of 1,941), 100% of branches (1,199 of 1,199), all 501 cover bins in 18 covergroups hit, the forwarding groups included | `make coverage` |
 | Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns, fresh queue nodes and no grant or second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 14 and 15 for condition-variable moves, 19 memory); the lock runs with four local and four peer threads, every lock property also with the peer-down flag set at a free time, no peer node granted or timed out once it is set, and bit-15 commands that change no local state and are sent or refused exactly once (depth 11); 11 of 11 runs passed in 8 minutes at a load of about 20, and in 14 minutes at 28 to 40 | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 55 rows: 47 killed, 6 proved equivalent, 2 waived, 12 of them on the forwarding lines | `make mutants` |
-| Equivalence of each routed netlist to its RTL | proved | all twelve proved: the ten earlier layouts in 284 s, `peer_link` in 10 s, `lock_dual` in 38 s, and `lock`, `thread_status`, `coh_agent`, `axi_port`, `regs_all_locks` and `barrier_half` again on the final RTL, 349 s together | `make equiv` |
-| Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 11 s | `make gates` |
-| Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 5 s | `make gates` |
-| Two synthesized dual-die netlists, short dual-die test with the package model | passes | passed, 44 s | `make gates` |
-| Synthesized dual-die netlist started from X, control outputs after reset | known in every cycle | known in every cycle checked, 8 s | `make gates` |
+| Equivalence of each routed netlist to its RTL | proved | all twelve proved: the ten earlier layouts in 284 s, `thread_status`, `coh_agent`, `regs_all_locks` and `barrier_half` again with lock forwarding, 110 s together, and `peer_link` (8 s), `axi_port` (55 s), `lock` (29 s) and `lock_dual` (30 s) on their latest layouts | `make equiv` |
+| Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 3 s | `make gates` |
+| Synthesized full netlist started from X, control outputs after reset | known in every cycle | known in all 500 cycles checked, 3 s | `make gates` |
+| Two synthesized dual-die netlists, short dual-die test with the package model | passes | passed, 18 s | `make gates` |
+| Synthesized dual-die netlist started from X, control outputs after reset | known in every cycle | known in every cycle checked, 3 s | `make gates` |
 
 The full-design clock figure is the synthesis tool's estimate of the layout. The block is about
 820,000 cells, so it is routed unit by unit, each layout under 40,000 cells as synthesized, and
