@@ -78,8 +78,8 @@ The specification is `doc/interface.rst`. Design-review findings and their tests
 | Clock, dual-die configuration | 1,667 ps | met with 34.7 ps by the layout estimate of synthesis (1,286,629 cells); before the waiter pool's change for the dual-die paths 1.4 ps (1,305,404 cells), and -9.0 ps once the ports returned zero themselves for status reads that find the link down; the lock engine's re-pipelining alone gave 11.5 ps, and the unchanged lock engine missed by 376.9 ps | `make synth-dual` |
 | Clock after layout, WC and BC, twelve unit and reduced layouts | every net routed, no DRC, no negative setup or hold slack at 1,667 ps | all twelve met, worst setup 40.2 ps (WC, `barrier_half`), worst hold 10.5 ps (BC, `issue`); the register block is laid out with 8 of its 64 barriers, and the dual-die lock engine (`lock_dual`) with 12 own and 12 peer threads; every layout whose RTL changed with lock forwarding laid out again on the final RTL, one at a time, and `peer_link`, `axi_port`, `lock` and `lock_dual` again after the ports began to return zero for status reads that find the link down | `make pnr` |
 | Whole top at a reduced configuration | laid out under 40,000 cells | not laid out, smallest configuration 87,239 cells | `make synth-unit UNIT=bfa_layout_top` |
-| Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.8% of lines (1,938 of 1,941), 100% of branches (1,199 of 1,199), all 501 cover bins in 18 covergroups hit, the forwarding groups included | `make coverage` |
-| Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns, fresh queue nodes and no grant or second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 14 and 15 for condition-variable moves, 19 memory); the lock runs with four local and four peer threads, every lock property also with the peer-down flag set at a free time, no peer node granted or timed out once it is set, and bit-15 commands that change no local state and are sent or refused exactly once (depth 11); 11 of 11 runs passed in 8 minutes at a load of about 20, and in 14 minutes at 28 to 40 | `make formal` |
+| Line and branch coverage of `rtl/` | at least 90% each, every cover point | 99.8% of lines (1,954 of 1,957), 100% of branches (1,207 of 1,207), all 501 cover bins in 18 covergroups hit, the forwarding groups included | `make coverage` |
+| Formal proofs at 4 trackers, 8 operations, 4 locks, 8 nodes | the four invariants and a progress bound | one-accept, the snoop and replay turns, fresh queue nodes and no grant or second queueing of a waiting thread unbounded, the rest bounded (depth 11 locks, 14 and 15 for condition-variable moves, 19 memory); the lock runs with four local and four peer threads, every lock property also with the peer-down flag set at a free time, no peer node granted or timed out once it is set, and bit-15 commands that change no local state and are sent or refused exactly once (depth 11); 11 of 11 runs passed in 8 minutes at a load of about 20, in 14 minutes at 28 to 40, and in 4 minutes in the last CI run | `make formal` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 55 rows: 47 killed, 6 proved equivalent, 2 waived, 12 of them on the forwarding lines | `make mutants` |
 | Equivalence of each routed netlist to its RTL | proved | all twelve proved: the ten earlier layouts in 284 s, `thread_status`, `coh_agent`, `regs_all_locks` and `barrier_half` again with lock forwarding, 110 s together, and `peer_link` (8 s), `axi_port` (55 s), `lock` (29 s) and `lock_dual` (30 s) on their latest layouts | `make equiv` |
 | Synthesized full netlist, short top-level test with the scoreboard | passes | passed, 3 s | `make gates` |
