@@ -64,7 +64,8 @@ Figures
 -------
 
 We measured these in a CI run (``.ci/run`` in a clean clone, with an empty HOME) on the RTL with
-lock forwarding, in which the data files of all 159 Verilator runs were merged.
+lock forwarding and the ports' own zero answers for bit-15 status reads that find the link down,
+in which the data files of all 162 Verilator runs were merged.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -76,11 +77,11 @@ lock forwarding, in which the data files of all 159 Verilator runs were merged.
      - Make target
    * - Lines
      - at least 90%
-     - 99.8% (1,938 of 1,941)
+     - 99.8% (1,954 of 1,957)
      - ``make coverage``
    * - Branches
      - at least 90%
-     - 100.0% (1,199 of 1,199)
+     - 100.0% (1,207 of 1,207)
      - ``make coverage``
    * - Cover point bins
      - every bin
